@@ -1,0 +1,79 @@
+# Ludza-TM: lint, test, elab and model
+
+include tools/flow.mk
+
+BUILD   ?= build
+SEED    ?= 1
+VENV    := $(BUILD)/venv
+PYTHON  := $(abspath $(VENV))/bin/python
+RESULTS := $(BUILD)/results
+
+FULL_F    := rtl/ltm_full.f
+REDUCED_F := rtl/ltm_reduced.f
+SIM_F     := dv/sim.f
+TOP       := ltm_top
+
+UNITS     := $(notdir $(wildcard dv/unit/*))
+TOP_TESTS := $(basename $(notdir $(wildcard dv/top/test_*.py)))
+
+VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) dv/lint_waivers.vlt
+
+.PHONY: all check lint test elab model venv clean unit top-tests
+all: check
+
+venv: $(VENV)/.done
+$(VENV)/.done: dv/requirements.txt
+	python3 -m venv $(VENV)
+	$(VENV)/bin/pip install -q -r dv/requirements.txt
+	touch $@
+
+# Lint: each shipped build with both front ends
+lint:
+	mkdir -p $(RESULTS)
+	$(VERILATOR_LINT) -f $(FULL_F) && echo pass > $(RESULTS)/lint.verilator.full.status || echo fail > $(RESULTS)/lint.verilator.full.status
+	$(VERILATOR_LINT) -f $(REDUCED_F) && echo pass > $(RESULTS)/lint.verilator.reduced.status || echo fail > $(RESULTS)/lint.verilator.reduced.status
+	slang --top $(TOP) -Weverything -f $(FULL_F) && echo pass > $(RESULTS)/lint.slang.full.status || echo fail > $(RESULTS)/lint.slang.full.status
+	slang --top $(TOP) -Weverything -f $(REDUCED_F) && echo pass > $(RESULTS)/lint.slang.reduced.status || echo fail > $(RESULTS)/lint.slang.reduced.status
+
+# Elab: synthesis front end over the whole design, both builds
+elab:
+	mkdir -p $(RESULTS)
+	$(call elab_check,-f $(FULL_F),$(TOP),$(BUILD)/elab.full.log) && echo pass > $(RESULTS)/elab.full.status || echo fail > $(RESULTS)/elab.full.status
+	$(call elab_check,-f $(REDUCED_F),$(TOP),$(BUILD)/elab.reduced.log) && echo pass > $(RESULTS)/elab.reduced.status || echo fail > $(RESULTS)/elab.reduced.status
+
+# Unit testbenches: dv/unit/NAME/tb.f with top module tb_NAME
+unit: $(addprefix unit-,$(UNITS))
+unit-%:
+	mkdir -p $(RESULTS) $(BUILD)/unit
+	$(call sv_sim,-f $(FULL_F) -f $(SIM_F) -f dv/unit/$*/tb.f,tb_$*,$(SEED),$(BUILD)/unit/$*.log) \
+	  && echo pass > $(RESULTS)/unit.$*.status || echo fail > $(RESULTS)/unit.$*.status
+
+# Top-level cocotb tests, one simulator run per test module
+top-tests: $(addprefix top-,$(TOP_TESTS))
+top-%: venv
+	mkdir -p $(RESULTS) $(BUILD)/top
+	rm -f $(RESULTS)/top.$*.xml
+	COCOTB_TEST_MODULES=$* COCOTB_TOPLEVEL=$(TOP) COCOTB_RANDOM_SEED=$(SEED) \
+	  COCOTB_RESULTS_FILE=$(RESULTS)/top.$*.xml PYTHONPATH=dv/top PYGPI_PYTHON_BIN=$(PYTHON) \
+	  GPI_USERS="$$($(PYTHON) -m cocotb_tools.config --libpython);$$($(PYTHON) -m cocotb_tools.config --pygpi-entry-point)" \
+	  $(call cocotb_sim,-f $(FULL_F) -f $(SIM_F) -f dv/top/tb.f,$(TOP),$(BUILD)/top/$*.log) || true
+
+CHECKS := lint.verilator.full lint.verilator.reduced lint.slang.full lint.slang.reduced \
+  elab.full elab.reduced $(addprefix unit.,$(UNITS)) $(addprefix top.,$(TOP_TESTS))
+
+test:
+	rm -rf $(RESULTS)/unit.* $(RESULTS)/top.*
+	-$(MAKE) -k unit top-tests
+	python3 dv/summary.py $(RESULTS) doc/known_issues.rst $(addprefix unit.,$(UNITS)) $(addprefix top.,$(TOP_TESTS))
+
+# Everything CI runs, one summary line at the end
+check:
+	rm -rf $(RESULTS)
+	-$(MAKE) -k lint elab unit top-tests
+	python3 dv/summary.py $(RESULTS) doc/known_issues.rst $(CHECKS)
+
+model:
+	$(MAKE) -C model
+
+clean:
+	rm -rf $(BUILD)

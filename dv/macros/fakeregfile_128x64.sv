@@ -1,0 +1,33 @@
+// Simulation model of the 1R1W register-file macro fakeregfile_128x64. Bits
+// written in the cycle they are read at the same word come back undefined.
+module fakeregfile_128x64 (
+    input  logic        rclk,
+    input  logic        wclk,
+    input  logic        ren_in,
+    input  logic [ 6:0] raddr_in,
+    output logic [63:0] rdata_out,
+    input  logic        wen_in,
+    input  logic [ 6:0] waddr_in,
+    input  logic [63:0] wdata_in,
+    input  logic [63:0] wmask_in
+);
+  logic [63:0] mem[128];
+
+  always_ff @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  always_ff @(posedge rclk) begin
+    if (ren_in) begin
+      for (int unsigned bit_index = 0; bit_index < 64; bit_index++) begin
+        if (wen_in && waddr_in == raddr_in && wmask_in[bit_index]) begin
+          rdata_out[bit_index] <= 1'bx;
+        end else begin
+          rdata_out[bit_index] <= mem[raddr_in][bit_index];
+        end
+      end
+    end
+  end
+endmodule

@@ -1,0 +1,25 @@
+// Behaviour of a single-port RAM macro: one access per cycle, read data one cycle later
+module ltm_macro_sp_model #(
+    parameter int unsigned DEPTH = 256,
+    parameter int unsigned WIDTH = 32
+) (
+    input  logic                     clk,
+    input  logic                     ce_in,
+    input  logic                     we_in,
+    input  logic [$clog2(DEPTH)-1:0] addr_in,
+    input  logic [        WIDTH-1:0] wd_in,
+    output logic [        WIDTH-1:0] rd_out
+);
+  logic [WIDTH-1:0] mem[DEPTH];
+
+  always_ff @(posedge clk) begin
+    if (ce_in) begin
+      if (we_in) begin
+        mem[addr_in] <= wd_in;
+        rd_out <= 'x;
+      end else begin
+        rd_out <= mem[addr_in];
+      end
+    end
+  end
+endmodule

@@ -1,0 +1,9 @@
+dv/macros/ltm_macro_sp_model.sv
+dv/macros/fakeram7_2048x39.sv
+dv/macros/fakeram7_256x34.sv
+dv/macros/fakeram7_128x64.sv
+dv/macros/fakeram7_256x256.sv
+dv/macros/fakeregfile_128x64.sv
+dv/check/ltm_fifo_check.sv
+dv/check/ltm_handshake_check.sv
+dv/check/ltm_common_binds.sv

@@ -1,0 +1,65 @@
+"""Collect check results and print the closing 'N passed, N failed' line."""
+import re
+import sys
+import xml.etree.ElementTree as ElementTree
+from pathlib import Path
+
+
+def known_failures(path):
+    """Test names listed as known failures: lines of the form ``name``: reason."""
+    names = set()
+    if Path(path).exists():
+        for line in Path(path).read_text().splitlines():
+            match = re.match(r"^\s*[-*]\s+``([\w.\-:]+)``", line)
+            if match:
+                names.add(match.group(1))
+    return names
+
+
+def collect(results, check):
+    """Yield (name, passed) for one expected check; a missing result is a failure."""
+    status = results / f"{check}.status"
+    report = results / f"{check}.xml"
+    if status.exists():
+        yield check, status.read_text().strip() == "pass"
+    elif report.exists():
+        try:
+            cases = ElementTree.parse(report).getroot().iter("testcase")
+        except ElementTree.ParseError:
+            yield check, False
+            return
+        found = False
+        for case in cases:
+            found = True
+            bad = case.find("failure") is not None or case.find("error") is not None
+            yield f"{check}.{case.get('name')}", not bad
+        if not found:
+            yield check, False
+    else:
+        yield check, False
+
+
+def main():
+    results = Path(sys.argv[1])
+    known = known_failures(sys.argv[2])
+    passed = failed = expected = 0
+    for check in sys.argv[3:]:
+        for name, ok in collect(results, check):
+            if ok:
+                passed += 1
+                if name in known:
+                    print(f"PASS (listed as known issue) {name}")
+            elif name in known:
+                expected += 1
+                print(f"KNOWN FAIL {name}")
+            else:
+                failed += 1
+                print(f"FAIL {name}")
+    if expected:
+        print(f"{expected} known failures, listed in the known-issues list")
+    print(f"{passed} passed, {failed} failed")
+    return 1 if failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

@@ -1,0 +1,54 @@
+// Synchronous FIFO in flops with first-word fall-through
+module ltm_fifo #(
+    parameter  int unsigned DEPTH   = 4,
+    parameter  int unsigned WIDTH   = 8,
+    localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
+) (
+    input  logic               clk,
+    input  logic               rst_n,
+    input  logic               push,
+    input  logic [  WIDTH-1:0] push_data,
+    input  logic               pop,
+    output logic [  WIDTH-1:0] pop_data,
+    output logic               empty,
+    output logic               full,
+    output logic [COUNT_W-1:0] count
+);
+
+  localparam int unsigned PTR_W = (DEPTH > 1) ? $clog2(DEPTH) : 1;
+
+  logic [WIDTH-1:0] mem[DEPTH];
+  logic [PTR_W-1:0] rd_ptr;
+  logic [PTR_W-1:0] wr_ptr;
+
+  function automatic logic [PTR_W-1:0] next_ptr(input logic [PTR_W-1:0] ptr);
+    return (ptr == PTR_W'(DEPTH - 1)) ? '0 : ptr + 1'b1;
+  endfunction
+
+  assign empty = (count == '0);
+  assign full = (count == COUNT_W'(DEPTH));
+  assign pop_data = mem[rd_ptr];
+
+  always_ff @(posedge clk) begin
+    if (push) begin
+      mem[wr_ptr] <= push_data;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      rd_ptr <= '0;
+      wr_ptr <= '0;
+      count  <= '0;
+    end else begin
+      if (push) begin
+        wr_ptr <= next_ptr(wr_ptr);
+      end
+      if (pop) begin
+        rd_ptr <= next_ptr(rd_ptr);
+      end
+      count <= count + COUNT_W'(push) - COUNT_W'(pop);
+    end
+  end
+
+endmodule

@@ -1,0 +1,15 @@
+// Internal release channel into the cell pool
+interface ltm_release_if;
+  import ltm_pkg::*;
+
+  logic  valid;
+  logic  ready;
+  cell_t ptr;
+  tag_t  tag;
+  // Cleared for cells whose ingress charge is gone or never existed
+  logic  charged;
+
+  modport src(output valid, input ready, output ptr, output tag, output charged);
+
+  modport sink(input valid, output ready, input ptr, input tag, input charged);
+endinterface

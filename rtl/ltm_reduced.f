@@ -1,0 +1,2 @@
++define+LTM_REDUCED
+-f rtl/ltm_full.f

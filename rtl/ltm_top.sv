@@ -1,0 +1,203 @@
+// Ludza-TM top level: flat ports, unit instances and the interfaces between them
+module ltm_top
+  import ltm_pkg::*;
+(
+    input logic clk,
+    input logic rst_n,
+
+    // Allocation
+    output logic              alloc_valid,
+    input  logic              alloc_ready,
+    output logic [CELL_W-1:0] alloc_cell,
+
+    // Enqueue
+    input  logic                 enq_valid,
+    output logic                 enq_ready,
+    input  logic [   CELL_W-1:0] enq_cell,
+    input  logic                 enq_sop,
+    input  logic                 enq_eop,
+    input  logic [    LEN_W-1:0] enq_len,
+    input  logic [   PORT_W-1:0] enq_src_port,
+    input  logic [    PRI_W-1:0] enq_pri,
+    input  logic [  CLASS_W-1:0] enq_tc,
+    input  logic [NUM_PORTS-1:0] enq_port_mask,
+    input  logic                 enq_ect,
+    input  logic                 enq_discard,
+
+    // Read address
+    output logic [NUM_PORTS-1:0] egr_valid,
+    output logic [   CELL_W-1:0] egr_cell,
+    output logic                 egr_sop,
+    output logic                 egr_eop,
+    output logic [    LEN_W-1:0] egr_len,
+    output logic [  CLASS_W-1:0] egr_tc,
+    output logic                 egr_ce,
+    output logic [    TAG_W-1:0] egr_tag,
+
+    // Credit
+    input logic [NUM_PORTS-1:0] egr_credit,
+
+    // Release
+    input logic              rel_valid,
+    input logic [CELL_W-1:0] rel_cell,
+    input logic [ TAG_W-1:0] rel_tag,
+
+    // PFC out, bit port * 8 + priority
+    output logic [NUM_PORTS*NUM_PRIS-1:0] pfc_xoff,
+    output logic [         NUM_PORTS-1:0] pfc_send,
+    output logic [      NUM_PORTS*16-1:0] pfc_quanta,
+
+    // PFC in, bit port * 8 + class
+    input logic [NUM_PORTS*NUM_CLASSES-1:0] rx_pause,
+
+    // APB
+    input  logic                    psel,
+    input  logic                    penable,
+    input  logic                    pwrite,
+    input  logic [  APB_ADDR_W-1:0] paddr,
+    input  logic [  APB_DATA_W-1:0] pwdata,
+    input  logic [APB_DATA_W/8-1:0] pstrb,
+    input  logic [             2:0] pprot,
+    output logic [  APB_DATA_W-1:0] prdata,
+    output logic                    pready,
+    output logic                    pslverr,
+
+    // Status
+    output logic irq,
+    output logic init_done
+);
+
+  ltm_link_if link ();
+  ltm_queue_if queue ();
+  ltm_cell_link_if cell_link ();
+  ltm_release_if drop_rel ();
+  ltm_release_if maint_rel ();
+  ltm_discharge_if discharge ();
+  ltm_chain_if chain ();
+  ltm_slot_if slot ();
+  ltm_port_if port ();
+  ltm_egress_if egress ();
+  ltm_cfg_if cfg ();
+
+  // Cell pointer manager
+  ltm_cell_pool u_cell_pool (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .alloc_valid(alloc_valid),
+      .alloc_ready(alloc_ready),
+      .alloc_cell (alloc_cell),
+      .rel_valid  (rel_valid),
+      .rel_cell   (rel_cell),
+      .rel_tag    (tag_t'(rel_tag)),
+      .drop_rel   (drop_rel.sink),
+      .maint_rel  (maint_rel.sink),
+      .discharge  (discharge.pool),
+      .cfg        (cfg.pool)
+  );
+
+  assign init_done = cfg.init_done;
+
+  // Admission and accounting
+  ltm_admission u_admission (
+      .clk          (clk),
+      .rst_n        (rst_n),
+      .enq_valid    (enq_valid),
+      .enq_ready    (enq_ready),
+      .enq_cell     (enq_cell),
+      .enq_sop      (enq_sop),
+      .enq_eop      (enq_eop),
+      .enq_len      (enq_len),
+      .enq_src_port (enq_src_port),
+      .enq_pri      (enq_pri),
+      .enq_tc       (enq_tc),
+      .enq_port_mask(enq_port_mask),
+      .enq_ect      (enq_ect),
+      .enq_discard  (enq_discard),
+      .link         (link.src),
+      .drop_rel     (drop_rel.src),
+      .chain        (chain.src),
+      .discharge    (discharge.adm),
+      .queue        (queue.adm),
+      .port         (port.adm),
+      .cfg          (cfg.adm)
+  );
+
+  // Queue link manager
+  ltm_queue_link u_queue_link (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .link     (link.dst),
+      .queue    (queue.qlink),
+      .cell_link(cell_link.qlink),
+      .port     (port.qlink),
+      .cfg      (cfg.qlink)
+  );
+
+  // Egress scheduler
+  ltm_scheduler u_scheduler (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .rx_pause(rx_pause),
+      .slot    (slot.sched),
+      .queue   (queue.sched),
+      .egress  (egress.sched),
+      .port    (port.sched),
+      .cfg     (cfg.sched)
+  );
+
+  // Port calendar and egress credits
+  ltm_port_calendar u_port_calendar (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .egr_credit(egr_credit),
+      .slot      (slot.cal),
+      .port      (port.cal),
+      .cfg       (cfg.cal)
+  );
+
+  // Dequeue engine
+  ltm_dequeue u_dequeue (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .egr_valid(egr_valid),
+      .egr_cell (egr_cell),
+      .egr_sop  (egr_sop),
+      .egr_eop  (egr_eop),
+      .egr_len  (egr_len),
+      .egr_tc   (egr_tc),
+      .egr_ce   (egr_ce),
+      .egr_tag  (egr_tag),
+      .slot     (slot.deq),
+      .queue    (queue.deq),
+      .cell_link(cell_link.walker),
+      .maint_rel(maint_rel.src),
+      .chain    (chain.sink),
+      .egress   (egress.deq),
+      .port     (port.deq),
+      .cfg      (cfg.deq)
+  );
+
+  // Configuration and status
+  ltm_csr u_csr (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .psel   (psel),
+      .penable(penable),
+      .pwrite (pwrite),
+      .paddr  (paddr),
+      .pwdata (pwdata),
+      .pstrb  (pstrb),
+      .pprot  (pprot),
+      .prdata (prdata),
+      .pready (pready),
+      .pslverr(pslverr),
+      .irq    (irq),
+      .cfg    (cfg.csr)
+  );
+
+  // PFC generator is not built yet, no pause is requested
+  assign pfc_xoff   = '0;
+  assign pfc_send   = '0;
+  assign pfc_quanta = '0;
+
+endmodule
