@@ -14,6 +14,6 @@ module ltm_port_calendar
   assign slot.credit_ok = '0;
   assign port.up = '0;
   assign cfg.drained = '1;
-  assign cfg.credit_over = 1'b0;
-  assign cfg.credit_early = 1'b0;
+  assign cfg.credit_over = '0;
+  assign cfg.credit_early = '0;
 endmodule
