@@ -27,8 +27,8 @@ interface ltm_cfg_if;
 
   // Calendar status
   logic      [ NUM_PORTS-1:0] drained;
-  logic                       credit_over;
-  logic                       credit_early;
+  logic      [ NUM_PORTS-1:0] credit_over;
+  logic      [ NUM_PORTS-1:0] credit_early;
 
   // Dequeue engine status
   logic      [NUM_QUEUES-1:0] flush_done;
