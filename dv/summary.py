@@ -57,7 +57,9 @@ def main():
                 print(f"FAIL {name}")
     if expected:
         print(f"{expected} known failures, listed in the known-issues list")
-    print(f"{passed} passed, {failed} failed")
+    line = f"{passed} passed, {failed} failed"
+    print(line)
+    (results / "summary.txt").write_text(line + "\n")
     return 1 if failed else 0
 
 
