@@ -7,3 +7,5 @@ dv/macros/fakeregfile_128x64.sv
 dv/check/ltm_fifo_check.sv
 dv/check/ltm_handshake_check.sv
 dv/check/ltm_common_binds.sv
+dv/check/ltm_csr_check.sv
+dv/check/ltm_csr_bind.sv

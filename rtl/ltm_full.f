@@ -21,3 +21,4 @@ rtl/ltm_port_calendar.sv
 rtl/ltm_dequeue.sv
 rtl/ltm_csr.sv
 rtl/ltm_top.sv
+rtl/ltm_csr_events.sv

@@ -1,0 +1,290 @@
+Ludza-TM is configured and observed through an APB4 slave on the core clock
+``clk``. Registers are 32 bits wide and word aligned, and the APB address is a
+16-bit byte offset from the block's base. ``pprot`` is ignored. The C header
+``sw/ltm_regs.h`` gives every offset, field mask and shift in this map.
+
+Transfers
+~~~~~~~~~
+
+A transfer is decoded in its setup phase. Every access completes in its first
+access cycle with no wait state, except a read of the queue or group
+statistics, which takes exactly one wait state. A statistics read loads the
+queue or group number into the statistics select in its setup phase, the
+owning unit registers the selected entry in the first access cycle, and the
+value is returned in the second.
+
+=====  =========================  =========================
+Cycle  Any other access           Statistics read
+=====  =========================  =========================
+t      setup                      setup, select loaded
+t+1    access, ``pready`` high    access, ``pready`` low
+t+2                               access, ``pready`` high
+=====  =========================  =========================
+
+The block answers with ``pslverr`` in these cases:
+
+- the address is unmapped, which includes every reserved range below and a
+  non-zero ``paddr[1:0]``
+- a write to a read-only register
+- a write whose ``pstrb`` is not ``4'b1111``
+- a write refused by the rules of its register (value out of range, or a port
+  that is not drained)
+
+A refused write changes nothing. Reads ignore ``pstrb``. Reading the write-only
+``QUEUE_FLUSH`` register returns zero without an error.
+
+A read returns the register as sampled at the clock edge that ends its setup
+phase. A write takes effect at the edge that ends its access cycle, so a transfer that follows it
+back to back already sees the new value. The checks of a write, including the
+``PORT_DRAINED`` bits it depends on, are made on the values seen in its setup
+phase.
+
+Numeric registers (``MODE``, ``DWRR_QUANTUM``, ``QUEUE_FLUSH``,
+``CREDIT_DEPTH``, ``DWRR_WEIGHT``) check the whole written word against their
+range, so a value with any bit set above the field is refused. Bit-mask
+registers (``PORT_ENABLE``, ``INT_STATUS``, ``INT_ENABLE``) ignore written
+bits above their fields. Unused bits read as zero everywhere.
+
+Address map
+~~~~~~~~~~~
+
+=================  ===========================================  ==========
+Range              Contents                                     State
+=================  ===========================================  ==========
+0x0000 - 0x00FF    Global control, status and interrupts        in use
+0x0100 - 0x01FF    Event counters                               in use
+0x0200 - 0x02FF    Port settings                                in use
+0x0300 - 0x03FF    Port shapers                                 reserved
+0x0400 - 0x04FF    Queue DWRR weights                           in use
+0x0500 - 0x07FF    Scheduler tiers: strict-priority classes,    reserved
+                   guaranteed rate and round period per queue
+0x0800 - 0x0BFF    Queue shapers                                reserved
+0x0C00 - 0x0FFF    PFC settings: lossless classes, hysteresis,  reserved
+                   pause quanta and refresh
+0x1000 - 0x13FF    Queue statistics                             in use
+0x1400 - 0x17FF    Group statistics                             in use
+0x1800 - 0x1FFF    Pause-storm watchdog                         reserved
+0x2000 - 0x2FFF    Admission thresholds, shadow registers and   reserved
+                   commit
+0x3000 - 0x3FFF    Per-queue enqueue, drop and mark counters    reserved
+                   and watermarks
+0x4000 - 0xFFFF    Unassigned                                   unmapped
+=================  ===========================================  ==========
+
+Inside a range that is in use, an offset not listed below is unmapped.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+======  ===============  ======  ============  ======================================
+Offset  Name             Access  Reset         Description
+======  ===============  ======  ============  ======================================
+0x0000  MODE             RW      0x0           Breakout mode
+0x0004  PORT_ENABLE      RW      0x00          Port enable, bit p for port p
+0x0008  PORT_DRAINED     RO      live          Port drained, bit p for port p
+0x000C  DWRR_QUANTUM     RW      0x4800        DWRR quantum in bytes (18,432)
+0x0010  QUEUE_FLUSH      WO      n/a           Starts a flush of one queue
+0x0014  FLUSH_DONE_LO    RO      0xFFFFFFFF    Flush done, bit q for queue q (0-31)
+0x0018  FLUSH_DONE_HI    RO      0xFFFFFFFF    Flush done, bit q-32 for queue q (32-63)
+0x0020  STATUS           RO      live          Initialisation and pool state
+0x0024  FREE_CELLS       RO      live          Free cell count
+0x0030  INT_STATUS       RW1C    0x000         Sticky status bits
+0x0034  INT_ENABLE       RW      0x000         Interrupt enable, same layout
+======  ===============  ======  ============  ======================================
+
+MODE
+^^^^
+
+``MODE[1:0]`` selects the breakout mode: 0 for 2x100G (ports 0 and 1), 1 for
+4x50G (ports 0 to 3) and 2 for 8x25G (ports 0 to 7). A write of 3 or above is
+refused. A write that changes the mode is refused unless every port inside the
+old or the new mode is drained. Writing the current mode is always accepted.
+
+For example, going from 2x100G to 4x50G needs ports 0 to 3 drained, which in
+practice means disabling ports 0 and 1 and waiting for ``PORT_DRAINED[1:0]``.
+
+PORT_ENABLE and PORT_DRAINED
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A port carries traffic while its ``PORT_ENABLE`` bit is set and it lies inside
+the breakout mode. A write that sets a bit that was clear is refused unless
+that port's ``PORT_DRAINED`` bit is set. Clearing bits is always accepted, and
+so is rewriting a bit that is already set.
+
+``PORT_DRAINED`` bit p is set while port p has no packet in admission, all
+eight of its queues are empty, nothing of it is in the scheduler or the
+dequeue engine, and it has no outstanding egress credit.
+
+DWRR_QUANTUM
+^^^^^^^^^^^^
+
+The DWRR quantum in bytes for weight 1. A queue of weight w receives w times
+the quantum per round. Accepted values are 18,432 (the specification's minimum)
+to 1,048,575. Any other value is refused.
+
+QUEUE_FLUSH and FLUSH_DONE
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Writing a queue number from 0 to 63 to ``QUEUE_FLUSH`` starts a flush of that
+queue and clears its ``FLUSH_DONE`` bit. The bit returns to 1 once the queue is
+empty, has nothing in flight and every packet popped by the flush has been
+released. A value of 64 or above is refused. Queue q is port q / 8, class
+q mod 8.
+
+The flush is seen by a ``FLUSH_DONE`` read whose setup phase is at least two
+cycles after the write's access cycle. A read issued back to back with the
+write can still return the old bit, so software should leave one idle cycle
+before it polls.
+
+STATUS and FREE_CELLS
+^^^^^^^^^^^^^^^^^^^^^
+
+===  ==========  ==========================================================
+Bit  Name        Meaning
+===  ==========  ==========================================================
+0    INIT_DONE   The cell pool has finished its sweep after reset
+1    POOL_EMPTY  No cell pointer can be allocated now (level)
+===  ==========  ==========================================================
+
+``FREE_CELLS`` holds the cell pool's free count in its low 15 bits (12 bits
+in the reduced build of 2,048 cells).
+
+INT_STATUS and INT_ENABLE
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+Each ``INT_STATUS`` bit is set by its event and stays set until software
+writes a 1 to it. If the event comes in the same cycle as the clearing write,
+the bit stays set. ``irq`` is the OR of the bits set in both ``INT_STATUS``
+and ``INT_ENABLE``. It is a level from a register.
+
+===  ===============  ===========================================================
+Bit  Name             Set by
+===  ===============  ===========================================================
+0    POOL_EXHAUSTED   The pool reports no allocatable pointer after ``init_done``
+1    NO_SOP           A first beat without ``enq_sop``
+2    SOP_INSIDE       ``enq_sop`` inside a packet
+3    CELL_COUNT       A packet whose cell count does not match its length
+4    BAD_LEN          A length of 0 or over 9,216 bytes
+5    EMPTY_MASK       An empty port mask
+6    PORT_DOWN        A packet to a port that is disabled or outside the mode
+7    MCAST            A multicast packet, which this build does not replicate
+8    CREDIT_OVER      An egress credit returned with nothing outstanding, any port
+9    REL_EARLY        A release ignored because it came before ``init_done``
+10   CREDIT_EARLY     A credit ignored because it came before ``init_done``
+===  ===============  ===========================================================
+
+Bits 1 to 7 follow the admission event of the same name, and their packets are
+dropped.
+
+Event counters
+~~~~~~~~~~~~~~
+
+The event counters are read-only 32-bit counters that saturate at
+0xFFFFFFFF. They are cleared by reset only. Counter i is at 0x0100 + 4 x i.
+
+=====  ======  ==================  ==============================================
+Index  Offset  Name                Counts
+=====  ======  ==================  ==============================================
+0      0x0100  CNT_ADMIT           Packets admitted
+1      0x0104  CNT_NO_SOP          First beats without ``enq_sop``
+2      0x0108  CNT_SOP_INSIDE      ``enq_sop`` inside a packet
+3      0x010C  CNT_CELL_COUNT      Cell count mismatches
+4      0x0110  CNT_BAD_LEN         Bad lengths
+5      0x0114  CNT_EMPTY_MASK      Empty port masks
+6      0x0118  CNT_PORT_DOWN       Packets to a port that is down
+7      0x011C  CNT_DISCARD         Packets with ``enq_discard``
+8      0x0120  CNT_MCAST           Multicast packets dropped
+9      0x0124  CNT_THRESHOLD       Packets dropped by an admission threshold
+10     0x0128  CNT_REL_EARLY       Releases ignored before ``init_done``
+11     0x012C  CNT_CREDIT_EARLY    Credit pulses ignored before ``init_done``
+=====  ======  ==================  ==============================================
+
+Counters 0 to 9 count the admission event pulses of the same index. A credit
+pulse on several ports in one cycle adds one per port to ``CNT_CREDIT_EARLY``.
+
+The event pulses reach the counters and the status bits through two
+registers. An event sampled in cycle t is seen by a read whose setup phase is
+in cycle t + 2 or later, and ``irq`` is high from cycle t + 3 if the bit is
+enabled. A write to ``INT_STATUS`` or ``INT_ENABLE`` changes ``irq`` from the
+second cycle after its access cycle.
+
+Port settings
+~~~~~~~~~~~~~
+
+======================  ============  ======  ===============================
+Offset                  Name          Access  Description
+======================  ============  ======  ===============================
+0x0200 + 4 x p (p 0-7)  CREDIT_DEPTH  RW      Egress credit depth of port p
+======================  ============  ======  ===============================
+
+``CREDIT_DEPTH[7:0]`` resets to 16. Values 1 to 255 are accepted, 0 is
+refused. The calendar grants a cell to port p while its outstanding count is
+below this depth, and a new depth applies from the cycle after the write.
+
+Queue DWRR weights
+~~~~~~~~~~~~~~~~~~
+
+=======================  ===========  ======  ====================================
+Offset                   Name         Access  Description
+=======================  ===========  ======  ====================================
+0x0400 + 4 x q (q 0-63)  DWRR_WEIGHT  RW      DWRR weight of queue q
+=======================  ===========  ======  ====================================
+
+``DWRR_WEIGHT[7:0]`` holds the weight itself, 1 to 128, and resets to 1. A
+value of 0 or over 128 is refused. The scheduler receives the weight minus
+one.
+
+Statistics
+~~~~~~~~~~
+
+The statistics give the live occupancy of one queue or one priority group, so
+that a test can compare them with the sums it recomputes. Each entry has a
+16-byte slot. Reads take one wait state. All values are cell or packet counts
+in the low 15 bits (12 bits in the reduced build). Writes are refused.
+
+Queue q (0 to 63) has its slot at 0x1000 + 16 x q:
+
+======  ===============  =========================================
+Offset  Name             Value
+======  ===============  =========================================
++0x0    Q_PACKETS        Packets in the queue
++0x4    Q_RESV_CELLS     Cells counted against the queue minimum
++0x8    Q_SHARED_CELLS   Cells counted against the shared pool
+======  ===============  =========================================
+
+Priority group g (0 to 63, g = ingress port x 8 + priority) has its slot at
+0x1400 + 16 x g:
+
+======  =================  =========================================
+Offset  Name               Value
+======  =================  =========================================
++0x0    G_RESV_CELLS       Cells charged as reserved
++0x4    G_SHARED_CELLS     Cells charged to the shared pool
++0x8    G_HEADROOM_CELLS   Cells charged to headroom
+======  =================  =========================================
+
+Offset +0xC of every slot is unmapped.
+
+Reserved ranges
+~~~~~~~~~~~~~~~
+
+Every access to a reserved range is answered with ``pslverr``. The ranges are
+kept for these features:
+
+=================  ===========================================================
+Range              Planned contents
+=================  ===========================================================
+0x0300 - 0x03FF    Port shaper rate and burst, per port
+0x0500 - 0x07FF    Strict-priority class mask per port, guaranteed bytes and
+                   round period per queue
+0x0800 - 0x0BFF    Queue shaper rate and burst, per queue
+0x0C00 - 0x0FFF    Lossless class mask (at most four), XOFF hysteresis, pause
+                   quanta and refresh interval, per port and priority group
+0x1800 - 0x1FFF    Pause-storm watchdog timeout and restore time per lossless
+                   class, watchdog status and its interrupt
+0x2000 - 0x2FFF    Queue minimums, alphas, shared pool sizes, headroom and ECN
+                   ramps as shadow registers, and the commit register that
+                   applies them between two admission decisions
+0x3000 - 0x3FFF    Per-queue enqueue, drop and mark counters (48 bits, read as
+                   two words with the high half latched) and watermarks
+=================  ===========================================================

@@ -1,0 +1,129 @@
+// Event counters and sticky status bits of the register block
+module ltm_csr_events
+  import ltm_pkg::*;
+#(
+    parameter int unsigned NUM_COUNTERS = ADM_EV_W + 2,
+    parameter int unsigned INT_W = 11,
+    parameter int unsigned COUNT_W = 32
+) (
+    input  logic                 clk,
+    input  logic                 rst_n,
+    input  logic [ ADM_EV_W-1:0] adm_event,
+    input  logic                 rel_early,
+    input  logic [NUM_PORTS-1:0] credit_early,
+    input  logic [NUM_PORTS-1:0] credit_over,
+    input  logic                 init_done,
+    input  logic                 pool_empty,
+    input  logic                 clear_valid,
+    input  logic [    INT_W-1:0] clear_mask,
+    output logic [    INT_W-1:0] int_status,
+    output logic [  COUNT_W-1:0] count       [NUM_COUNTERS]
+);
+
+  localparam int unsigned CNT_REL_EARLY = ADM_EV_W;
+  localparam int unsigned CNT_CREDIT_EARLY = ADM_EV_W + 1;
+  localparam int unsigned INCR_W = $clog2(NUM_PORTS + 1);
+
+  // Status bit positions
+  localparam int unsigned INT_POOL_EXHAUSTED = 0;
+  localparam int unsigned INT_NO_SOP = 1;
+  localparam int unsigned INT_SOP_INSIDE = 2;
+  localparam int unsigned INT_CELL_COUNT = 3;
+  localparam int unsigned INT_BAD_LEN = 4;
+  localparam int unsigned INT_EMPTY_MASK = 5;
+  localparam int unsigned INT_PORT_DOWN = 6;
+  localparam int unsigned INT_MCAST = 7;
+  localparam int unsigned INT_CREDIT_OVER = 8;
+  localparam int unsigned INT_REL_EARLY = 9;
+  localparam int unsigned INT_CREDIT_EARLY = 10;
+
+  function automatic logic [INCR_W-1:0] ones(input logic [NUM_PORTS-1:0] bits);
+    logic [INCR_W-1:0] total;
+    total = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      total = total + INCR_W'(bits[p]);
+    end
+    return total;
+  endfunction
+
+  // Event inputs, registered once at the unit boundary
+  logic [ ADM_EV_W-1:0] adm_event_q;
+  logic                 rel_early_q;
+  logic [NUM_PORTS-1:0] credit_early_q;
+  logic                 credit_over_q;
+  logic                 exhausted_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      adm_event_q    <= '0;
+      rel_early_q    <= 1'b0;
+      credit_early_q <= '0;
+      credit_over_q  <= 1'b0;
+      exhausted_q    <= 1'b0;
+    end else begin
+      adm_event_q    <= adm_event;
+      rel_early_q    <= rel_early;
+      credit_early_q <= credit_early;
+      credit_over_q  <= |credit_over;
+      exhausted_q    <= init_done && pool_empty;
+    end
+  end
+
+  // Increment per counter
+  logic [INCR_W-1:0] increment[NUM_COUNTERS];
+
+  always_comb begin
+    for (int unsigned e = 0; e < ADM_EV_W; e++) begin
+      increment[e] = INCR_W'(adm_event_q[e]);
+    end
+    increment[CNT_REL_EARLY]    = INCR_W'(rel_early_q);
+    increment[CNT_CREDIT_EARLY] = ones(credit_early_q);
+  end
+
+  // Saturating counters
+  for (genvar i = 0; i < NUM_COUNTERS; i++) begin : g_counter
+    logic [COUNT_W:0] sum;
+
+    assign sum = {1'b0, count[i]} + (COUNT_W + 1)'(increment[i]);
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        count[i] <= '0;
+      end else if (sum[COUNT_W]) begin
+        count[i] <= '1;
+      end else begin
+        count[i] <= sum[COUNT_W-1:0];
+      end
+    end
+  end
+
+  // Sticky status, a new event wins over a clear in the same cycle
+  logic [INT_W-1:0] set_bits;
+  logic [INT_W-1:0] clear_bits;
+
+  always_comb begin
+    set_bits                     = '0;
+    set_bits[INT_POOL_EXHAUSTED] = exhausted_q;
+    set_bits[INT_NO_SOP]         = adm_event_q[EV_NO_SOP];
+    set_bits[INT_SOP_INSIDE]     = adm_event_q[EV_SOP_INSIDE];
+    set_bits[INT_CELL_COUNT]     = adm_event_q[EV_CELL_COUNT];
+    set_bits[INT_BAD_LEN]        = adm_event_q[EV_BAD_LEN];
+    set_bits[INT_EMPTY_MASK]     = adm_event_q[EV_EMPTY_MASK];
+    set_bits[INT_PORT_DOWN]      = adm_event_q[EV_PORT_DOWN];
+    set_bits[INT_MCAST]          = adm_event_q[EV_MCAST];
+    set_bits[INT_CREDIT_OVER]    = credit_over_q;
+    set_bits[INT_REL_EARLY]      = rel_early_q;
+    set_bits[INT_CREDIT_EARLY]   = |credit_early_q;
+  end
+
+  assign clear_bits = clear_valid ? clear_mask : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      int_status <= '0;
+    end else begin
+      int_status <= (int_status & ~clear_bits) | set_bits;
+    end
+  end
+
+endmodule

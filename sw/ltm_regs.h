@@ -1,0 +1,97 @@
+/* Ludza-TM register offsets and fields, relative to the block base */
+#ifndef LTM_REGS_H
+#define LTM_REGS_H
+
+/* Global control and status */
+#define LTM_MODE                  0x0000u
+#define LTM_MODE_MASK             0x3u
+#define LTM_MODE_SHIFT            0
+#define LTM_MODE_2X100G           0u
+#define LTM_MODE_4X50G            1u
+#define LTM_MODE_8X25G            2u
+
+#define LTM_PORT_ENABLE           0x0004u
+#define LTM_PORT_DRAINED          0x0008u
+#define LTM_PORT_MASK             0xffu
+#define LTM_PORT_BIT(p)           (1u << (p))
+
+#define LTM_DWRR_QUANTUM          0x000cu
+#define LTM_DWRR_QUANTUM_MASK     0xfffffu
+#define LTM_DWRR_QUANTUM_MIN      18432u
+#define LTM_DWRR_QUANTUM_RESET    18432u
+
+#define LTM_QUEUE_FLUSH           0x0010u
+#define LTM_QUEUE_FLUSH_MASK      0x3fu
+#define LTM_FLUSH_DONE_LO         0x0014u
+#define LTM_FLUSH_DONE_HI         0x0018u
+#define LTM_FLUSH_DONE(q)         (LTM_FLUSH_DONE_LO + 4u * ((q) >> 5))
+#define LTM_FLUSH_DONE_BIT(q)     (1u << ((q) & 31u))
+
+#define LTM_STATUS                0x0020u
+#define LTM_STATUS_INIT_DONE      (1u << 0)
+#define LTM_STATUS_POOL_EMPTY     (1u << 1)
+
+#define LTM_FREE_CELLS            0x0024u
+#define LTM_FREE_CELLS_MASK       0x7fffu
+
+/* Sticky status, write one to clear, and its interrupt enables */
+#define LTM_INT_STATUS            0x0030u
+#define LTM_INT_ENABLE            0x0034u
+#define LTM_INT_POOL_EXHAUSTED    (1u << 0)
+#define LTM_INT_NO_SOP            (1u << 1)
+#define LTM_INT_SOP_INSIDE        (1u << 2)
+#define LTM_INT_CELL_COUNT        (1u << 3)
+#define LTM_INT_BAD_LEN           (1u << 4)
+#define LTM_INT_EMPTY_MASK        (1u << 5)
+#define LTM_INT_PORT_DOWN         (1u << 6)
+#define LTM_INT_MCAST             (1u << 7)
+#define LTM_INT_CREDIT_OVER       (1u << 8)
+#define LTM_INT_REL_EARLY         (1u << 9)
+#define LTM_INT_CREDIT_EARLY      (1u << 10)
+#define LTM_INT_MASK              0x7ffu
+
+/* Event counters, 32 bits, saturating */
+#define LTM_CNT(i)                (0x0100u + 4u * (i))
+#define LTM_CNT_ADMIT             0x0100u
+#define LTM_CNT_NO_SOP            0x0104u
+#define LTM_CNT_SOP_INSIDE        0x0108u
+#define LTM_CNT_CELL_COUNT        0x010cu
+#define LTM_CNT_BAD_LEN           0x0110u
+#define LTM_CNT_EMPTY_MASK        0x0114u
+#define LTM_CNT_PORT_DOWN         0x0118u
+#define LTM_CNT_DISCARD           0x011cu
+#define LTM_CNT_MCAST             0x0120u
+#define LTM_CNT_THRESHOLD         0x0124u
+#define LTM_CNT_REL_EARLY         0x0128u
+#define LTM_CNT_CREDIT_EARLY      0x012cu
+#define LTM_NUM_CNT               12u
+
+/* Port settings */
+#define LTM_CREDIT_DEPTH(p)       (0x0200u + 4u * (p))
+#define LTM_CREDIT_DEPTH_MASK     0xffu
+#define LTM_CREDIT_DEPTH_RESET    16u
+
+/* Queue DWRR weights, the field holds the weight itself */
+#define LTM_DWRR_WEIGHT(q)        (0x0400u + 4u * (q))
+#define LTM_DWRR_WEIGHT_MASK      0xffu
+#define LTM_DWRR_WEIGHT_MIN       1u
+#define LTM_DWRR_WEIGHT_MAX       128u
+
+/* Queue statistics, queue = port * 8 + class */
+#define LTM_Q_STAT(q)             (0x1000u + 16u * (q))
+#define LTM_Q_PACKETS(q)          (LTM_Q_STAT(q) + 0x0u)
+#define LTM_Q_RESV_CELLS(q)       (LTM_Q_STAT(q) + 0x4u)
+#define LTM_Q_SHARED_CELLS(q)     (LTM_Q_STAT(q) + 0x8u)
+
+/* Priority group statistics, group = ingress port * 8 + priority */
+#define LTM_G_STAT(g)             (0x1400u + 16u * (g))
+#define LTM_G_RESV_CELLS(g)       (LTM_G_STAT(g) + 0x0u)
+#define LTM_G_SHARED_CELLS(g)     (LTM_G_STAT(g) + 0x4u)
+#define LTM_G_HEADROOM_CELLS(g)   (LTM_G_STAT(g) + 0x8u)
+#define LTM_STAT_MASK             0x7fffu
+
+#define LTM_NUM_PORTS             8u
+#define LTM_NUM_QUEUES            64u
+#define LTM_NUM_GROUPS            64u
+
+#endif
