@@ -48,7 +48,10 @@ unit-%:
 	$(call sv_sim,-f $(FULL_F) -f $(SIM_F) -f dv/unit/$*/tb.f,tb_$*,$(SEED),$(BUILD)/unit/$*.log) \
 	  && echo pass > $(RESULTS)/unit.$*.status || echo fail > $(RESULTS)/unit.$*.status
 
-# Top-level cocotb tests, one simulator run per test module
+# Top-level cocotb tests, one simulator run per test module.
+# TOP_SIM_OPTS_<module> adds simulator options for one module, for example a random start state.
+TOP_SIM_OPTS_test_reset = $(call random_state,$(SEED),$(TOP))
+
 top-tests: $(addprefix top-,$(TOP_TESTS))
 top-%: venv
 	mkdir -p $(RESULTS) $(BUILD)/top
@@ -56,7 +59,7 @@ top-%: venv
 	COCOTB_TEST_MODULES=$* COCOTB_TOPLEVEL=$(TOP) COCOTB_RANDOM_SEED=$(SEED) \
 	  COCOTB_RESULTS_FILE=$(RESULTS)/top.$*.xml PYTHONPATH=dv/top PYGPI_PYTHON_BIN=$(PYTHON) \
 	  GPI_USERS="$$($(PYTHON) -m cocotb_tools.config --libpython);$$($(PYTHON) -m cocotb_tools.config --pygpi-entry-point)" \
-	  $(call cocotb_sim,-f $(FULL_F) -f $(SIM_F) -f dv/top/tb.f,$(TOP),$(BUILD)/top/$*.log) || true
+	  $(call cocotb_sim,-f $(FULL_F) -f $(SIM_F) -f dv/top/tb.f $(TOP_SIM_OPTS_$*),$(TOP),$(BUILD)/top/$*.log) || true
 
 CHECKS := lint.verilator.full lint.verilator.reduced lint.slang.full lint.slang.reduced \
   elab.full elab.reduced $(addprefix unit.,$(UNITS)) $(addprefix top.,$(TOP_TESTS))
