@@ -30,10 +30,10 @@ $(VENV)/.done: dv/requirements.txt
 # Lint: each shipped build with both front ends
 lint:
 	mkdir -p $(RESULTS)
-	$(VERILATOR_LINT) -f $(FULL_F) && echo pass > $(RESULTS)/lint.verilator.full.status || echo fail > $(RESULTS)/lint.verilator.full.status
-	$(VERILATOR_LINT) -f $(REDUCED_F) && echo pass > $(RESULTS)/lint.verilator.reduced.status || echo fail > $(RESULTS)/lint.verilator.reduced.status
-	slang --top $(TOP) -Weverything -f $(FULL_F) && echo pass > $(RESULTS)/lint.slang.full.status || echo fail > $(RESULTS)/lint.slang.full.status
-	slang --top $(TOP) -Weverything -f $(REDUCED_F) && echo pass > $(RESULTS)/lint.slang.reduced.status || echo fail > $(RESULTS)/lint.slang.reduced.status
+	$(VERILATOR_LINT) -f $(FULL_F) -f $(SIM_F) && echo pass > $(RESULTS)/lint.verilator.full.status || echo fail > $(RESULTS)/lint.verilator.full.status
+	$(VERILATOR_LINT) -f $(REDUCED_F) -f $(SIM_F) && echo pass > $(RESULTS)/lint.verilator.reduced.status || echo fail > $(RESULTS)/lint.verilator.reduced.status
+	slang --top $(TOP) -Weverything -Werror -f $(FULL_F) -f $(SIM_F) && echo pass > $(RESULTS)/lint.slang.full.status || echo fail > $(RESULTS)/lint.slang.full.status
+	slang --top $(TOP) -Weverything -Werror -f $(REDUCED_F) -f $(SIM_F) && echo pass > $(RESULTS)/lint.slang.reduced.status || echo fail > $(RESULTS)/lint.slang.reduced.status
 
 # Elab: synthesis front end over the whole design, both builds
 elab:
