@@ -9,3 +9,5 @@ dv/check/ltm_handshake_check.sv
 dv/check/ltm_common_binds.sv
 dv/check/ltm_csr_check.sv
 dv/check/ltm_csr_bind.sv
+dv/check/ltm_dequeue_check.sv
+dv/check/ltm_dequeue_bind.sv

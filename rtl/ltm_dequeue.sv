@@ -1,4 +1,7 @@
-// Dequeue engine (placeholder: ports only)
+// Dequeue engine. Each port has a descriptor FIFO and a read address register
+// that hands one cell to egress in the port's calendar slot, against credit.
+// A separate maintenance walker frees the cells of flushed, drained and failed
+// packets, using the cell-link read port in cycles the ports leave free.
 module ltm_dequeue
   import ltm_pkg::*;
 (
@@ -21,25 +24,310 @@ module ltm_dequeue
            ltm_port_if.deq                         port,
            ltm_cfg_if.deq                          cfg
 );
-  assign egr_valid = '0;
-  assign egr_cell = '0;
-  assign egr_sop = 1'b0;
-  assign egr_eop = 1'b0;
-  assign egr_len = '0;
-  assign egr_tc = '0;
-  assign egr_ce = 1'b0;
-  assign egr_tag = '0;
-  assign slot.emit_valid = 1'b0;
-  assign slot.emit_port = '0;
-  assign cell_link.rd_valid = 1'b0;
-  assign cell_link.rd_cell = '0;
-  assign maint_rel.valid = 1'b0;
-  assign maint_rel.ptr = '0;
-  assign maint_rel.tag = '0;
-  assign maint_rel.charged = 1'b0;
-  assign chain.ready = 1'b1;
-  assign egress.committed = '{default: '0};
-  assign egress.drain = '0;
-  assign port.deq_idle = '1;
-  assign cfg.flush_done = '1;
+
+  // Descriptors per port FIFO, beside the packet in the read address register
+  localparam int unsigned DESC_DEPTH = 4;
+  // Work items of the maintenance walker
+  localparam int unsigned WORK_DEPTH = 8;
+  // Cycles from a sampled drain request to the done_valid of its pop, at most
+  localparam int unsigned DRAIN_LEAD = 4;
+  // Refused link reads after which the maintenance walker goes first
+  localparam int unsigned STARVE_LIMIT = 7;
+
+  localparam int unsigned COUNT_W = $clog2((DESC_DEPTH + 1) * MAX_PKT_CELLS + 1);
+  localparam int unsigned COMMIT_W = egress.COMMIT_W;
+  localparam int unsigned STARVE_W = $clog2(STARVE_LIMIT + 1);
+
+  // Popped descriptors
+  logic                     done_maint;
+  logic                     done_emit;
+  port_t                    done_port;
+  logic   [PKT_CELLS_W-1:0] done_cells;
+  tag_t                     done_tag;
+
+  // Port walkers
+  logic   [  NUM_PORTS-1:0] walker_push;
+  logic   [  NUM_PORTS-1:0] walker_ready;
+  logic   [  NUM_PORTS-1:0] walker_more;
+  cell_t                    walker_cell      [NUM_PORTS];
+  logic   [  NUM_PORTS-1:0] walker_sop;
+  logic   [      LEN_W-1:0] walker_len       [NUM_PORTS];
+  logic   [    CLASS_W-1:0] walker_tc        [NUM_PORTS];
+  logic   [  NUM_PORTS-1:0] walker_ce;
+  tag_t                     walker_tag       [NUM_PORTS];
+  logic   [PKT_CELLS_W-1:0] walker_cells_left[NUM_PORTS];
+  logic   [PKT_CELLS_W-1:0] walker_resv_left [NUM_PORTS];
+  logic   [  NUM_PORTS-1:0] walker_idle;
+  logic   [    COUNT_W-1:0] walker_committed [NUM_PORTS];
+
+  // Emission and the cell-link read port
+  logic   [  NUM_PORTS-1:0] emit;
+  logic                     port_read;
+  logic                     maint_want;
+  logic                     maint_grant;
+  logic                     maint_forced;
+  logic   [   STARVE_W-1:0] starve;
+  cell_t                    maint_cell;
+
+  // Hand-off of down ports, partial chains and the work queue
+  logic   [  NUM_PORTS-1:0] hand_req;
+  logic   [  NUM_PORTS-1:0] hand_off;
+  port_t                    hand_port;
+  logic                     chain_held;
+  cell_t                    chain_head;
+  logic   [PKT_CELLS_W-1:0] chain_cells;
+  tag_t                     chain_tag;
+  logic                     prefer_chain;
+  logic                     side_room;
+  logic                     take_chain;
+  logic                     take_hand;
+  logic                     work_push;
+  cell_t                    work_cell;
+  logic   [PKT_CELLS_W-1:0] work_cells;
+  logic   [PKT_CELLS_W-1:0] work_resv_cells;
+  tag_t                     work_tag;
+  logic                     work_charged;
+  logic                     work_tracked;
+  queue_t                   work_queue;
+  logic                     work_room;
+  logic                     drain_room;
+  logic   [ NUM_QUEUES-1:0] queue_busy;
+
+  // Flush state
+  logic   [ NUM_QUEUES-1:0] flush_pending;
+
+  // Popped descriptors
+  assign done_maint = queue.done_valid && (queue.done_tier == TIER_MAINT);
+  assign done_emit  = queue.done_valid && (queue.done_tier != TIER_MAINT);
+  assign done_port  = port_of_queue(queue.done_queue);
+  assign done_cells = cells_of_len(queue.done_desc.len);
+
+  always_comb begin
+    done_tag           = '0;
+    done_tag.mcast     = queue.done_desc.mcast;
+    done_tag.rcount_m1 = queue.done_desc.rcount_m1;
+    done_tag.src_port  = queue.done_desc.src_port;
+    done_tag.pri       = queue.done_desc.pri;
+  end
+
+  // Port walkers
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    assign walker_push[p] = done_emit && (done_port == port_t'(p));
+
+    ltm_port_walker #(
+        .DESC_DEPTH(DESC_DEPTH),
+        .COUNT_W   (COUNT_W)
+    ) u_walker (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .push           (walker_push[p]),
+        .push_head      (queue.done_desc.head),
+        .push_len       (queue.done_desc.len),
+        .push_cells     (done_cells),
+        .push_resv_cells(queue.done_desc.resv_cells),
+        .push_tc        (queue.done_queue[CLASS_W-1:0]),
+        .push_ce        (queue.done_desc.ce),
+        .push_tag       (done_tag),
+        .emit           (emit[p]),
+        .rd_next        (cell_link.rd_next),
+        .hand_off       (hand_off[p]),
+        .ready          (walker_ready[p]),
+        .more           (walker_more[p]),
+        .current_cell   (walker_cell[p]),
+        .sop            (walker_sop[p]),
+        .len            (walker_len[p]),
+        .tc             (walker_tc[p]),
+        .ce             (walker_ce[p]),
+        .tag            (walker_tag[p]),
+        .cells_left     (walker_cells_left[p]),
+        .resv_left      (walker_resv_left[p]),
+        .idle           (walker_idle[p]),
+        .committed      (walker_committed[p])
+    );
+
+    // Emission in the port's slot, against credit
+    assign emit[p] = slot.slot_valid && (slot.slot_port == port_t'(p)) && slot.credit_ok[p]
+        && port.up[p] && walker_ready[p] && !(walker_more[p] && maint_forced);
+
+    if (COUNT_W > COMMIT_W) begin : g_saturate
+      assign egress.committed[p] = (walker_committed[p] > COUNT_W'({COMMIT_W{1'b1}})) ?
+          '1 : COMMIT_W'(walker_committed[p]);
+    end else if (COUNT_W == COMMIT_W) begin : g_direct
+      assign egress.committed[p] = walker_committed[p];
+    end else begin : g_extend
+      assign egress.committed[p] = COMMIT_W'(walker_committed[p]);
+    end
+
+    assign hand_req[p] = walker_ready[p] && !port.up[p];
+  end
+
+  // Egress outputs
+  assign egr_valid = emit;
+  assign egr_cell = walker_cell[slot.slot_port];
+  assign egr_sop = walker_sop[slot.slot_port];
+  assign egr_eop = !walker_more[slot.slot_port];
+  assign egr_len = walker_len[slot.slot_port];
+  assign egr_tc = walker_tc[slot.slot_port];
+  assign egr_ce = walker_ce[slot.slot_port];
+  assign egr_tag = walker_tag[slot.slot_port];
+  assign slot.emit_valid = |emit;
+  assign slot.emit_port = slot.slot_port;
+
+  // Cell-link read port, ports first unless maintenance has waited too long.
+  // In a forced cycle a port whose cell needs a link read skips its slot, and
+  // a last cell still goes out.
+  assign port_read = |(emit & walker_more);
+  assign maint_forced = maint_want && (starve == STARVE_W'(STARVE_LIMIT));
+  assign maint_grant = maint_want && !port_read;
+  assign cell_link.rd_valid = port_read || maint_grant;
+  assign cell_link.rd_cell = port_read ? egr_cell : maint_cell;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      starve <= '0;
+    end else if (!maint_want || maint_grant) begin
+      starve <= '0;
+    end else if (!maint_forced) begin
+      starve <= starve + 1'b1;
+    end
+  end
+
+  // Partial chains, held one at a time
+  assign chain.ready = !chain_held;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      chain_held <= 1'b0;
+    end else if (chain.valid && chain.ready) begin
+      chain_held <= 1'b1;
+    end else if (take_chain) begin
+      chain_held <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (chain.valid && chain.ready) begin
+      chain_head  <= chain.head;
+      chain_cells <= chain.cells;
+      chain_tag   <= chain.tag;
+    end
+  end
+
+  // Lowest down port with a packet in its read address register
+  always_comb begin
+    hand_port = '0;
+    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+      if (hand_req[p]) begin
+        hand_port = port_t'(p);
+      end
+    end
+  end
+
+  // Work queue, maintenance pops first, then chains and hand-offs in turn.
+  // A maintenance pop cannot be held, so drain requests stop while fewer than
+  // DRAIN_LEAD + 1 entries are free.
+  assign side_room  = work_room && !done_maint;
+  assign take_chain = side_room && chain_held && (prefer_chain || (hand_req == '0));
+  assign take_hand  = side_room && (hand_req != '0) && !take_chain;
+  assign work_push  = done_maint || take_chain || take_hand;
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_hand
+    assign hand_off[p] = take_hand && (hand_port == port_t'(p));
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      prefer_chain <= 1'b0;
+    end else if (take_chain) begin
+      prefer_chain <= 1'b0;
+    end else if (take_hand) begin
+      prefer_chain <= 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (done_maint) begin
+      work_cell       = queue.done_desc.head;
+      work_cells      = done_cells;
+      work_resv_cells = queue.done_desc.resv_cells;
+      work_tag        = done_tag;
+      work_charged    = 1'b1;
+      work_tracked    = 1'b1;
+      work_queue      = queue.done_queue;
+    end else if (take_chain) begin
+      work_cell       = chain_head;
+      work_cells      = chain_cells;
+      work_resv_cells = '0;
+      work_tag        = chain_tag;
+      work_charged    = 1'b0;
+      work_tracked    = 1'b0;
+      work_queue      = '0;
+    end else begin
+      work_cell       = walker_cell[hand_port];
+      work_cells      = walker_cells_left[hand_port];
+      work_resv_cells = walker_resv_left[hand_port];
+      work_tag        = walker_tag[hand_port];
+      work_tag.resv   = 1'b0;
+      work_charged    = 1'b1;
+      work_tracked    = 1'b1;
+      work_queue      = {hand_port, walker_tc[hand_port]};
+    end
+  end
+
+  ltm_maint_walker #(
+      .WORK_DEPTH   (WORK_DEPTH),
+      .DRAIN_RESERVE(DRAIN_LEAD + 1)
+  ) u_maint_walker (
+      .clk            (clk),
+      .rst_n          (rst_n),
+      .push           (work_push),
+      .push_cell      (work_cell),
+      .push_cells     (work_cells),
+      .push_resv_cells(work_resv_cells),
+      .push_tag       (work_tag),
+      .push_charged   (work_charged),
+      .push_tracked   (work_tracked),
+      .push_queue     (work_queue),
+      .room           (work_room),
+      .drain_room     (drain_room),
+      .rd_want        (maint_want),
+      .rd_grant       (maint_grant),
+      .rd_cell        (maint_cell),
+      .rd_next        (cell_link.rd_next),
+      .maint_rel      (maint_rel),
+      .queue_busy     (queue_busy)
+  );
+
+  // Queue flush, pending until the queue is empty and its packets are freed
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    logic start;
+    logic maint_done;
+    logic finished;
+
+    assign start = cfg.flush_valid && (cfg.flush_queue == queue_t'(q));
+    assign maint_done = done_maint && (queue.done_queue == queue_t'(q));
+    assign finished = queue.empty[q] && !egress.inflight[q] && !queue_busy[q] && !maint_done;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        flush_pending[q] <= 1'b0;
+      end else if (start) begin
+        flush_pending[q] <= 1'b1;
+      end else if (finished) begin
+        flush_pending[q] <= 1'b0;
+      end
+    end
+
+    // Drain requests, head-of-queue aging joins here
+    assign egress.drain[q] = (flush_pending[q] || !port.up[q/NUM_CLASSES]) && drain_room;
+  end
+
+  assign cfg.flush_done = ~flush_pending;
+
+  // Idle reports for the drained status
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_idle
+    assign port.deq_idle[p] = walker_idle[p] && (queue_busy[p*NUM_CLASSES+:NUM_CLASSES] == '0)
+        && !(queue.done_valid && (done_port == port_t'(p)));
+  end
+
 endmodule

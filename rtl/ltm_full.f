@@ -22,3 +22,5 @@ rtl/ltm_dequeue.sv
 rtl/ltm_csr.sv
 rtl/ltm_top.sv
 rtl/ltm_csr_events.sv
+rtl/ltm_port_walker.sv
+rtl/ltm_maint_walker.sv
