@@ -11,7 +11,6 @@ package ltm_pkg;
 `endif
 
   localparam int unsigned CELL_W = $clog2(NUM_CELLS);
-  localparam int unsigned REPLICA_W = $clog2(NUM_REPLICAS);
   localparam int unsigned NODE_W = CELL_W + 1;
   localparam int unsigned NUM_NODES = NUM_CELLS + NUM_REPLICAS;
   localparam int unsigned OCC_W = CELL_W + 1;
@@ -27,7 +26,6 @@ package ltm_pkg;
   localparam int unsigned QUEUE_W = PORT_W + CLASS_W;
   localparam int unsigned NUM_GROUPS = NUM_PORTS * NUM_PRIS;
   localparam int unsigned GROUP_W = PORT_W + PRI_W;
-  localparam int unsigned MAX_LOSSLESS = 4;
 
   // Packets
   localparam int unsigned CELL_BYTES = 256;
@@ -36,7 +34,6 @@ package ltm_pkg;
   localparam int unsigned LEN_W = 14;
   localparam int unsigned MAX_PKT_CELLS = 36;
   localparam int unsigned PKT_CELLS_W = 6;
-  localparam int unsigned MAX_REPLICAS = 8;
   localparam int unsigned RCOUNT_W = 3;
   localparam int unsigned TS_W = 16;
 
@@ -94,7 +91,6 @@ package ltm_pkg;
     logic [TS_W-1:0]        timestamp;
   } desc_t;
 
-  localparam int unsigned DESC_W = $bits(desc_t);
 
   // Admission event pulses, one bit each
   typedef enum int unsigned {
@@ -120,15 +116,15 @@ package ltm_pkg;
 
   function automatic logic [NUM_PORTS-1:0] ports_of_mode(input breakout_e mode);
     case (mode)
-      MODE_2X100G: return NUM_PORTS'(8'h03);
-      MODE_4X50G:  return NUM_PORTS'(8'h0f);
-      MODE_8X25G:  return NUM_PORTS'(8'hff);
+      MODE_2X100G: return 8'h03;
+      MODE_4X50G:  return 8'h0f;
+      MODE_8X25G:  return 8'hff;
       default:     return '0;
     endcase
   endfunction
 
   function automatic port_t port_of_queue(input queue_t queue);
-    return queue[QUEUE_W-1-:PORT_W];
+    return port_t'(queue >> CLASS_W);
   endfunction
 
 endpackage

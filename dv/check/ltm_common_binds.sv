@@ -1,7 +1,6 @@
 // Checkers on the shared building blocks
 bind ltm_fifo ltm_fifo_check #(
-    .DEPTH(DEPTH),
-    .WIDTH(WIDTH)
+    .DEPTH(DEPTH)
 ) u_fifo_check (
     .clk  (clk),
     .rst_n(rst_n),

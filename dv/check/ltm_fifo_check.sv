@@ -1,7 +1,6 @@
 // Checker bound into every ltm_fifo
 module ltm_fifo_check #(
     parameter  int unsigned DEPTH   = 4,
-    parameter  int unsigned WIDTH   = 8,
     localparam int unsigned COUNT_W = $clog2(DEPTH + 1)
 ) (
     input logic               clk,

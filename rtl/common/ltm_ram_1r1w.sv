@@ -39,6 +39,7 @@ module ltm_ram_1r1w #(
   localparam int unsigned COLS = (WORD_W + M_WIDTH - 1) / M_WIDTH;
   localparam int unsigned ROW_W = (ROWS > 1) ? $clog2(ROWS) : 1;
   localparam int unsigned LINE_W = COLS * M_WIDTH;
+  localparam int unsigned WORD_ADDR_W = (WORDS > M_DEPTH) ? $clog2(WORDS) : M_ADDR_W;
 
   if (DEPTH * WIDTH <= FLOP_LIMIT) begin : g_flops
     logic [WIDTH-1:0] mem[DEPTH];
@@ -59,29 +60,33 @@ module ltm_ram_1r1w #(
       end
     end
   end else begin : g_macros
-    logic [ADDR_W-1:0] rd_word;
-    logic [ADDR_W-1:0] wr_word;
+    logic [WORD_ADDR_W-1:0] rd_word;
+    logic [WORD_ADDR_W-1:0] wr_word;
     logic [SLOT_W-1:0] rd_slot;
     logic [SLOT_W-1:0] wr_slot;
     logic [SLOT_W-1:0] read_slot;
-    logic [ ROW_W-1:0] rd_row;
-    logic [ ROW_W-1:0] wr_row;
-    logic [ ROW_W-1:0] read_row;
+    logic [ROW_W-1:0] rd_row;
+    logic [ROW_W-1:0] wr_row;
+    logic [ROW_W-1:0] read_row;
     logic [LINE_W-1:0] line_wdata;
     logic [LINE_W-1:0] line_wmask;
-    logic [LINE_W-1:0] row_rdata  [ROWS];
+    logic [LINE_W-1:0] row_rdata[ROWS];
     logic [WORD_W-1:0] read_word;
 
     if (PACK > 1) begin : g_packed
       assign rd_slot = SLOT_W'(rd_addr);
       assign wr_slot = SLOT_W'(wr_addr);
-      assign rd_word = rd_addr >> SLOT_W;
-      assign wr_word = wr_addr >> SLOT_W;
+      assign rd_word = WORD_ADDR_W'(rd_addr >> SLOT_W);
+      assign wr_word = WORD_ADDR_W'(wr_addr >> SLOT_W);
     end else begin : g_unpacked
       assign rd_slot = '0;
       assign wr_slot = '0;
-      assign rd_word = rd_addr;
-      assign wr_word = wr_addr;
+      always_comb begin
+        rd_word = '0;
+        wr_word = '0;
+        rd_word[ADDR_W-1:0] = rd_addr;
+        wr_word[ADDR_W-1:0] = wr_addr;
+      end
     end
 
     if (ROWS > 1) begin : g_row
@@ -111,14 +116,21 @@ module ltm_ram_1r1w #(
     end
 
     assign read_word = WORD_W'(row_rdata[read_row]);
-    assign rd_data   = read_word[read_slot*WIDTH+:WIDTH];
+    always_comb begin
+      rd_data = read_word[WIDTH-1:0];
+      for (int unsigned slot = 1; slot < PACK; slot++) begin
+        if (read_slot == SLOT_W'(slot)) begin
+          rd_data = read_word[slot*WIDTH+:WIDTH];
+        end
+      end
+    end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_rows
       logic row_rd_en;
       logic row_wr_en;
 
-      assign row_rd_en = rd_en && (rd_row == ROW_W'(r));
-      assign row_wr_en = wr_en && (wr_row == ROW_W'(r));
+      assign row_rd_en = rd_en && (rd_row == ROW_W'($unsigned(r)));
+      assign row_wr_en = wr_en && (wr_row == ROW_W'($unsigned(r)));
 
       for (genvar c = 0; c < COLS; c++) begin : g_cols
         logic [M_WIDTH-1:0] tile_rdata;
@@ -129,10 +141,10 @@ module ltm_ram_1r1w #(
             .rclk     (clk),
             .wclk     (clk),
             .ren_in   (row_rd_en),
-            .raddr_in (M_ADDR_W'(rd_word)),
+            .raddr_in (rd_word[M_ADDR_W-1:0]),
             .rdata_out(tile_rdata),
             .wen_in   (row_wr_en),
-            .waddr_in (M_ADDR_W'(wr_word)),
+            .waddr_in (wr_word[M_ADDR_W-1:0]),
             .wdata_in (line_wdata[c*M_WIDTH+:M_WIDTH]),
             .wmask_in (line_wmask[c*M_WIDTH+:M_WIDTH])
         );

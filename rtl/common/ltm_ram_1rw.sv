@@ -14,33 +14,18 @@ module ltm_ram_1rw #(
 );
 
   localparam int unsigned FLOP_LIMIT = 4096;
-  localparam int unsigned NUM_MACROS = 4;
-  localparam int unsigned MACRO_DEPTH[NUM_MACROS] = '{2048, 256, 128, 256};
-  localparam int unsigned MACRO_WIDTH[NUM_MACROS] = '{39, 34, 64, 256};
-
-  function automatic int unsigned tiles(input int unsigned index);
-    return ((DEPTH + MACRO_DEPTH[index] - 1) / MACRO_DEPTH[index])
-         * ((WIDTH + MACRO_WIDTH[index] - 1) / MACRO_WIDTH[index]);
-  endfunction
-
-  function automatic int unsigned pick_macro();
-    int unsigned best;
-    best = 0;
-    for (int unsigned index = 1; index < NUM_MACROS; index++) begin
-      if (tiles(
-              index
-          ) * MACRO_DEPTH[index] * MACRO_WIDTH[index] < tiles(
-              best
-          ) * MACRO_DEPTH[best] * MACRO_WIDTH[best]) begin
-        best = index;
-      end
-    end
-    return best;
-  endfunction
-
-  localparam int unsigned MACRO = pick_macro();
-  localparam int unsigned M_DEPTH = MACRO_DEPTH[MACRO];
-  localparam int unsigned M_WIDTH = MACRO_WIDTH[MACRO];
+  // Candidate macros: 2048x39, 256x34, 128x64 and 256x256
+  localparam int unsigned BITS_0 = ((DEPTH + 2047) / 2048) * ((WIDTH + 38) / 39) * 2048 * 39;
+  localparam int unsigned BITS_1 = ((DEPTH + 255) / 256) * ((WIDTH + 33) / 34) * 256 * 34;
+  localparam int unsigned BITS_2 = ((DEPTH + 127) / 128) * ((WIDTH + 63) / 64) * 128 * 64;
+  localparam int unsigned BITS_3 = ((DEPTH + 255) / 256) * ((WIDTH + 255) / 256) * 256 * 256;
+  localparam int unsigned BEST_01 = (BITS_1 < BITS_0) ? 1 : 0;
+  localparam int unsigned BITS_01 = (BITS_1 < BITS_0) ? BITS_1 : BITS_0;
+  localparam int unsigned BEST_23 = (BITS_3 < BITS_2) ? 3 : 2;
+  localparam int unsigned BITS_23 = (BITS_3 < BITS_2) ? BITS_3 : BITS_2;
+  localparam int unsigned MACRO = (BITS_23 < BITS_01) ? BEST_23 : BEST_01;
+  localparam int unsigned M_DEPTH = (MACRO == 0) ? 2048 : (MACRO == 2) ? 128 : 256;
+  localparam int unsigned M_WIDTH = (MACRO == 0) ? 39 : (MACRO == 1) ? 34 : (MACRO == 2) ? 64 : 256;
   localparam int unsigned M_ADDR_W = $clog2(M_DEPTH);
   localparam int unsigned ROWS = (DEPTH + M_DEPTH - 1) / M_DEPTH;
   localparam int unsigned COLS = (WIDTH + M_WIDTH - 1) / M_WIDTH;
@@ -84,7 +69,7 @@ module ltm_ram_1rw #(
     for (genvar r = 0; r < ROWS; r++) begin : g_rows
       logic row_en;
 
-      assign row_en = en && (row == ROW_W'(r));
+      assign row_en = en && (row == ROW_W'($unsigned(r)));
 
       for (genvar c = 0; c < COLS; c++) begin : g_cols
         logic [M_WIDTH-1:0] tile_wdata;
