@@ -11,3 +11,8 @@ dv/check/ltm_csr_check.sv
 dv/check/ltm_csr_bind.sv
 dv/check/ltm_dequeue_check.sv
 dv/check/ltm_dequeue_bind.sv
+dv/check/ltm_scheduler_check.sv
+dv/check/ltm_sched_dwrr_check.sv
+dv/check/ltm_scheduler_bind.sv
+dv/check/ltm_port_calendar_check.sv
+dv/check/ltm_port_calendar_bind.sv

@@ -24,3 +24,4 @@ rtl/ltm_top.sv
 rtl/ltm_csr_events.sv
 rtl/ltm_port_walker.sv
 rtl/ltm_maint_walker.sv
+rtl/ltm_sched_dwrr.sv

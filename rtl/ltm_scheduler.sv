@@ -1,4 +1,8 @@
-// Egress scheduler (placeholder: ports only)
+// Egress scheduler: one decision per cycle for the port owning the slot.
+// Stage 1 reads the state of the port's eight queues, stage 2 selects the tier and
+// the queue round robin, and stage 3 issues the pop. A queue is counted from the
+// append reports and our own pops, so a pick in stage 3 is seen by the next stage 1
+// of its port. DWRR picks are charged when their pop returns the packet length.
 module ltm_scheduler
   import ltm_pkg::*;
 (
@@ -11,9 +15,281 @@ module ltm_scheduler
           ltm_port_if.sched                               port,
           ltm_cfg_if.sched                                cfg
 );
-  assign queue.pop_valid = 1'b0;
-  assign queue.pop_queue = '0;
-  assign queue.pop_tier  = TIER_STRICT;
-  assign egress.inflight = '0;
-  assign port.sched_idle = '1;
+
+  localparam int unsigned PKTS_W = OCC_W;
+  localparam int unsigned COMMIT_W = egress.COMMIT_W;
+  localparam int unsigned LIMIT_W = COMMIT_W + 1;
+  localparam logic [CLASS_W-1:0] MAINT_GAP = '1;
+
+  typedef logic [NUM_CLASSES-1:0] class_vec_t;
+
+  // Pick-to-emission latency in slots of the port: two cycles to the pop, one to
+  // the returned descriptor and two more to its first cell, rounded up to whole
+  // slots, plus the slot in which the oldest committed cell leaves.
+  function automatic logic [LIMIT_W-1:0] pick_limit(input breakout_e mode);
+    case (mode)
+      MODE_2X100G: return LIMIT_W'(4);
+      MODE_4X50G:  return LIMIT_W'(3);
+      MODE_8X25G:  return LIMIT_W'(2);
+      default:     return LIMIT_W'(2);
+    endcase
+  endfunction
+
+  // First set bit of the vector at or after start, wrapping
+  function automatic logic [CLASS_W-1:0] round_robin(input class_vec_t vec,
+                                                     input logic [CLASS_W-1:0] start);
+    class_vec_t rotated;
+    logic [CLASS_W-1:0] offset;
+    logic found;
+
+    for (int unsigned i = 0; i < NUM_CLASSES; i++) begin
+      rotated[i] = vec[start+CLASS_W'(i)];
+    end
+    offset = '0;
+    found  = 1'b0;
+    for (int unsigned i = 0; i < NUM_CLASSES; i++) begin
+      if (rotated[i] && !found) begin
+        offset = CLASS_W'(i);
+        found  = 1'b1;
+      end
+    end
+    return start + offset;
+  endfunction
+
+  // Queue state
+  logic [PKTS_W-1:0] packets[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] pause_q;
+  logic [NUM_QUEUES-1:0] has_packet;
+  logic [NUM_QUEUES-1:0] one_packet;
+  logic [NUM_QUEUES-1:0] eligible;
+  logic [NUM_QUEUES-1:0] credit;
+
+  // Per-port pointers and maintenance spacing
+  logic [CLASS_W-1:0] dwrr_next[NUM_PORTS];
+  logic [CLASS_W-1:0] maint_next[NUM_PORTS];
+  logic [CLASS_W-1:0] since_maint[NUM_PORTS];
+
+  // Returned DWRR length
+  logic charge_valid;
+  queue_t charge_queue;
+  logic [LEN_W-1:0] charge_len;
+
+  // Stage 1
+  port_t s1_port;
+  class_vec_t s1_maint_vec;
+  class_vec_t s1_eligible;
+  class_vec_t s1_dwrr_vec;
+  logic s1_maint_due;
+  logic s1_limit_ok;
+  logic [1:0] s1_in_flight;
+
+  // Stage 2
+  logic s2_valid;
+  port_t s2_port;
+  class_vec_t s2_maint_vec;
+  class_vec_t s2_dwrr_vec;
+  logic s2_maint_due;
+  logic s2_dwrr_ok;
+  logic s2_take_maint;
+  logic s2_take_dwrr;
+  logic [CLASS_W-1:0] s2_class;
+
+  // Stage 3 (pop) and the cycle of its answer
+  logic s3_valid;
+  queue_t s3_queue;
+  tier_e s3_tier;
+  logic s4_valid;
+  queue_t s4_queue;
+  tier_e s4_tier;
+
+  // Received pause, registered at the input
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pause_q <= '0;
+    end else begin
+      pause_q <= rx_pause;
+    end
+  end
+
+  // Eligible for DWRR: backlogged, not paused, not draining, port up
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      logic queue_up;
+      queue_up = port.up[port_of_queue(queue_t'(q))];
+      eligible[q] = has_packet[q] && !pause_q[q] && !egress.drain[q] && queue_up;
+    end
+  end
+
+  // Packets not yet popped, per queue, with registered zero and one flags
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        packets[q] <= '0;
+      end
+      has_packet <= '0;
+      one_packet <= '0;
+    end else begin
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        logic [PKTS_W-1:0] next_packets;
+        next_packets = packets[q]
+                       + PKTS_W'(queue.app_valid && queue.app_queue == queue_t'(q))
+                       - PKTS_W'(s3_valid && s3_queue == queue_t'(q));
+        packets[q] <= next_packets;
+        has_packet[q] <= next_packets != '0;
+        one_packet[q] <= next_packets == PKTS_W'(1'b1);
+      end
+    end
+  end
+
+  // Returned lengths of DWRR picks, charged one cycle later
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      charge_valid <= 1'b0;
+      charge_queue <= '0;
+      charge_len   <= '0;
+    end else begin
+      charge_valid <= queue.done_valid && queue.done_tier == TIER_DWRR;
+      charge_queue <= queue.done_queue;
+      charge_len   <= queue.done_desc.len;
+    end
+  end
+
+  ltm_sched_dwrr u_dwrr (
+      .clk         (clk),
+      .rst_n       (rst_n),
+      .eligible    (eligible),
+      .empty       (~has_packet),
+      .weight      (cfg.dwrr_weight),
+      .quantum     (cfg.dwrr_quantum),
+      .charge_valid(charge_valid),
+      .charge_queue(charge_queue),
+      .charge_len  (charge_len),
+      .credit      (credit)
+  );
+
+  // Stage 1: state of the slot's queues
+  // The pop in stage 3 has not reached the packet count yet, so it is taken off here.
+  always_comb begin
+    class_vec_t avail;
+    class_vec_t with_credit;
+    logic pick_in_s2;
+    logic pick_in_s3;
+    logic pick_in_s4;
+    logic [LIMIT_W-1:0] s1_commit;
+
+    s1_port = slot.slot_port;
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      queue_t q;
+      q = {s1_port, CLASS_W'(c)};
+      avail[c] = has_packet[q] && !(s3_valid && s3_queue == q && one_packet[q]);
+      s1_maint_vec[c] = avail[c] && egress.drain[q];
+      s1_eligible[c] = avail[c] && !pause_q[q] && !egress.drain[q];
+      with_credit[c] = s1_eligible[c] && credit[q];
+    end
+
+    // Queues with credit first. When none has credit left we still pick an eligible
+    // queue, so the slot is not lost while the next sub-round's quanta land, and its
+    // length is charged as usual.
+    s1_dwrr_vec = (with_credit != '0) ? with_credit : s1_eligible;
+
+    s1_maint_due = !port.up[s1_port] || since_maint[s1_port] == MAINT_GAP;
+
+    // Picks of this port not yet counted in its committed cells
+    pick_in_s2 = s2_valid && s2_port == s1_port && s2_dwrr_ok;
+    pick_in_s3 = s3_valid && s3_tier == TIER_DWRR && port_of_queue(s3_queue) == s1_port;
+    pick_in_s4 = s4_valid && s4_tier == TIER_DWRR && port_of_queue(s4_queue) == s1_port;
+    s1_in_flight = 2'(pick_in_s2) + 2'(pick_in_s3) + 2'(pick_in_s4);
+    s1_commit = LIMIT_W'(egress.committed[s1_port]) + LIMIT_W'(s1_in_flight);
+    s1_limit_ok = s1_commit < pick_limit(cfg.mode);
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s2_valid     <= 1'b0;
+      s2_port      <= '0;
+      s2_maint_vec <= '0;
+      s2_dwrr_vec  <= '0;
+      s2_maint_due <= 1'b0;
+      s2_dwrr_ok   <= 1'b0;
+    end else begin
+      s2_valid     <= slot.slot_valid;
+      s2_port      <= s1_port;
+      s2_maint_vec <= s1_maint_vec;
+      s2_dwrr_vec  <= s1_dwrr_vec;
+      s2_maint_due <= s1_maint_due;
+      s2_dwrr_ok   <= slot.slot_valid && port.up[s1_port] && s1_limit_ok && s1_eligible != '0;
+    end
+  end
+
+  // Stage 2: tier select, then round robin within the tier
+  always_comb begin
+    s2_take_maint = s2_valid && s2_maint_due && s2_maint_vec != '0;
+    s2_take_dwrr  = s2_valid && !s2_take_maint && s2_dwrr_ok;
+    if (s2_take_maint) begin
+      s2_class = round_robin(s2_maint_vec, maint_next[s2_port]);
+    end else begin
+      s2_class = round_robin(s2_dwrr_vec, dwrr_next[s2_port]);
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        dwrr_next[p]   <= '0;
+        maint_next[p]  <= '0;
+        since_maint[p] <= MAINT_GAP;
+      end
+    end else if (s2_valid) begin
+      if (s2_take_dwrr) begin
+        dwrr_next[s2_port] <= s2_class + 1'b1;
+      end
+      if (s2_take_maint) begin
+        maint_next[s2_port]  <= s2_class + 1'b1;
+        since_maint[s2_port] <= '0;
+      end else if (since_maint[s2_port] != MAINT_GAP) begin
+        since_maint[s2_port] <= since_maint[s2_port] + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      s3_valid <= 1'b0;
+      s3_queue <= '0;
+      s3_tier  <= TIER_DWRR;
+      s4_valid <= 1'b0;
+      s4_queue <= '0;
+      s4_tier  <= TIER_DWRR;
+    end else begin
+      s3_valid <= s2_take_maint || s2_take_dwrr;
+      s3_queue <= {s2_port, s2_class};
+      s3_tier  <= s2_take_maint ? TIER_MAINT : TIER_DWRR;
+      s4_valid <= s3_valid;
+      s4_queue <= s3_queue;
+      s4_tier  <= s3_tier;
+    end
+  end
+
+  // Stage 3: pop request
+  assign queue.pop_valid = s3_valid;
+  assign queue.pop_queue = s3_queue;
+  assign queue.pop_tier  = s3_tier;
+
+  // In flight from the pop until the cycle of its answer, and busy ports
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      egress.inflight[q] = (s3_valid && s3_queue == queue_t'(q))
+                           || (s4_valid && s4_queue == queue_t'(q));
+    end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      logic busy_s2;
+      logic busy_s3;
+      logic busy_s4;
+      busy_s2 = s2_valid && s2_port == port_t'(p) && (s2_dwrr_ok || s2_take_maint);
+      busy_s3 = s3_valid && port_of_queue(s3_queue) == port_t'(p);
+      busy_s4 = s4_valid && port_of_queue(s4_queue) == port_t'(p);
+      port.sched_idle[p] = !(busy_s2 || busy_s3 || busy_s4);
+    end
+  end
+
 endmodule

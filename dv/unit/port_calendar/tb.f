@@ -1,0 +1,1 @@
+dv/unit/port_calendar/tb_port_calendar.sv

@@ -1,0 +1,816 @@
+// Egress scheduler against the testbench's own queue, egress and fair-share models
+module tb_scheduler;
+  import ltm_pkg::*;
+
+  localparam int unsigned HIST = 8;
+  localparam int unsigned HIST_W = 3;
+  localparam int unsigned PICK_LATENCY = 2;
+  localparam int unsigned ANSWER_LATENCY = 1;
+  localparam int unsigned EMIT_LATENCY = 2;
+  localparam int unsigned MIN_QUANTUM_BYTES = 18432;
+
+  typedef enum int unsigned {
+    FEED_NONE,
+    FEED_BACKLOG,
+    FEED_RANDOM
+  } feed_e;
+
+  typedef struct {
+    int unsigned cells;
+    int unsigned ready;
+  } entry_t;
+
+  logic                  clk = 1'b0;
+  logic                  rst_n = 1'b0;
+  logic [NUM_QUEUES-1:0] rx_pause = '0;
+
+  always #1 clk = ~clk;
+
+  ltm_slot_if slot ();
+  ltm_queue_if queue ();
+  ltm_egress_if egress ();
+  ltm_port_if port ();
+  ltm_cfg_if cfg ();
+
+  ltm_scheduler u_dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .rx_pause(rx_pause),
+      .slot    (slot.sched),
+      .queue   (queue.sched),
+      .egress  (egress.sched),
+      .port    (port.sched),
+      .cfg     (cfg.sched)
+  );
+
+  // Test settings, changed on the falling edge only
+  breakout_e                   mode;
+  logic                        running;
+  feed_e                       feed            [NUM_QUEUES];
+  int unsigned                 feed_len        [NUM_QUEUES];
+  int unsigned                 feed_depth      [NUM_QUEUES];
+  int unsigned                 feed_percent    [NUM_QUEUES];
+  int unsigned                 feed_cap        [NUM_QUEUES];
+  logic        [NUM_PORTS-1:0] stall;
+  int                          reset_append;
+
+  // Queue and egress models
+  int unsigned                 cycle;
+  int unsigned                 lens            [NUM_QUEUES] [        $];
+  int unsigned                 queued_cells    [NUM_QUEUES];
+  int unsigned                 waiting         [NUM_QUEUES];
+  int unsigned                 requests        [         $];
+  entry_t                      fifo            [ NUM_PORTS] [        $];
+  int unsigned                 last_pop        [NUM_QUEUES];
+  int unsigned                 slot_count      [ NUM_PORTS];
+  int unsigned                 last_maint_slot [ NUM_PORTS];
+  logic        [NUM_PORTS-1:0] maint_seen;
+
+  // History, indexed by cycle modulo HIST
+  logic                        hist_slot_valid [      HIST];
+  port_t                       hist_slot_port  [      HIST];
+  int unsigned                 hist_slot_index [      HIST];
+  int unsigned                 hist_committed  [      HIST] [NUM_PORTS];
+  logic        [NUM_PORTS-1:0] hist_dwrr_pop   [      HIST];
+
+  // Run lengths of input levels, in cycles up to the current one
+  int unsigned                 pause_run       [NUM_QUEUES];
+  int unsigned                 drain_run       [NUM_QUEUES];
+  int unsigned                 clear_run       [NUM_QUEUES];
+  int unsigned                 down_run        [ NUM_PORTS];
+
+  // Statistics
+  int unsigned                 pops            [NUM_QUEUES];
+  int unsigned                 maint_pops      [NUM_QUEUES];
+  int unsigned                 bytes           [NUM_QUEUES];
+  int unsigned                 appends         [NUM_QUEUES];
+  int unsigned                 drops           [NUM_QUEUES];
+  int unsigned                 emitted         [ NUM_PORTS];
+  int unsigned                 pop_cycles;
+  int unsigned                 emit_cycles;
+  int unsigned                 window_cycles;
+
+  // Values driven in the next cycle
+  logic                        next_done_valid;
+  queue_t                      next_done_queue;
+  tier_e                       next_done_tier;
+  int unsigned                 next_done_len;
+  logic                        next_app_valid;
+  queue_t                      next_app_queue;
+  logic                        next_slot_valid;
+  port_t                       next_slot_port;
+  int unsigned                 next_committed  [ NUM_PORTS];
+
+  function automatic int unsigned ports_in_mode(input breakout_e m);
+    case (m)
+      MODE_2X100G: return 2;
+      MODE_4X50G:  return 4;
+      MODE_8X25G:  return 8;
+      default:     return 8;
+    endcase
+  endfunction
+
+  function automatic int unsigned cells_in(input int unsigned len);
+    return (len + CELL_BYTES - 1) / CELL_BYTES;
+  endfunction
+
+  // Picks allowed per port: slots from a pick to the first slot its cell may leave
+  // in, plus the slot of the cell leaving now
+  function automatic int unsigned commit_limit(input breakout_e m);
+    int unsigned spacing;
+    int unsigned delay;
+    spacing = ports_in_mode(m);
+    delay   = PICK_LATENCY + ANSWER_LATENCY + EMIT_LATENCY;
+    return (delay + spacing - 1) / spacing + 1;
+  endfunction
+
+  task automatic fail(input string text);
+    $fatal(1, "FAIL cycle %0d: %s", cycle, text);
+  endtask
+
+  // Model reset, with the design
+  task automatic model_clear();
+    cycle = 0;
+    requests.delete();
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      lens[q].delete();
+      queued_cells[q] = 0;
+      waiting[q] = 0;
+      last_pop[q] = 0;
+      pause_run[q] = 0;
+      drain_run[q] = 0;
+      clear_run[q] = 0;
+    end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      fifo[p].delete();
+      slot_count[p] = 0;
+      last_maint_slot[p] = 0;
+      down_run[p] = 0;
+      next_committed[p] = 0;
+    end
+    maint_seen = '0;
+    for (int unsigned h = 0; h < HIST; h++) begin
+      hist_slot_valid[h] = 1'b0;
+      hist_slot_port[h]  = '0;
+      hist_slot_index[h] = 0;
+      hist_dwrr_pop[h]   = '0;
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        hist_committed[h][p] = 0;
+      end
+    end
+    next_done_valid = 1'b0;
+    next_done_queue = '0;
+    next_done_tier  = TIER_DWRR;
+    next_done_len   = 0;
+    next_app_valid  = 1'b0;
+    next_app_queue  = '0;
+    next_slot_valid = 1'b0;
+    next_slot_port  = '0;
+  endtask
+
+  task automatic clear_stats();
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      pops[q] = 0;
+      maint_pops[q] = 0;
+      bytes[q] = 0;
+      appends[q] = 0;
+      drops[q] = 0;
+    end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      emitted[p] = 0;
+    end
+    pop_cycles = 0;
+    emit_cycles = 0;
+    window_cycles = 0;
+  endtask
+
+  // Inputs seen in this cycle
+  function automatic logic [HIST_W-1:0] hist_at(input int unsigned at);
+    return HIST_W'(at % HIST);
+  endfunction
+
+  task automatic observe();
+    logic [HIST_W-1:0] h;
+    h = hist_at(cycle);
+    hist_slot_valid[h] = slot.slot_valid;
+    hist_slot_port[h] = slot.slot_port;
+    hist_dwrr_pop[h] = '0;
+    if (slot.slot_valid) begin
+      slot_count[slot.slot_port]++;
+      hist_slot_index[h] = slot_count[slot.slot_port];
+    end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      hist_committed[h][p] = int'(egress.committed[p]);
+      down_run[p] = port.up[p] ? 0 : down_run[p] + 1;
+      if (!port.up[p]) begin
+        maint_seen[p] = 1'b0;
+      end
+    end
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      pause_run[q] = rx_pause[q] ? pause_run[q] + 1 : 0;
+      drain_run[q] = egress.drain[q] ? drain_run[q] + 1 : 0;
+      clear_run[q] = egress.drain[q] ? 0 : clear_run[q] + 1;
+    end
+  endtask
+
+  // Pop request of this cycle against the queue model
+  task automatic check_pop();
+    queue_t q;
+    port_t p;
+    logic [HIST_W-1:0] h_slot;
+    int unsigned flight;
+    int unsigned len;
+
+    next_done_valid = 1'b0;
+    window_cycles++;
+    if (!queue.pop_valid) begin
+      return;
+    end
+    pop_cycles++;
+    q = queue.pop_queue;
+    p = port_of_queue(q);
+    if (lens[q].size() == 0) begin
+      fail($sformatf("pop of queue %0d, which holds no packet", q));
+    end
+    if (last_pop[q] != 0 && cycle < last_pop[q] + 2) begin
+      fail($sformatf("pops of queue %0d one cycle apart", q));
+    end
+    last_pop[q] = cycle;
+
+    h_slot = hist_at(cycle - PICK_LATENCY);
+    if (cycle < PICK_LATENCY || !hist_slot_valid[h_slot] || hist_slot_port[h_slot] != p) begin
+      fail($sformatf("pop of queue %0d outside a slot of port %0d", q, p));
+    end
+
+    if (queue.pop_tier == TIER_DWRR) begin
+      if (down_run[p] >= PICK_LATENCY + 1) begin
+        fail($sformatf("pick of queue %0d while port %0d is down", q, p));
+      end
+      if (pause_run[q] >= PICK_LATENCY + 2) begin
+        fail($sformatf("pick of paused queue %0d", q));
+      end
+      if (drain_run[q] >= PICK_LATENCY + 1) begin
+        fail($sformatf("pick of draining queue %0d", q));
+      end
+      // Committed cells at the slot plus picks not yet counted in them
+      flight = 0;
+      for (int unsigned back = 1; back <= PICK_LATENCY + ANSWER_LATENCY; back++) begin
+        if (hist_dwrr_pop[hist_at(cycle-back)][p]) begin
+          flight++;
+        end
+      end
+      if (hist_committed[h_slot][p] + flight >= commit_limit(mode)) begin
+        fail($sformatf(
+             "pick for port %0d with %0d committed and %0d in flight",
+             p,
+             hist_committed[h_slot][p],
+             flight
+             ));
+      end
+      hist_dwrr_pop[hist_at(cycle)][p] = 1'b1;
+    end else if (queue.pop_tier == TIER_MAINT) begin
+      if (clear_run[q] >= PICK_LATENCY + 1) begin
+        fail($sformatf("maintenance pop of queue %0d without drain", q));
+      end
+      if (down_run[p] == 0) begin
+        if (maint_seen[p] && hist_slot_index[h_slot] < last_maint_slot[p] + 8) begin
+          fail($sformatf(
+               "maintenance pops of up port %0d %0d slots apart",
+               p,
+               hist_slot_index[h_slot] - last_maint_slot[p]
+               ));
+        end
+        maint_seen[p] = 1'b1;
+      end
+      last_maint_slot[p] = hist_slot_index[h_slot];
+      maint_pops[q]++;
+    end else begin
+      fail($sformatf("pop of queue %0d with tier %0d", q, queue.pop_tier));
+    end
+
+    len = lens[q].pop_front();
+    queued_cells[q] -= cells_in(len);
+    pops[q]++;
+    bytes[q] += len;
+    next_done_valid = 1'b1;
+    next_done_queue = q;
+    next_done_tier  = queue.pop_tier;
+    next_done_len   = len;
+  endtask
+
+  // In flight: from the pop through the cycle of its answer
+  task automatic check_inflight();
+    logic [NUM_QUEUES-1:0] expect_inflight;
+    expect_inflight = '0;
+    if (queue.pop_valid) begin
+      expect_inflight[queue.pop_queue] = 1'b1;
+    end
+    if (queue.done_valid) begin
+      expect_inflight[queue.done_queue] = 1'b1;
+    end
+    if (egress.inflight !== expect_inflight) begin
+      fail($sformatf("inflight %h, expected %h", egress.inflight, expect_inflight));
+    end
+  endtask
+
+  // Descriptor FIFOs: one cell per slot of the port, first cell two cycles after done
+  task automatic egress_step();
+    port_t p;
+    logic  emit;
+    emit = 1'b0;
+    if (slot.slot_valid) begin
+      p = slot.slot_port;
+      if (!stall[p] && fifo[p].size() != 0 && fifo[p][0].ready <= cycle) begin
+        fifo[p][0].cells--;
+        if (fifo[p][0].cells == 0) begin
+          void'(fifo[p].pop_front());
+        end
+        emitted[p]++;
+        emit = 1'b1;
+      end
+    end
+    if (emit) begin
+      emit_cycles++;
+    end
+    if (queue.done_valid && queue.done_tier == TIER_DWRR) begin
+      entry_t entry;
+      entry.cells = cells_in(int'(queue.done_desc.len));
+      entry.ready = cycle + EMIT_LATENCY;
+      fifo[port_of_queue(queue.done_queue)].push_back(entry);
+    end
+    for (int unsigned pp = 0; pp < NUM_PORTS; pp++) begin
+      int unsigned total;
+      total = 0;
+      for (int unsigned i = 0; i < fifo[pp].size(); i++) begin
+        total += fifo[pp][i].cells;
+      end
+      next_committed[pp] = (total > 255) ? 255 : total;
+    end
+  endtask
+
+  // Appends, one per cycle, reported in the next cycle
+  task automatic feed_step();
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      case (feed[q])
+        FEED_BACKLOG: begin
+          if (lens[q].size() + waiting[q] < feed_depth[q]) begin
+            requests.push_back(q);
+            waiting[q]++;
+          end
+        end
+        FEED_RANDOM: begin
+          if (slot.slot_valid && slot.slot_port == port_of_queue(
+                  queue_t'(q)
+              ) && $urandom_range(
+                  99
+              ) < feed_percent[q]) begin
+            if (queued_cells[q] + (waiting[q] + 1) * cells_in(feed_len[q]) <= feed_cap[q]) begin
+              requests.push_back(q);
+              waiting[q]++;
+            end else begin
+              drops[q]++;
+            end
+          end
+        end
+        default: ;
+      endcase
+    end
+    next_app_valid = 1'b0;
+    if (requests.size() != 0) begin
+      int unsigned q;
+      q = requests.pop_front();
+      waiting[q]--;
+      lens[q].push_back(feed_len[q]);
+      queued_cells[q] += cells_in(feed_len[q]);
+      appends[q]++;
+      next_app_valid = 1'b1;
+      next_app_queue = queue_t'(q);
+    end
+  endtask
+
+  task automatic slot_step();
+    next_slot_valid = running;
+    if (running && slot.slot_valid && int'(slot.slot_port) + 1 < ports_in_mode(mode)) begin
+      next_slot_port = slot.slot_port + 1'b1;
+    end else begin
+      next_slot_port = '0;
+    end
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      model_clear();
+      if (reset_append >= 0) begin
+        requests.push_back(reset_append);
+        waiting[reset_append]++;
+        feed_step();
+      end
+    end else begin
+      observe();
+      check_inflight();
+      check_pop();
+      egress_step();
+      feed_step();
+      slot_step();
+      cycle++;
+    end
+    queue.done_valid <= next_done_valid;
+    queue.done_queue <= next_done_queue;
+    queue.done_tier <= next_done_tier;
+    queue.done_desc <= '0;
+    queue.done_desc.len <= LEN_W'(next_done_len);
+    queue.app_valid <= next_app_valid;
+    queue.app_queue <= next_app_queue;
+    slot.slot_valid <= next_slot_valid;
+    slot.slot_port <= next_slot_port;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      egress.committed[p] <= 8'(next_committed[p]);
+    end
+  end
+
+  // Weighted max-min fair shares of one port, demand as a fraction of the port
+  function automatic void fair_shares(input real weight[NUM_CLASSES],
+                                      input real demand[NUM_CLASSES],
+                                      output real share[NUM_CLASSES]);
+    logic [NUM_CLASSES-1:0] fixed;
+    real left;
+    logic changed;
+    fixed = '0;
+    left  = 1.0;
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      share[c] = 0.0;
+      if (demand[c] <= 0.0) begin
+        fixed[c] = 1'b1;
+      end
+    end
+    changed = 1'b1;
+    while (changed) begin
+      real total_weight;
+      changed = 1'b0;
+      total_weight = 0.0;
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        if (!fixed[c]) total_weight += weight[c];
+      end
+      for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+        if (!fixed[c] && demand[c] < left * weight[c] / total_weight) begin
+          share[c] = demand[c];
+          left -= demand[c];
+          fixed[c] = 1'b1;
+          changed  = 1'b1;
+        end
+      end
+      if (!changed) begin
+        for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+          if (!fixed[c]) share[c] = left * weight[c] / total_weight;
+        end
+      end
+    end
+  endfunction
+
+  // Test steps
+  task automatic start(input breakout_e m);
+    @(negedge clk);
+    rst_n = 1'b0;
+    running = 1'b0;
+    mode = m;
+    stall = '0;
+    rx_pause = '0;
+    reset_append = -1;
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      feed[q] = FEED_NONE;
+      feed_len[q] = CELL_BYTES;
+      feed_depth[q] = 0;
+      feed_percent[q] = 0;
+      feed_cap[q] = 0;
+      cfg.dwrr_weight[q] = '0;
+    end
+    cfg.mode = m;
+    cfg.dwrr_quantum = QUANTUM_W'(MIN_QUANTUM_BYTES);
+    port.up = '0;
+    egress.drain = '0;
+    clear_stats();
+    repeat (3) @(negedge clk);
+    rst_n   = 1'b1;
+    running = 1'b1;
+  endtask
+
+  task automatic run(input int unsigned cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic add_packets(input int unsigned q, input int unsigned count,
+                             input int unsigned len);
+    feed_len[q] = len;
+    for (int unsigned i = 0; i < count; i++) begin
+      requests.push_back(q);
+      waiting[q]++;
+    end
+  endtask
+
+  task automatic expect_count(input string what, input int unsigned got, input int unsigned want);
+    if (got != want) begin
+      fail($sformatf("%s: %0d, expected %0d", what, got, want));
+    end
+  endtask
+
+  task automatic wait_all_popped(input int unsigned limit);
+    for (int unsigned i = 0; i < limit; i++) begin
+      logic left;
+      @(negedge clk);
+      left = requests.size() != 0;
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        if (lens[q].size() != 0) left = 1'b1;
+      end
+      if (!left) begin
+        run(10);
+        return;
+      end
+    end
+  endtask
+
+  // Everything appended was popped exactly once
+  task automatic expect_all_popped();
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      expect_count($sformatf("pops of queue %0d", q), pops[q], appends[q]);
+      expect_count($sformatf("packets left in queue %0d", q), lens[q].size(), 0);
+    end
+  endtask
+
+  task automatic expect_shares(input string name, input int unsigned p,
+                               input real weight[NUM_CLASSES], input real demand[NUM_CLASSES]);
+    real         share [NUM_CLASSES];
+    int unsigned total;
+    fair_shares(weight, demand, share);
+    total = 0;
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      total += bytes[p*NUM_CLASSES+c];
+    end
+    if (total == 0) begin
+      fail($sformatf("%s: nothing sent", name));
+    end
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      real got;
+      got = real'(bytes[p*NUM_CLASSES+c]) / real'(total);
+      if (weight[c] > 0.0) begin
+        $display("%s: class %0d share %0.4f, expected %0.4f", name, c, got, share[c]);
+      end
+      if (got > share[c] + 0.02 || got < share[c] - 0.02) begin
+        fail($sformatf("%s: class %0d share %0.4f, expected %0.4f", name, c, got, share[c]));
+      end
+    end
+  endtask
+
+  // One packet is picked once, two more packets twice
+  task automatic test_single();
+    start(MODE_2X100G);
+    port.up = 8'h03;
+    add_packets(3, 1, 256);
+    add_packets(13, 1, 9216);
+    run(40);
+    expect_count("pops of a one-packet queue", pops[3], 1);
+    expect_count("pops of a one-packet queue on port 1", pops[13], 1);
+    add_packets(3, 2, 256);
+    run(40);
+    expect_count("pops after two more packets", pops[3], 3);
+    expect_all_popped();
+    $display("single packets: ok");
+  endtask
+
+  // Random appends to a few queues while they are being picked
+  task automatic test_random_appends();
+    int unsigned targets[6] = '{0, 1, 2, 8, 9, 15};
+    start(MODE_2X100G);
+    port.up = 8'h03;
+    for (int unsigned i = 0; i < 3000; i++) begin
+      @(negedge clk);
+      if ($urandom_range(99) < 12) begin
+        int unsigned q;
+        q = targets[$urandom_range(5)];
+        add_packets(q, $urandom_range(3) + 1, ($urandom_range(7) == 0) ? $urandom_range(
+                    MAX_PKT_BYTES - 1) + 1 : $urandom_range(CELL_BYTES - 1) + 1);
+      end
+      if ($urandom_range(99) < 2) begin
+        rx_pause[targets[$urandom_range(5)]] ^= 1'b1;
+      end
+    end
+    rx_pause = '0;
+    wait_all_popped(10000);
+    expect_all_popped();
+    $display("random appends: ok, %0d packets", pop_cycles);
+  endtask
+
+  // Maintenance pops: one in eight slots of an up port, every slot of a down port
+  task automatic test_maintenance();
+    start(MODE_2X100G);
+    port.up = 8'h01;
+    feed[0] = FEED_BACKLOG;
+    feed_depth[0] = 8;
+    egress.drain[2] = 1'b1;
+    egress.drain[15:8] = '1;
+    add_packets(2, 40, 512);
+    add_packets(9, 20, 256);
+    add_packets(12, 20, 256);
+    run(800);
+    expect_count("maintenance pops of the up port", maint_pops[2], 40);
+    expect_count("maintenance pops of the down port", maint_pops[9] + maint_pops[12], 40);
+    expect_count("picks of the down port", pops[9] + pops[12] - maint_pops[9] - maint_pops[12], 0);
+    if (pops[0] < 300) begin
+      fail($sformatf("only %0d picks beside the flush", pops[0]));
+    end
+    feed[0] = FEED_NONE;
+    run(100);
+
+    // One draining queue alone on the down port is popped in every slot
+    add_packets(11, 1, 256);
+    run(20);
+    add_packets(11, 3, 256);
+    run(20);
+    expect_count("maintenance pops of a lone draining queue", maint_pops[11], 4);
+    expect_all_popped();
+    $display("maintenance: ok");
+  endtask
+
+  // A down port is never picked, and a paused class never
+  task automatic test_down_and_pause();
+    start(MODE_4X50G);
+    port.up = 8'h0b;
+    add_packets(16, 30, 256);
+    feed[24] = FEED_BACKLOG;
+    feed_depth[24] = 8;
+    feed[25] = FEED_BACKLOG;
+    feed_depth[25] = 8;
+    rx_pause[25] = 1'b1;
+    run(400);
+    expect_count("pops of the down port", pops[16], 0);
+    expect_count("pops of the paused class", pops[25], 0);
+    rx_pause[25] = 1'b0;
+    run(800);
+    if (pops[25] < 10) begin
+      fail("paused class not picked after the pause");
+    end
+    egress.drain[23:16] = '1;
+    feed[24] = FEED_NONE;
+    feed[25] = FEED_NONE;
+    run(200);
+    expect_count("maintenance pops of the down port", maint_pops[16], 30);
+    expect_all_popped();
+    $display("down port and pause: ok");
+  endtask
+
+  // DR-12: with emission stalled a port stops at the commit limit, then runs without a bubble
+  task automatic test_commit_limit(input breakout_e m);
+    int unsigned ports;
+    int unsigned limit;
+    start(m);
+    ports   = ports_in_mode(m);
+    limit   = commit_limit(m);
+    port.up = 8'(ports_of_mode(m));
+    stall   = '1;
+    for (int unsigned p = 0; p < ports; p++) begin
+      feed[p*NUM_CLASSES] = FEED_BACKLOG;
+      feed_depth[p*NUM_CLASSES] = 16;
+    end
+    run(200);
+    for (int unsigned p = 0; p < ports; p++) begin
+      expect_count($sformatf("picks of stalled port %0d", p), pops[p*NUM_CLASSES], limit);
+      expect_count($sformatf("committed cells of stalled port %0d", p), next_committed[p], limit);
+    end
+    stall = '0;
+    run(200);
+    clear_stats();
+    run(2000);
+    expect_count("cycles with a pop", pop_cycles, window_cycles);
+    expect_count("cycles with an emitted cell", emit_cycles, window_cycles);
+    $display("commit limit %0d in %0d-port mode: ok", limit, ports);
+  endtask
+
+  // Back-to-back single-cell packets on every port: one pop and one cell every cycle
+  task automatic test_throughput(input breakout_e m);
+    int unsigned ports;
+    start(m);
+    ports = ports_in_mode(m);
+    for (int unsigned p = 0; p < ports; p++) begin
+      for (int unsigned c = 0; c < 2; c++) begin
+        feed[p*NUM_CLASSES+c*5] = FEED_BACKLOG;
+        feed_depth[p*NUM_CLASSES+c*5] = 12;
+        cfg.dwrr_weight[p*NUM_CLASSES+c*5] = WEIGHT_W'(c * 40);
+      end
+    end
+    run(300);
+    port.up = 8'(ports_of_mode(m));
+    run(300);
+    clear_stats();
+    run(20000);
+    expect_count("cycles with a pop", pop_cycles, window_cycles);
+    expect_count("cycles with an emitted cell", emit_cycles, window_cycles);
+    $display("throughput in %0d-port mode: ok, %0d pops in %0d cycles", ports, pop_cycles,
+             window_cycles);
+  endtask
+
+  // DWRR shares of backlogged queues
+  task automatic test_shares(input string name, input breakout_e m, input int unsigned p,
+                             input int unsigned weights[NUM_CLASSES],
+                             input int unsigned len[NUM_CLASSES], input int unsigned cycles);
+    real weight[NUM_CLASSES];
+    real demand[NUM_CLASSES];
+    start(m);
+    port.up = 8'(ports_of_mode(m));
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      weight[c] = real'(weights[c]);
+      demand[c] = (weights[c] != 0) ? 1.0 : 0.0;
+      if (weights[c] != 0) begin
+        feed[p*NUM_CLASSES+c] = FEED_BACKLOG;
+        feed_depth[p*NUM_CLASSES+c] = 12;
+        feed_len[p*NUM_CLASSES+c] = len[c];
+        cfg.dwrr_weight[p*NUM_CLASSES+c] = WEIGHT_W'(weights[c] - 1);
+      end
+    end
+    run(1000);
+    clear_stats();
+    run(cycles);
+    expect_shares(name, p, weight, demand);
+  endtask
+
+  // Queues that empty within a round: 75% offered each, admission holds each to 400 cells
+  task automatic test_subround();
+    real weight[NUM_CLASSES];
+    real demand[NUM_CLASSES];
+    start(MODE_2X100G);
+    port.up = 8'h03;
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      weight[c] = 0.0;
+      demand[c] = 0.0;
+    end
+    weight[0] = 128.0;
+    weight[1] = 64.0;
+    demand[0] = 0.75;
+    demand[1] = 0.75;
+    cfg.dwrr_weight[0] = WEIGHT_W'(127);
+    cfg.dwrr_weight[1] = WEIGHT_W'(63);
+    for (int unsigned q = 0; q < 2; q++) begin
+      feed[q] = FEED_RANDOM;
+      feed_percent[q] = 75;
+      feed_cap[q] = 400;
+    end
+    run(16000);
+    if (drops[0] == 0 || drops[1] == 0) begin
+      fail("admission limit never reached");
+    end
+    clear_stats();
+    run(30000);
+    expect_shares("75% offered each, 400 cells", 0, weight, demand);
+  endtask
+
+  // Reset in mid-traffic, then an append in the first cycle after it
+  task automatic test_reset();
+    start(MODE_2X100G);
+    port.up = 8'h03;
+    feed[0] = FEED_BACKLOG;
+    feed_depth[0] = 6;
+    feed[9] = FEED_BACKLOG;
+    feed_depth[9] = 6;
+    run(100);
+    rst_n   = 1'b0;
+    feed[0] = FEED_NONE;
+    feed[9] = FEED_NONE;
+    run(2);
+    clear_stats();
+    feed_len[4]  = 256;
+    reset_append = 4;
+    run(1);
+    reset_append = -1;
+    rst_n = 1'b1;
+    run(30);
+    expect_count("appends in the first cycle after reset", appends[4], 1);
+    expect_count("pops after reset", pops[4], 1);
+    expect_all_popped();
+    $display("reset in traffic: ok");
+  endtask
+
+  localparam int unsigned WEIGHTS_128_64[NUM_CLASSES] = '{128, 64, 0, 0, 0, 0, 0, 0};
+  localparam int unsigned WEIGHTS_3_1[NUM_CLASSES] = '{0, 3, 0, 0, 0, 0, 1, 0};
+  localparam int unsigned WEIGHTS_1_2_4_8[NUM_CLASSES] = '{1, 2, 4, 8, 0, 0, 0, 0};
+  localparam int unsigned LENS_CELL[NUM_CLASSES] = '{256, 256, 256, 256, 256, 256, 256, 256};
+  localparam int unsigned LENS_MIXED[NUM_CLASSES] = '{0, 1024, 0, 0, 0, 0, 300, 0};
+
+  initial begin
+    test_single();
+    test_random_appends();
+    test_maintenance();
+    test_down_and_pause();
+    test_reset();
+    test_commit_limit(MODE_2X100G);
+    test_commit_limit(MODE_4X50G);
+    test_commit_limit(MODE_8X25G);
+    test_throughput(MODE_2X100G);
+    test_throughput(MODE_4X50G);
+    test_throughput(MODE_8X25G);
+    test_shares("weights 128:64", MODE_2X100G, 0, WEIGHTS_128_64, LENS_CELL, 30000);
+    test_shares("weights 3:1, 1024 and 300 bytes", MODE_4X50G, 2, WEIGHTS_3_1, LENS_MIXED, 60000);
+    test_shares("weights 1:2:4:8", MODE_2X100G, 1, WEIGHTS_1_2_4_8, LENS_CELL, 30000);
+    test_subround();
+    $display("PASS tb_scheduler");
+    $finish;
+  end
+
+endmodule
