@@ -16,3 +16,7 @@ dv/check/ltm_sched_dwrr_check.sv
 dv/check/ltm_scheduler_bind.sv
 dv/check/ltm_port_calendar_check.sv
 dv/check/ltm_port_calendar_bind.sv
+dv/check/ltm_admission_check.sv
+dv/check/ltm_adm_decide_check.sv
+dv/check/ltm_adm_counters_check.sv
+dv/check/ltm_admission_bind.sv

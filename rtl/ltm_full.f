@@ -25,3 +25,5 @@ rtl/ltm_csr_events.sv
 rtl/ltm_port_walker.sv
 rtl/ltm_maint_walker.sv
 rtl/ltm_sched_dwrr.sv
+rtl/ltm_adm_counters.sv
+rtl/ltm_adm_decide.sv

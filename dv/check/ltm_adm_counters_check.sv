@@ -1,0 +1,84 @@
+// Admission counters: no decrement is larger than its count, no count beyond the buffer
+module ltm_adm_counters_check
+  import ltm_pkg::*;
+(
+    input logic                     clk,
+    input logic                     rst_n,
+    input logic                     commit,
+    input logic                     reverse_valid,
+    input queue_t                   reverse_queue,
+    input logic   [    GROUP_W-1:0] reverse_group,
+    input logic   [PKT_CELLS_W-1:0] reverse_cells,
+    input logic   [PKT_CELLS_W-1:0] reverse_resv,
+    input logic   [PKT_CELLS_W-1:0] reverse_over,
+    input logic                     pop_valid,
+    input queue_t                   pop_queue,
+    input logic   [PKT_CELLS_W-1:0] pop_cells,
+    input logic                     lane_valid   [         2],
+    input logic   [    GROUP_W-1:0] lane_group   [         2],
+    input logic                     lane_resv    [         2],
+    input occ_t                     q_resv       [NUM_QUEUES],
+    input occ_t                     q_shared     [NUM_QUEUES],
+    input occ_t                     g_resv       [NUM_GROUPS],
+    input occ_t                     g_shared     [NUM_GROUPS],
+    input occ_t                     g_headroom   [NUM_GROUPS]
+);
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  logic reverse_on;
+  int   queue_sub   [NUM_QUEUES];
+  int   group_resv  [NUM_GROUPS];
+  int   group_over  [NUM_GROUPS];
+  logic queue_short;
+  logic group_short;
+  logic over_size;
+
+  assign reverse_on = commit && reverse_valid;
+
+  // Subtractions of this cycle per entry, summed over every source
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) queue_sub[q] = 0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      group_resv[g] = 0;
+      group_over[g] = 0;
+    end
+    if (reverse_on) begin
+      queue_sub[reverse_queue] += int'(reverse_cells);
+      group_resv[reverse_group] += int'(reverse_resv);
+      group_over[reverse_group] += int'(reverse_over);
+    end
+    if (pop_valid) queue_sub[pop_queue] += int'(pop_cells);
+    for (int unsigned l = 0; l < 2; l++) begin
+      if (lane_valid[l] && lane_resv[l]) group_resv[lane_group[l]] += 1;
+      if (lane_valid[l] && !lane_resv[l]) group_over[lane_group[l]] += 1;
+    end
+  end
+
+  always_comb begin
+    queue_short = 1'b0;
+    group_short = 1'b0;
+    over_size   = 1'b0;
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      if (queue_sub[q] > int'(q_resv[q]) + int'(q_shared[q])) queue_short = 1'b1;
+      if (int'(q_resv[q]) + int'(q_shared[q]) > int'(NUM_CELLS)) over_size = 1'b1;
+    end
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      if (group_resv[g] > int'(g_resv[g])) group_short = 1'b1;
+      if (group_over[g] > int'(g_headroom[g]) + int'(g_shared[g])) group_short = 1'b1;
+      if (int'(g_resv[g]) + int'(g_shared[g]) + int'(g_headroom[g]) > int'(NUM_CELLS))
+        over_size = 1'b1;
+    end
+  end
+
+  a_queue_no_underflow :
+  assert property (!queue_short);
+
+  a_group_no_underflow :
+  assert property (!group_short);
+
+  a_within_buffer :
+  assert property (!over_size);
+
+endmodule

@@ -1,0 +1,58 @@
+// Admission decision stage: every charged packet is appended or reversed exactly once
+module ltm_adm_decide_check
+  import ltm_pkg::*;
+(
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   commit,
+    input logic                   beat_sop,
+    input logic                   open,
+    input logic                   admitted,
+    input logic                   charge_valid,
+    input logic                   reverse_valid,
+    input logic                   append,
+    input logic                   link_write,
+    input logic [PKT_CELLS_W-1:0] beats_next,
+    input logic [PKT_CELLS_W-1:0] rec_cells,
+    input logic [PKT_CELLS_W-1:0] charge_over,
+    input logic [PKT_CELLS_W-1:0] charge_resv,
+    input logic [PKT_CELLS_W-1:0] beat_cells
+);
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Charged packets not yet appended or reversed
+  logic [1:0] outstanding;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      outstanding <= '0;
+    end else if (commit) begin
+      outstanding <= outstanding + 2'(charge_valid) - 2'(append) - 2'(reverse_valid);
+    end
+  end
+
+  a_outstanding_is_open :
+  assert property (outstanding == 2'(open && admitted));
+
+  a_append_charged :
+  assert property (commit && append |-> charge_valid || (open && admitted && !beat_sop));
+
+  a_reverse_open :
+  assert property (commit && reverse_valid |-> open && admitted);
+
+  // A packet that completes is never the one reversed
+  a_complete_not_reversed :
+  assert property (commit && append && !beat_sop |-> !reverse_valid);
+
+  a_append_count :
+  assert property (commit && append && !beat_sop |-> beats_next == rec_cells);
+
+  a_link_admitted :
+  assert property (commit && link_write |-> open && admitted && !beat_sop);
+
+  a_charge_whole :
+  assert property (commit && charge_valid |-> charge_resv + charge_over == beat_cells);
+
+endmodule

@@ -1,0 +1,68 @@
+// Checkers bound into admission and its stages
+bind ltm_admission ltm_admission_check u_admission_check (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .init_done   (cfg.init_done),
+    .enq_valid   (enq_valid),
+    .enq_ready   (enq_ready),
+    .enq_cell    (enq_cell),
+    .enq_sop     (enq_sop),
+    .enq_eop     (enq_eop),
+    .drop_valid  (drop_rel.valid),
+    .drop_ready  (drop_rel.ready),
+    .drop_ptr    (drop_rel.ptr),
+    .drop_tag    (drop_rel.tag),
+    .drop_charged(drop_rel.charged),
+    .chain_valid (chain.valid),
+    .chain_ready (chain.ready),
+    .chain_head  (chain.head),
+    .chain_cells (chain.cells),
+    .chain_tag   (chain.tag),
+    .link_valid  (link.link_valid),
+    .link_cell   (link.link_cell),
+    .link_next   (link.link_next),
+    .app_valid   (link.app_valid),
+    .app_node    (link.app_node),
+    .app_desc    (link.app_desc)
+);
+
+bind ltm_adm_decide ltm_adm_decide_check u_decide_check (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .commit       (commit),
+    .beat_sop     (beat_sop),
+    .open         (open),
+    .admitted     (admitted),
+    .charge_valid (charge_valid),
+    .reverse_valid(reverse_valid),
+    .append       (append),
+    .link_write   (more_admitted),
+    .beats_next   (beats_next),
+    .rec_cells    (rec_cells),
+    .charge_over  (charge_over),
+    .charge_resv  (charge_resv),
+    .beat_cells   (beat_cells)
+);
+
+bind ltm_adm_counters ltm_adm_counters_check u_counters_check (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .commit       (commit),
+    .reverse_valid(reverse_valid),
+    .reverse_queue(reverse_queue),
+    .reverse_group(reverse_group),
+    .reverse_cells(reverse_cells),
+    .reverse_resv (reverse_resv),
+    .reverse_over (reverse_over),
+    .pop_valid    (pop_valid),
+    .pop_queue    (pop_queue),
+    .pop_cells    (pop_cells),
+    .lane_valid   (lane_valid),
+    .lane_group   (lane_group),
+    .lane_resv    (lane_resv),
+    .q_resv       (q_resv),
+    .q_shared     (q_shared),
+    .g_resv       (g_resv),
+    .g_shared     (g_shared),
+    .g_headroom   (g_headroom)
+);

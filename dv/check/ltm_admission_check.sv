@@ -1,0 +1,99 @@
+// Admission ports: enqueue, release and chain handshakes, link and append contents
+module ltm_admission_check
+  import ltm_pkg::*;
+(
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic                    init_done,
+    input logic                    enq_valid,
+    input logic                    enq_ready,
+    input cell_t                   enq_cell,
+    input logic                    enq_sop,
+    input logic                    enq_eop,
+    input logic                    drop_valid,
+    input logic                    drop_ready,
+    input cell_t                   drop_ptr,
+    input tag_t                    drop_tag,
+    input logic                    drop_charged,
+    input logic                    chain_valid,
+    input logic                    chain_ready,
+    input cell_t                   chain_head,
+    input logic  [PKT_CELLS_W-1:0] chain_cells,
+    input tag_t                    chain_tag,
+    input logic                    link_valid,
+    input cell_t                   link_cell,
+    input cell_t                   link_next,
+    input logic                    app_valid,
+    input node_t                   app_node,
+    input desc_t                   app_desc
+);
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  // Handshakes
+  ltm_handshake_check #(
+      .WIDTH(CELL_W + 2)
+  ) u_enq_check (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(enq_valid),
+      .ready(enq_ready),
+      .data ({enq_cell, enq_sop, enq_eop})
+  );
+
+  ltm_handshake_check #(
+      .WIDTH(CELL_W + TAG_W + 1)
+  ) u_drop_check (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(drop_valid),
+      .ready(drop_ready),
+      .data ({drop_ptr, drop_tag, drop_charged})
+  );
+
+  ltm_handshake_check #(
+      .WIDTH(CELL_W + PKT_CELLS_W + TAG_W)
+  ) u_chain_check (
+      .clk  (clk),
+      .rst_n(rst_n),
+      .valid(chain_valid),
+      .ready(chain_ready),
+      .data ({chain_head, chain_cells, chain_tag})
+  );
+
+  // Enqueue stays closed until the cell pool is initialised
+  a_closed_before_init :
+  assert property (!init_done |-> !enq_ready);
+
+  // Drops and partial chains never carry a charge
+  a_drop_uncharged :
+  assert property (drop_valid |-> !drop_charged && !drop_tag.mcast && !drop_tag.resv);
+
+  a_chain_size :
+  assert property (chain_valid |-> chain_cells != '0 && chain_cells <= PKT_CELLS_W'(MAX_PKT_CELLS));
+
+  // Link writes and appends
+  a_link_known :
+  assert property (!$isunknown(link_valid) && !$isunknown(app_valid));
+
+  a_link_data_known :
+  assert property (link_valid |-> !$isunknown({link_cell, link_next}));
+
+  a_link_no_loop :
+  assert property (link_valid |-> link_cell != link_next);
+
+  a_app_data_known :
+  assert property (app_valid |-> !$isunknown({app_node, app_desc}));
+
+  a_app_unicast :
+  assert property (app_valid |-> app_node == {1'b0, app_desc.head} && !app_desc.mcast &&
+                   app_desc.rcount_m1 == '0 && !app_desc.ce);
+
+  a_app_len :
+  assert property (app_valid |-> app_desc.len != '0 && app_desc.len <= LEN_W'(MAX_PKT_BYTES));
+
+  a_app_resv :
+  assert property (app_valid |-> app_desc.resv_cells <= cells_of_len(app_desc.len));
+
+endmodule
