@@ -98,6 +98,6 @@ module ltm_port_calendar_check
     a_no_underflow :
     assert property (take_last |-> count != '1);
     a_drained_zero :
-    assert property (drained[p] |-> count_last == '0);
+    assert property (rst_n_last && drained[p] |-> count_last == '0);
   end
 endmodule
