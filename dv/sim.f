@@ -20,3 +20,7 @@ dv/check/ltm_admission_check.sv
 dv/check/ltm_adm_decide_check.sv
 dv/check/ltm_adm_counters_check.sv
 dv/check/ltm_admission_bind.sv
+dv/check/ltm_cell_pool_check.sv
+dv/check/ltm_free_list_check.sv
+dv/check/ltm_release_count_check.sv
+dv/check/ltm_cell_pool_bind.sv

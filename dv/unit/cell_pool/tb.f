@@ -1,0 +1,1 @@
+dv/unit/cell_pool/tb_cell_pool.sv
