@@ -24,3 +24,5 @@ dv/check/ltm_cell_pool_check.sv
 dv/check/ltm_free_list_check.sv
 dv/check/ltm_release_count_check.sv
 dv/check/ltm_cell_pool_bind.sv
+dv/check/ltm_queue_link_check.sv
+dv/check/ltm_queue_link_bind.sv

@@ -29,3 +29,4 @@ rtl/ltm_adm_counters.sv
 rtl/ltm_adm_decide.sv
 rtl/ltm_free_list.sv
 rtl/ltm_release_count.sv
+rtl/ltm_cell_link.sv

@@ -1,0 +1,1 @@
+dv/unit/queue_link/tb_queue_link.sv
