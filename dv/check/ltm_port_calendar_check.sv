@@ -38,7 +38,6 @@ module ltm_port_calendar_check
   port_t                     wrap_port_last;
   breakout_e                 mode_last;
   logic      [NUM_PORTS-1:0] up_expect;
-  logic      [NUM_PORTS-1:0] emit_last;
 
   always_ff @(posedge clk) begin
     rst_n_last      <= rst_n;
@@ -47,9 +46,6 @@ module ltm_port_calendar_check
     wrap_port_last  <= last_port(active_mode);
     mode_last       <= active_mode;
     up_expect       <= port_enable & ports_of_mode(active_mode);
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      emit_last[p] <= emit_valid && emit_port == port_t'(p);
-    end
   end
 
   // Slot sequence

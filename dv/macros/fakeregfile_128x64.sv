@@ -21,12 +21,10 @@ module fakeregfile_128x64 (
 
   always_ff @(posedge rclk) begin
     if (ren_in) begin
-      for (int unsigned bit_index = 0; bit_index < 64; bit_index++) begin
-        if (wen_in && waddr_in == raddr_in && wmask_in[bit_index]) begin
-          rdata_out[bit_index] <= 1'bx;
-        end else begin
-          rdata_out[bit_index] <= mem[raddr_in][bit_index];
-        end
+      if (wen_in && waddr_in == raddr_in) begin
+        rdata_out <= (mem[raddr_in] & ~wmask_in) | ({64{1'bx}} & wmask_in);
+      end else begin
+        rdata_out <= mem[raddr_in];
       end
     end
   end

@@ -70,7 +70,7 @@ module ltm_ram_1r1w #(
     logic [ROW_W-1:0] read_row;
     logic [LINE_W-1:0] line_wdata;
     logic [LINE_W-1:0] line_wmask;
-    logic [LINE_W-1:0] row_rdata[ROWS];
+    logic [LINE_W-1:0] row_rdata[2**ROW_W];
     logic [WORD_W-1:0] read_word;
 
     if (PACK > 1) begin : g_packed
@@ -123,6 +123,11 @@ module ltm_ram_1r1w #(
           rd_data = read_word[slot*WIDTH+:WIDTH];
         end
       end
+    end
+
+    // Row numbers past the last row are never addressed
+    for (genvar r = ROWS; r < 2 ** ROW_W; r++) begin : g_spare_rows
+      assign row_rdata[r] = '0;
     end
 
     for (genvar r = 0; r < ROWS; r++) begin : g_rows
