@@ -1,0 +1,125 @@
+Design review
+=============
+
+The plan was reviewed before any RTL by reviewers who saw only the requirements and the plan, and a second time later by reading the plan against the requirements. Each finding below has the failing case, its severity, the fix now in the design (or why there is none) and the test or run that covers it. A finding whose part is not built yet says so.
+
+First review
+------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A lossless group alternates between a queue under its minimum, which drains, and a paused queue. Releases of the reserved cells came off the group's shared count, so shared stayed near zero while the paused queue grew, XOFF never fired and the buffer ran dry.
+     - high
+     - The descriptor records the cells charged as reserved, the dequeue engine tags exactly those cells, and a tagged release comes off reserved. Multicast ingress charges are always shared.
+     - Tagging and the departure rule are built. Reserved charging needs the thresholds, not built yet, so no test sets ``resv`` yet.
+   * - DR-2
+     - A multicast release reaching its count, a unicast release and a dropped beat free three cells in one cycle into a free list that takes two. A pointer is lost.
+     - high
+     - Unicast releases pass a delay line as long as the release-count pipeline, so each release port frees at most one cell per cycle.
+     - ``unit.cell_pool`` (DR-2 directed case)
+   * - DR-3
+     - In 2x100G the scheduler picks an aged head. Before the pop lands, the maintenance popper also sees the aged head and pops, removing the next, good packet.
+     - high
+     - Aging acts only on a queue with no pops in flight.
+     - Aging is not built yet. The in-flight state it will use is built.
+   * - DR-4
+     - Maintenance took one slot in four and walked flushed jumbos in the port's own emission slots, so a line-rate class on the same port fell to about 10% during a flush.
+     - medium
+     - A separate maintenance walker uses only cycles the port walkers and drops leave free, with a one-in-eight guaranteed share. Maintenance pops take at most one slot in eight of a port that is up.
+     - ``top.test_flush``
+   * - DR-5
+     - A multicast packet to eight ports with one replica admitted needs eight counter updates in one cycle, more than the counter RAM's one read-modify-write.
+     - medium
+     - Per-queue delta registers folded into the counter RAM round robin.
+     - The per-queue counters are not built yet.
+   * - DR-6
+     - A 36-cell packet is charged, then ends after two beats. Only two cells were uncharged, so counters drift up by 34 cells per error.
+     - high
+     - The charge record rides with the packet, and a failure reverses the whole charge in one step and hands the linked cells to the maintenance walker uncharged.
+     - ``top.test_stream_errors``
+   * - DR-7
+     - A replica appended to a port after its one-shot flush is never released. A port with queued packets is disabled and moved out of the breakout mode, so its flush never ends.
+     - high
+     - Port down is a state with its flush armed while the port is disabled. A drained status gates re-enable and mode changes with ``pslverr``.
+     - ``top.test_port_down``
+   * - DR-8
+     - The block alone is reset in mid-traffic. The egress side returns a pre-reset address in the first cycle after reset, and it enters the free list while the never-used counter hands it out again.
+     - high
+     - Releases and credits are ignored until ``init_done``. The specification requires the ingress side to drop held pointers and the egress side to discard its entries on a reset of the block.
+     - ``unit.cell_pool`` (DR-8 directed case), ``top.test_reset``
+   * - DR-9
+     - Credits reset at port down either overflow with the egress side's discard pulses or deadlock a port at zero.
+     - high
+     - Credits are never reset. The egress side returns one credit per discarded entry, and drained requires credits back at depth.
+     - ``unit.port_calendar``, ``top.test_port_down``
+   * - DR-10
+     - A jumbo that crosses the shared limit goes to headroom while shared stays below the limit, so XOFF never fires. A lossy group draining raises the limit and sends XON while lossless headroom is still full.
+     - high
+     - XOFF holds while headroom is above zero or shared is at or over the limit. XON needs headroom at zero.
+     - The PFC generator is not built yet.
+   * - DR-11
+     - Charging every length to both the guarantee and the deficit gives 12.5/12.5 Gb/s instead of 17.5/7.5 for a guaranteed queue.
+     - high
+     - Each pick carries its tier and the returned length is charged by tier. A minimum DWRR quantum bounds the late-charging error.
+     - Tier tags and DWRR charging are built and covered by ``unit.scheduler``. The guaranteed tier is not built yet.
+   * - DR-12
+     - The descriptor FIFO room was counted in packets, so two or three jumbos still left after a pause.
+     - medium
+     - A pick is allowed only while the port's committed cells are fewer than the pick-to-emission latency in slots.
+     - ``unit.scheduler``, ``top.test_pause``
+   * - DR-13
+     - At 10 km a 25G source needs about 3,800 cells of headroom with 64-byte frames, so 7:1 incast needs more than the buffer.
+     - medium
+     - None, a capacity limit. The specification tabulates the covered cable length per frame size and number of lossless groups.
+     - The incast test needs the PFC generator, not built yet.
+
+Second review
+-------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - SR-1
+     - With a small alpha the shared limit of an empty pool can be below the hysteresis (31 cells against 36), so XON needs a negative occupancy and an empty group stays paused for ever.
+     - high
+     - The shared limit asserts XOFF only while shared occupancy is non-zero, and XON is sent when headroom is zero and shared is zero or below the limit minus the hysteresis. Rule stated in the specification.
+     - The PFC generator is not built yet. The case is in the test plan.
+   * - SR-2
+     - Reversing a failed packet's recorded charge field by field underflows a counter that departures reclassified while the packet arrived (headroom 16 - 36).
+     - high
+     - The reversal is by cell total with the departure rules: queue shared before reserved, group reserved by the record and the rest headroom first, then shared.
+     - ``top.test_review_cases``, with concurrent releases and pops. The headroom form needs the thresholds, not built yet.
+   * - SR-3
+     - Lossless multicast to eight ports uses up the replica ids with few cells occupied, so packets are dropped with no pause sent.
+     - high
+     - Replica ids are accounted per lossless group like cells, with an XOFF limit and reserved ids for the round trip. Rule stated in the specification.
+     - Multicast is not built yet. The case is in the test plan.
+   * - SR-4
+     - Lossy broadcast needs more append cycles than exist, stalls ``enq_ready`` for all sources, and lossless packets pile up before admission, where no pause covers them.
+     - high
+     - Replicas are appended from a bounded side FIFO in spare cycles. When it fills, lossy multicast is dropped and lossless multicast asserts XOFF early. Rule stated in the specification.
+     - Multicast is not built yet. The case is in the test plan.
+   * - SR-5
+     - With the minimum quantum, DWRR turns are larger than a queue can hold. Queues of weights 128 and 64 offered 75% each empty during their turns and each gets 50%.
+     - high
+     - The round is split into 128 sub-rounds of at most one quantum per queue, a queue's weight spread evenly over them, deficits carried across.
+     - ``unit.scheduler``, ``top.test_review_cases``
+   * - SR-6
+     - With alpha above 1 a group's limit can exceed the shared pool's free cells, so a jumbo overdraws the pool into headroom and queue minimums, and a negative free count read as unsigned gives a huge limit.
+     - high
+     - A packet is charged to a shared pool only if its shared cells fit in the pool's free count, taken as zero when negative. Rule stated in the specification.
+     - The thresholds are not built yet. The case is in the test plan.

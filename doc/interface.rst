@@ -1,0 +1,274 @@
+Ludza-TM interface
+==================
+
+Ludza-TM is seen from outside through flat ports on one clock. The ingress pipeline takes free cell addresses from it and enqueues packet descriptors into it, each egress port receives read addresses from it against credits, and every address comes back through the release port once the cell has been read or discarded. This document states what can be seen at the ports and registers, fully enough to verify the block from it.
+
+Widths depend on the build. The full build has 16,384 cells (14-bit pointers), the reduced build used for layout has 2,048 (11-bit pointers).
+
+Clock and reset
+---------------
+
+Everything runs on ``clk`` (384 MHz). ``rst_n`` is synchronous and active low. APB uses the same clock and reset.
+
+After ``rst_n`` rises the block clears its release-count RAM, one entry per cycle, so ``init_done`` rises ``NUM_CELLS`` + 1 cycles later. ``alloc_valid`` may rise with ``init_done`` and ``enq_ready`` one cycle after it. Until then ``alloc_valid`` and ``enq_ready`` stay low, every ``rel_valid`` and every ``egr_credit`` pulse is ignored and counted (release-before-init and credit-before-init counters), and APB works normally. No port accepts a transfer while ``rst_n`` is low.
+
+A reset of Ludza-TM voids every pointer and credit held outside it. The ingress side must drop the pointers it holds and any packet it is sending, and the egress side must discard its entries without returning their addresses or credits (DR-8). After ``init_done`` all ports are disabled, the breakout mode is 2x100G, every credit counter is back at its programmed depth and every queue is empty.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 8 10 60
+
+   * - Signal
+     - Dir
+     - Width
+     - Meaning
+   * - ``clk``, ``rst_n``
+     - in
+     - 1
+     - clock, synchronous active-low reset
+   * - ``alloc_valid``
+     - out
+     - 1
+     - a free cell address is offered
+   * - ``alloc_ready``
+     - in
+     - 1
+     - the ingress side takes it
+   * - ``alloc_cell``
+     - out
+     - CELL_W
+     - the offered address
+   * - ``enq_valid``, ``enq_ready``
+     - in, out
+     - 1
+     - one enqueue beat, one per cell
+   * - ``enq_cell``
+     - in
+     - CELL_W
+     - the cell of this beat
+   * - ``enq_sop``, ``enq_eop``
+     - in
+     - 1
+     - first and last beat of a packet
+   * - ``enq_len``
+     - in
+     - 14
+     - packet length in bytes, first beat only
+   * - ``enq_src_port``, ``enq_pri``
+     - in
+     - 3, 3
+     - ingress port and priority group, first beat only
+   * - ``enq_tc``
+     - in
+     - 3
+     - traffic class, first beat only
+   * - ``enq_port_mask``
+     - in
+     - 8
+     - egress ports, one bit for unicast, first beat only
+   * - ``enq_ect``
+     - in
+     - 1
+     - ECN-capable, first beat only
+   * - ``enq_discard``
+     - in
+     - 1
+     - drop this packet, first beat only
+   * - ``egr_valid``
+     - out
+     - 8
+     - one-hot: a read address for this egress port
+   * - ``egr_cell``
+     - out
+     - CELL_W
+     - cell to read
+   * - ``egr_sop``, ``egr_eop``
+     - out
+     - 1
+     - first and last cell of the packet
+   * - ``egr_len``
+     - out
+     - 14
+     - packet length in bytes, on every cell
+   * - ``egr_tc``
+     - out
+     - 3
+     - traffic class (queue = port x 8 + class)
+   * - ``egr_ce``
+     - out
+     - 1
+     - congestion experienced mark
+   * - ``egr_tag``
+     - out
+     - 11
+     - release tag, returned with the address
+   * - ``egr_credit``
+     - in
+     - 8
+     - one pulse returns one cell entry of that port
+   * - ``rel_valid``
+     - in
+     - 1
+     - an address comes back, always accepted
+   * - ``rel_cell``, ``rel_tag``
+     - in
+     - CELL_W, 11
+     - the address and the tag it was sent with
+   * - ``pfc_xoff``
+     - out
+     - 64
+     - XOFF level, bit port x 8 + priority
+   * - ``pfc_send``
+     - out
+     - 8
+     - per port, send a pause frame now
+   * - ``pfc_quanta``
+     - out
+     - 128
+     - per port, 16-bit pause quanta
+   * - ``rx_pause``
+     - in
+     - 64
+     - received pause level, bit port x 8 + class
+   * - ``psel`` ... ``pslverr``
+     - 
+     - 
+     - APB4 slave, 16-bit address, 32-bit data
+   * - ``irq``
+     - out
+     - 1
+     - level, OR of the enabled status bits
+   * - ``init_done``
+     - out
+     - 1
+     - initialisation finished
+
+The release tag has five fields, most significant first: ``mcast`` (1 bit), ``rcount_m1`` (3 bits, replica count minus one), ``src_port`` (3), ``pri`` (3) and ``resv`` (1, the cell was charged as reserved on the ingress side). The egress side treats the tag as opaque and returns it unchanged.
+
+Allocation
+----------
+
+``alloc_valid`` and ``alloc_ready`` form a valid/ready handshake. One address moves in each cycle in which both are high, and the offered address stays stable while ``alloc_valid`` is high and ``alloc_ready`` low. An address handed out belongs to the ingress side until it is enqueued in a beat. ``alloc_valid`` is low when no free address is left, and a sticky exhaustion status bit is set.
+
+Enqueue
+-------
+
+A packet is one beat per cell, its beats back to back in order, although ``enq_valid`` may drop between beats. The first beat carries ``enq_sop``, the last ``enq_eop``, and a single-cell packet carries both. The packet fields are sampled on the first beat only. A packet of ``len`` bytes must have exactly ceil(len / 256) beats. The unicast queue is ``port x 8 + enq_tc``, where ``port`` is the single bit set in ``enq_port_mask``, and the ingress priority group is (``enq_src_port``, ``enq_pri``).
+
+``enq_ready`` is high in every cycle in steady state. It falls only while the internal frees of dropped cells are held back by the maintenance walker's share of the internal release port (at most one cycle in eight), or while the cells of a failed packet wait to be handed to the maintenance walker.
+
+Each packet gets one decision, made at its first beat. The first rule that applies wins.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 50 20 30
+
+   * - Case
+     - Event counter
+     - Outcome
+   * - length 0 or over 9,216 bytes
+     - bad length
+     - dropped
+   * - empty port mask
+     - empty mask
+     - dropped
+   * - more than one mask bit (multicast, not built yet)
+     - multicast
+     - dropped
+   * - egress port disabled or outside the breakout mode
+     - port down
+     - dropped
+   * - ``enq_discard``
+     - discard
+     - dropped
+   * - admission threshold (not built yet)
+     - threshold
+     - dropped
+   * - otherwise
+     - admitted
+     - charged and queued
+
+A dropped packet is never charged. Its cells are freed as its beats arrive, up to its last beat or the next first beat, and its beat count is not checked.
+
+Errors in the stream are handled as follows. Each sets its sticky error status bit and counts once.
+
+* A beat without ``enq_sop`` while no packet is open: its cell is freed (no sop).
+* A beat with ``enq_sop`` while an admitted packet is open: the open packet fails (sop inside), and the new beat starts a new packet normally. A dropped packet that is ended by a first beat raises no event.
+* The ceil(len / 256)-th beat must carry ``enq_eop``. A beat with ``enq_eop`` before that count, or that beat without ``enq_eop``, fails the packet at that beat, and that beat's cell belongs to the failed packet (cell count). Later beats without ``enq_sop`` then fall under the first rule.
+
+The admitted counter counts every packet admitted at its first beat, including one that fails later, so a single-beat packet whose length needs more cells counts both as admitted and as a cell-count error.
+
+A packet that fails after it was admitted is never queued. All its cells are freed, and its whole charge is reversed in one step (DR-6). The reversal is by cell total with the departure rules below, so counters that departures changed while the packet was arriving never underflow. For example, a 36-cell packet charged to headroom fails at its last beat after 20 older cells of its group were released and took headroom from 36 to 16; the reversal takes 16 from headroom and the other 20 from shared.
+
+Accounting
+----------
+
+Two views of occupancy are kept, both readable through APB.
+
+* The egress view counts cells per queue, as reserved and shared. An admitted packet is charged to its queue at its decision and leaves it when it is popped by the scheduler. A pop takes the packet's cells from shared first, then from reserved, so a queue's reserved minimum is restored whatever order its cells leave in.
+* The ingress view counts cells per priority group (source port and priority), as reserved, shared and headroom. An admitted packet is charged at its decision. Each returned cell leaves its group when it is released: a cell whose tag has ``resv`` set leaves reserved, any other leaves headroom first, then shared.
+
+Until the admission thresholds exist, every reserved minimum and headroom is zero, so every cell is charged as shared and ``resv`` is never set. At every quiet point each counter equals the sum recomputed from the packets in the queues and the cells not yet returned.
+
+Read address and credits
+------------------------
+
+The breakout mode assigns cycles to egress ports in a fixed sequence: ports 0, 1 in 2x100G, ports 0 to 3 in 4x50G and ports 0 to 7 in 8x25G, one port per cycle, repeating. A cell for port p leaves only in a cycle of p, so ``egr_valid`` is one-hot and at most one address leaves per cycle in all.
+
+Each port has a credit depth (register, reset 16 cells), the size of its egress FIFO. The block counts cells outstanding per port: one more per emitted cell, one less per ``egr_credit`` pulse. A cell leaves only while fewer than the depth are outstanding. A credit pulse with nothing outstanding is ignored and sets the credit-over error status. Credits are never reset by port down (DR-9), only by ``rst_n``.
+
+A packet's cells leave in order, one per slot of its port, from ``egr_sop`` to ``egr_eop``. Cells of different packets of one port never interleave. ``egr_len`` is the packet length on every cell, ``egr_ce`` the ECN mark and ``egr_tag`` the tag to return. Packets of one queue leave in the order they were enqueued.
+
+With back-to-back single-cell packets on every active port and enough credit, one cell leaves every cycle, and one packet is enqueued every cycle, in each breakout mode.
+
+Scheduling
+----------
+
+Each slot of a port makes one decision over the port's eight queues. A queue takes part while it holds a packet, its class is not paused by ``rx_pause``, and its port is enabled. Today the only tier is deficit weighted round robin. Each queue has a weight from 1 to 128, and the quantum is programmed in bytes per weight unit, 18,432 at least. A round is split into 128 sub-rounds. A queue of weight w takes part in w of them, spread evenly, and gets one quantum in each, and its deficit carries over. So a heavy queue is served in short turns, and a queue that empties during its turn does not lose its share. Under overload each queue's delivered bytes are within 2% of its weighted share over 50 rounds.
+
+After ``rx_pause`` rises for a class, at most the frame in progress and one more frame of that class leave (DR-12).
+
+Release
+-------
+
+Every address handed out on ``egr_cell`` must come back once on ``rel_valid``, ``rel_cell``, ``rel_tag``, whether the cell was read or discarded. A release is always accepted, at most one per cycle, and in any order. An address released in cycle t can be offered on the allocation port again from cycle t + 4.
+
+Queue flush and port down
+-------------------------
+
+A queue flush is an APB command with the queue number. The queue's packets are popped by the block itself and their cells freed internally, and the flush done bit of the queue returns to 1 when the queue is empty and all its cells are freed. A packet already scheduled toward the egress side before the flush still leaves normally. Other queues of the same port keep their rate during a flush (DR-4).
+
+Clearing a port's enable bit takes the port down. While it is down, its queues are flushed, its scheduled packets and the unsent rest of a half-sent packet are freed internally, new packets to it are dropped at admission, and anything that reaches it later is freed too. The egress side discards what it holds for the port and returns each address and one credit per entry. A port is drained when its queues and scheduled work are empty, no admitted packet for it is still being received and its credits are back at the programmed depth. Setting the enable bit of a port that is not drained, and writing a new breakout mode before every port of the old and the new mode is drained, are refused with ``pslverr`` and change nothing (DR-7).
+
+Requests that meet
+------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests in one cycle
+     - Outcome
+   * - Enqueue (last beat) and pop of one queue
+     - Both take effect without a bubble, for a queue holding zero, one, two or more packets. With zero packets the new packet is queued and can be popped from the next scheduling decision on.
+   * - Release of a cell and allocation
+     - The released address is not offered in the same cycle. It may be offered again from four cycles later, in any order with other free addresses.
+   * - Two releases in one cycle (egress release and an internal free)
+     - Both are taken. Order among free addresses is free.
+   * - Credit pulse and emission for one port
+     - Both count. The outstanding count does not change.
+   * - APB write during traffic
+     - Takes effect from the cycle after the access. A breakout mode write or a port re-enable that is refused changes nothing. Weights and the quantum apply from the next decision of the queue's port.
+
+Power-on and first cycles
+-------------------------
+
+In the first cycle after ``rst_n`` rises, a ``rel_valid``, an ``egr_credit`` pulse, an ``enq_valid`` beat or an APB access is handled as during the sweep: releases and credits are ignored and counted, no beat is accepted, and APB works.
+
+Registers
+---------
+
+.. include:: registers.rst

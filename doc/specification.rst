@@ -1,0 +1,201 @@
+Ludza-TM specification
+======================
+
+Ludza-TM keeps the books for the 4 MiB shared packet buffer of a 200 Gb/s switch port group. It hands free 256-byte cell addresses to the ingress pipeline, links the cells of each admitted packet into a chain, links packets into 64 FIFO queues, schedules the queues onto two to eight egress ports, hands read addresses to the egress side and takes every address back once the cell has been read. The packet SRAM and its crossbars are outside the block. What is seen at the ports and registers is specified in the interface document; this document explains how the block works inside, for a designer joining the team.
+
+Design
+------
+
+Sizes
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Full build
+     - Reduced build
+   * - Cells (``NUM_CELLS``)
+     - 16,384 (14-bit pointer)
+     - 2,048 (11-bit pointer)
+   * - Replica descriptors (``NUM_REPLICAS``)
+     - 4,096
+     - 512
+   * - Egress and ingress ports
+     - 8 and 8
+     - 8 and 8
+   * - Classes and priority groups per port
+     - 8
+     - 8
+   * - Queues
+     - 64, queue = port x 8 + class
+     - 64
+   * - Largest packet
+     - 9,216 bytes, 36 cells
+     - same
+
+The reduced build is the one placed and routed. It is selected by the ``LTM_REDUCED`` define (``rtl/ltm_reduced.f``). The full build is the product and is the one synthesized and timed.
+
+Units
+~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Module
+     - Holds
+   * - Cell pointer manager
+     - ``ltm_cell_pool``
+     - packed free list, prefetch FIFO, release counts, release arbiter
+   * - Queue link manager
+     - ``ltm_queue_link``
+     - queue table, packet link RAM, cell link RAM
+   * - Admission and accounting
+     - ``ltm_admission``
+     - enqueue stream checks, decisions, both occupancy views
+   * - Egress scheduler
+     - ``ltm_scheduler``
+     - per-queue backlog and picks in flight, DWRR deficits, maintenance pops
+   * - Port calendar and egress credits
+     - ``ltm_port_calendar``
+     - slot sequence, outstanding credits, port state, drained status
+   * - Dequeue engine
+     - ``ltm_dequeue``
+     - descriptor FIFOs, read address registers, maintenance walker, flushes
+   * - Configuration and status
+     - ``ltm_csr``
+     - APB registers, error status, event counters, interrupt
+   * - PFC generator
+     - ``ltm_pfc_gen``
+     - not built yet
+   * - Multicast replicator
+     - ``ltm_mc_replicator``
+     - not built yet
+
+The units talk through SystemVerilog interfaces (``rtl/ifc``), each with a modport per unit that uses it. ``ltm_top`` has flat ports and holds nothing but the instances and the interfaces.
+
+Data structures
+~~~~~~~~~~~~~~~
+
+A packet occupies a chain of cells. The cell link RAM holds the next cell of every cell. A packet in a queue is a node of the packet link RAM, and a unicast packet's node id is its first cell, so it needs no extra allocation. Replica nodes of multicast packets will take ids above the cells, so node ids are one bit wider than cell pointers.
+
+The descriptor (``ltm_pkg::desc_t``) holds the first cell, the length in bytes, the source port and priority group, the multicast flag and replica count, the number of cells charged as reserved on the ingress side, the ECN mark and a 16-bit enqueue timestamp for aging. The packet link entry of node n holds the id and descriptor of n's successor, so appending b behind tail a is one write at a, and a pop is one read.
+
+The queue table is kept in flops. Per queue it holds the head and second descriptors with their node ids, the tail node id and the packet count. A pop hands out the head at once, moves the second up to the head and reads its successor from the packet link RAM to refill the second. The read lands two cycles after the pop, in the cycle of the earliest next pop of that queue, and goes straight to the head if that pop takes the new head. This is why pops of one queue must be at least two cycles apart.
+
+The free list is a circular FIFO of pointers in a single-port RAM, four pointers to a word, so one allocation and two frees per cycle need at most three word accesses in four cycles. A prefetch FIFO feeds the allocation port, and freed pointers go straight into it while it has room. After reset a counter hands out the never-used pointers first, so the RAM needs no initialisation.
+
+Each cell has a 3-bit count of the replicas that have released it, in a two-port RAM. It is zero for every cell not owned by a multicast packet and is cleared by a sweep after reset.
+
+RAMs
+~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Unit
+     - Type
+     - Full size
+   * - Free list
+     - cell pool
+     - single port
+     - 4,096 x 56
+   * - Release counts
+     - cell pool
+     - one read, one write
+     - 16,384 x 3
+   * - Cell link
+     - queue link
+     - one read, one write
+     - 16,384 x 14
+   * - Packet link
+     - queue link
+     - one read, one write
+     - 20,480 x 76
+
+Every RAM sits behind ``ltm_ram_1rw`` or ``ltm_ram_1r1w``. Arrays of up to 4,096 bits are flops. Larger ones are tiled from the platform's macros, the single-port ones from the single-port macros with the fewest wasted bits and the two-port ones from the 128 x 64 register file. Narrow two-port arrays are packed several entries to a macro word and written through the macro's bit mask, so the 14-bit cell link takes 32 macros instead of 128. Reads take one cycle. A read and a write of the same entry in one cycle return undefined data, and the simulation models return X, so every user forwards and a missing forward fails the tests.
+
+Normal operation
+----------------
+
+Enqueue path
+~~~~~~~~~~~~
+
+The ingress pipeline takes free addresses from the allocation port, writes the cells and then sends one enqueue beat per cell. Admission is a three-stage pipeline with a skid register on its input. The first stage follows the open packet and checks the beat, finds the queue from the port mask and class and the ingress group from the source port and priority. The second reads the queue's and the group's counters, with the charges of the packets ahead of it forwarded, and compares them with the thresholds. The third decides, charges the whole packet at once and records the charge, which rides with the packet's later beats.
+
+A beat accepted in cycle t produces its link write, append, free or event in cycle t + 4 when nothing stalls. A pop or a discharge in cycle t shows in the counters from t + 2, and the forwarding covers the cycles between.
+
+Admitted beats go to the queue link manager. Every non-first beat writes the cell link of the previous cell, and the last beat appends the packet to its queue. Dropped beats free their cells on the internal release port without touching any counter.
+
+Dequeue path
+~~~~~~~~~~~~
+
+The port calendar turns the breakout mode into a slot sequence, one port per cycle. In each slot the scheduler makes one decision for that port over its eight queues, in a three-stage pipeline, and the pick pops the queue in the queue link manager one cycle later. The popped descriptor goes to the port's descriptor FIFO in the dequeue engine, to admission, which takes the packet off its queue's counters, and to the scheduler, which charges the length to the queue's deficit.
+
+Each port has one read address register. In the port's slot, if the port has a credit, the dequeue engine emits the next cell of the packet at the head of the port's FIFO and reads that cell's link, which is back before the port's next slot in every mode.
+
+A descriptor popped in cycle t can send its first cell in a slot of its port from t + 2 on. Each port holds at most five descriptors, four in its FIFO and one in its read address register.
+
+The egress side reads each cell and returns the address with its tag. A release in cycle t reaches the free list and the ingress discharge in t + 3, and the address can be allocated again from t + 4. Unicast releases pass a delay line as long as the release-count pipeline, so the free list never sees more than two frees in one cycle, one from each release port (DR-2). A charged release takes its cell off the ingress group's counters.
+
+Scheduling
+~~~~~~~~~~
+
+A queue is eligible when its appends minus its pops, counting the picks still in the pipeline, are positive, its class is not paused and its port is up. The scheduler keeps this backlog per queue and forwards a pick from the last stage to the first, so in 2x100G, where a port decides every other cycle, a queue the pipeline has just emptied is never picked again.
+
+The DWRR tier gives each queue its weight (1 to 128) times a programmed quantum per round. A round is split into 128 sub-rounds, and a queue of weight w takes part in the w sub-rounds s for which the 7-bit reversal of s is below w, which spreads them evenly. In each sub-round a taking-part queue earns one quantum, deficits carry across sub-rounds and may go negative, and the eligible queues with a positive deficit are served round robin. Because each turn is at most about one quantum, a heavy queue is served in short turns, and a queue that empties while its turn is open does not hand its share to the others.
+
+A few rules settle what the plan left open. A sub-round ends when no eligible queue of the port has a positive deficit, and only queues without credit get the next quantum, so a deficit never exceeds one quantum. A queue that empties loses a positive deficit but keeps a negative one. When every eligible queue is out of credit, the port steps straight to the next sub-round that any eligible queue takes part in, and in the cycle it waits for the new quanta it still picks an eligible queue round robin and charges it, so no slot is wasted. A queue being drained by maintenance pops is never picked by DWRR. Lengths are charged when the popped descriptor comes back, tagged with the tier of the pick (DR-11), so a queue can overrun its deficit by up to two packets, and the minimum quantum of 18,432 bytes keeps that error under 2% over 50 rounds.
+
+A pick is allowed only while the port's committed cells (descriptor FIFO, the walker's remaining cells and the picks in flight) are fewer than the pick-to-emission latency counted in the port's slots (DR-12). A pop comes two cycles after its slot, the popped descriptor one cycle later, and its first cell can leave two cycles after that, so the limit is 4 cells in 2x100G, 3 in 4x50G and 2 in 8x25G. That is just enough to keep a port busy with single-cell packets, and after a pause arrives only the frame in progress and one more leave. ``rx_pause`` is registered once before the pick stage.
+
+Accounting
+~~~~~~~~~~
+
+The egress view counts cells per queue, reserved and shared, and drops a packet's cells at its pop, shared first. The ingress view counts cells per priority group, reserved, shared and headroom, and drops each cell at its release: a reserved-tagged cell from reserved, any other from headroom first and then shared. The descriptor records how many of the packet's cells were charged as reserved, and the walker tags exactly those cells (DR-1).
+
+The buffer is partitioned by software. The queue minimums, both shared pools, all headroom and the cells in flight must together fit in the cell count:
+
+   sum(queue minimums) + egress shared pool + ingress shared pool + sum(headroom) + in flight <= NUM_CELLS
+
+The in-flight term covers the pointers held by the ingress side, the prefetch FIFO (16), every port's descriptor FIFO and walker, and every port's credit depth. When the inequality holds, the allocation port never runs dry before admission would drop.
+
+Special cases
+-------------
+
+Enqueue errors
+~~~~~~~~~~~~~~
+
+The interface document lists the errors of the enqueue stream. A packet that fails after its decision has its recorded charge reversed in one step, by cell total with the departure rules: the queue view takes the cells from shared first, then reserved, and the group view takes the recorded reserved cells from reserved and the rest from headroom first, then shared. Reversing each recorded field would underflow a counter that a departure had reclassified while the packet was arriving. The cells the packet had already linked go to the maintenance walker as a partial chain, freed without a discharge.
+
+Queue flush and port down
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Flushes, port down and the partial chains of failed packets share one maintenance popper and one maintenance walker in the dequeue engine. The popper is part of the scheduler's pipeline: in a slot of the queue's own port it pops in place of a pick, at most once in eight slots of a port that is up and in every slot of a port that is down, so pop spacing still follows the calendar and a line-rate queue on the same port keeps its rate (DR-4). The walker has its own cell-link read, used in cycles the port walkers leave free, with one cycle in eight guaranteed, and it frees cells on the internal release port in cycles the drops leave free, again with one in eight guaranteed.
+
+Port down is a state (DR-7). While a port is disabled its queues are drained by maintenance pops, its descriptor FIFO and the rest of a half-sent packet go to the walker, new packets for it are dropped at admission and anything that reaches it later is freed too. Credits are left alone (DR-9): the egress side returns one credit for each entry it discards. The calendar reports the port drained once its queues, descriptor FIFO, walker, picks in flight and admitted packets in the enqueue path are all empty and its outstanding credits are zero. Until then the registers refuse to re-enable it or to change the breakout mode.
+
+Reset and initialisation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The block has one clock domain, so a reset of Ludza-TM resets all of it. Every control register is reset. The RAM contents are not, and nothing reads an entry before writing it, except the release counts, which the sweep clears. During the sweep (``NUM_CELLS`` cycles) the allocation and enqueue ports are held off, releases and credit pulses are ignored and counted, and APB works. A pointer or credit held outside the block when it is reset is void. The ingress side drops the pointers it holds and the egress side discards its entries without returning them, because a pre-reset address returned after reset would enter the free list while the never-used counter hands the same address out again (DR-8).
+
+Rules for later work
+--------------------
+
+These rules bind the units not built yet. They come from the design review and the second review of the plan.
+
+* PFC. A priority group is in XOFF while its headroom occupancy is above zero, or while its shared occupancy is non-zero and at or over its shared limit. XON is sent when headroom occupancy is zero and shared occupancy is either zero or below the shared limit minus the hysteresis. An empty group therefore always gets XON, even where the limit is below the hysteresis (a limit of 31 cells with a hysteresis of 36 would otherwise never send XON).
+* Shared pools. A packet is charged to a shared pool only if its shared cells fit in the pool's free count as well as under its dynamic limit, with a negative free count taken as zero. Otherwise a lossless packet goes to headroom and a lossy one is dropped. With alpha above 1 a group's limit can exceed the free cells, and without this check a jumbo would overdraw the pool into cells that belong to headroom or queue minimums.
+* Replica ids. Replica ids of lossless multicast are accounted per lossless group like cells: a limit that asserts XOFF, and reserved ids for the round trip's packets times eight. The pool size and the partition inequality grow accordingly, so that lossless multicast is never dropped for lack of ids.
+* Multicast appends. Replicas are appended from a bounded side FIFO in spare append cycles, and queue order is append order. When the FIFO fills, lossy multicast is dropped at admission, and lossless multicast asserts XOFF early enough to leave room for the round trip. The enqueue stream is never stalled by replication, so a lossy burst cannot hold lossless packets outside admission, where no pause covers them.
+* Headroom. At 10 km a 25G source needs about 1,290 cells of headroom with 9,216-byte frames but about 3,800 with 64-byte frames, so 7:1 incast into one class cannot be covered at every length with every frame size (DR-13). The incast test programs the headroom that covers its cable delay.
+
+Model checking
+--------------
+
+.. include:: models_ownership.rst
+
+.. include:: models_queue_link.rst
