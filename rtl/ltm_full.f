@@ -9,6 +9,8 @@ rtl/ifc/ltm_slot_if.sv
 rtl/ifc/ltm_port_if.sv
 rtl/ifc/ltm_egress_if.sv
 rtl/ifc/ltm_cfg_if.sv
+rtl/ifc/ltm_replica_if.sv
+rtl/ifc/ltm_pfc_if.sv
 rtl/common/ltm_ram_1rw.sv
 rtl/common/ltm_ram_1r1w.sv
 rtl/common/ltm_fifo.sv
