@@ -56,14 +56,45 @@ unit-%:
 # TOP_SIM_OPTS_<module> adds simulator options for one module, for example a random start state.
 TOP_SIM_OPTS_test_reset = $(call random_state,$(SEED),$(TOP))
 
+# A failed assertion reaches only the simulator log, so sim_errors.py marks the test that
+# was running as failed.
+COCOTB_ENV = COCOTB_TOPLEVEL=$(TOP) COCOTB_RANDOM_SEED=$(SEED) PYGPI_PYTHON_BIN=$(PYTHON) \
+  GPI_USERS="$$($(PYTHON) -m cocotb_tools.config --libpython);$$($(PYTHON) -m cocotb_tools.config --pygpi-entry-point)"
+
 top-tests: $(addprefix top-,$(TOP_TESTS))
 top-%: venv
 	mkdir -p $(RESULTS) $(BUILD)/top
 	rm -f $(RESULTS)/top.$*.xml
-	COCOTB_TEST_MODULES=$* COCOTB_TOPLEVEL=$(TOP) COCOTB_RANDOM_SEED=$(SEED) \
-	  COCOTB_RESULTS_FILE=$(RESULTS)/top.$*.xml PYTHONPATH=dv/top PYGPI_PYTHON_BIN=$(PYTHON) \
-	  GPI_USERS="$$($(PYTHON) -m cocotb_tools.config --libpython);$$($(PYTHON) -m cocotb_tools.config --pygpi-entry-point)" \
+	COCOTB_TEST_MODULES=$* COCOTB_RESULTS_FILE=$(RESULTS)/top.$*.xml PYTHONPATH=dv/top $(COCOTB_ENV) \
 	  $(call cocotb_sim,-f $(FULL_F) -f $(SIM_F) -f dv/top/tb.f $(TOP_SIM_OPTS_$*),$(TOP),$(BUILD)/top/$*.log) || true
+	$(PYTHON) dv/top/sim_errors.py $(BUILD)/top/$*.log $(RESULTS)/top.$*.xml
+
+# The same tests under Verilator, which measures line and branch coverage when VL_COVERAGE
+# is set (for example VL_COVERAGE="--coverage-line --coverage-underscore"), one data file
+# per test module in the build folder
+VL_BUILD    := $(BUILD)/top-verilator
+VL_COVERAGE ?=
+VL_FLAGS    := --vpi --public-flat-rw --prefix Vtop -o Vtop --assert --timescale 1ns/1ps \
+  -Wno-fatal -Wno-lint -Wno-style $(VL_COVERAGE)
+
+VL_SOURCES  := $(filter %.sv,$(shell cat $(FULL_F) $(SIM_F) dv/top/tb.f))
+
+$(VL_BUILD)/Vtop: $(VENV)/.done $(FULL_F) $(SIM_F) dv/top/tb.f $(VL_SOURCES)
+	mkdir -p $(VL_BUILD)
+	verilator -cc --exe -Mdir $(VL_BUILD) --top-module $(TOP) $(VL_FLAGS) \
+	  -LDFLAGS "-Wl,-rpath,$$($(PYTHON) -m cocotb_tools.config --lib-dir) -L$$($(PYTHON) -m cocotb_tools.config --lib-dir) -lcocotbvpi_verilator" \
+	  -f $(FULL_F) -f $(SIM_F) -f dv/top/tb.f \
+	  $$($(PYTHON) -m cocotb_tools.config --share)/lib/verilator/verilator.cpp > $(VL_BUILD)/build.log 2>&1
+	$(MAKE) -C $(VL_BUILD) -f Vtop.mk >> $(VL_BUILD)/build.log 2>&1
+
+.PHONY: top-verilator
+top-verilator: $(addprefix top-vl-,$(TOP_TESTS))
+top-vl-%: $(VL_BUILD)/Vtop
+	mkdir -p $(RESULTS)
+	rm -f $(RESULTS)/top-vl.$*.xml
+	cd $(VL_BUILD) && COCOTB_TEST_MODULES=$* COCOTB_RESULTS_FILE=$(abspath $(RESULTS))/top-vl.$*.xml \
+	  PYTHONPATH=$(abspath dv/top) $(COCOTB_ENV) ./Vtop +verilator+coverage+file+$*.dat > $*.log 2>&1 || true
+	$(PYTHON) dv/top/sim_errors.py $(VL_BUILD)/$*.log $(RESULTS)/top-vl.$*.xml
 
 CHECKS := lint.verilator.full lint.verilator.reduced lint.slang.full lint.slang.reduced \
   elab.full elab.reduced $(addprefix unit.,$(UNITS)) $(addprefix top.,$(TOP_TESTS))

@@ -9,6 +9,8 @@ dv/check/ltm_handshake_check.sv
 dv/check/ltm_common_binds.sv
 dv/check/ltm_csr_check.sv
 dv/check/ltm_csr_bind.sv
+dv/check/ltm_top_check.sv
+dv/check/ltm_top_bind.sv
 dv/check/ltm_dequeue_check.sv
 dv/check/ltm_dequeue_bind.sv
 dv/check/ltm_scheduler_check.sv
@@ -16,13 +18,13 @@ dv/check/ltm_sched_dwrr_check.sv
 dv/check/ltm_scheduler_bind.sv
 dv/check/ltm_port_calendar_check.sv
 dv/check/ltm_port_calendar_bind.sv
-dv/check/ltm_admission_check.sv
-dv/check/ltm_adm_decide_check.sv
-dv/check/ltm_adm_counters_check.sv
-dv/check/ltm_admission_bind.sv
 dv/check/ltm_cell_pool_check.sv
 dv/check/ltm_free_list_check.sv
 dv/check/ltm_release_count_check.sv
 dv/check/ltm_cell_pool_bind.sv
 dv/check/ltm_queue_link_check.sv
 dv/check/ltm_queue_link_bind.sv
+dv/check/ltm_admission_check.sv
+dv/check/ltm_adm_decide_check.sv
+dv/check/ltm_adm_counters_check.sv
+dv/check/ltm_admission_bind.sv

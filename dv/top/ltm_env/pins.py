@@ -1,0 +1,27 @@
+"""Signal access: inputs written only on change, outputs read as integers."""
+
+
+class SignalError(AssertionError):
+    pass
+
+
+class Drive:
+    """An input of the block; the last written value is cached."""
+
+    def __init__(self, handle, value=0):
+        self.handle = handle
+        self.value = None
+        self.set(value)
+
+    def set(self, value):
+        if value != self.value:
+            self.handle.value = value
+            self.value = value
+
+
+def read(handle, what=None):
+    """Integer value of an output; an unknown bit is an error."""
+    value = handle.value
+    if not value.is_resolvable:
+        raise SignalError(f"{what or handle._name} is unknown: {value}")
+    return int(value)

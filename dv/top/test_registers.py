@@ -1,0 +1,168 @@
+"""Reset, initialisation and the register map."""
+import cocotb
+from cocotb.triggers import FallingEdge
+
+from ltm_env import regs
+from ltm_env.env import LtmEnv
+from ltm_env.params import MAX_QUANTUM, MIN_QUANTUM, Mode
+from ltm_env.scoreboard import ScoreboardError
+
+UNMAPPED = [0x0001, 0x0002, 0x001C, 0x0028, 0x002C, 0x0038, 0x00FC, 0x0130, 0x01FC, 0x0220,
+            0x02FC, 0x0300, 0x03FC, 0x0500, 0x07FC, 0x0800, 0x0C00, 0x0FFC, 0x100C, 0x13FC,
+            0x140C, 0x17FC, 0x1800, 0x2000, 0x2FFC, 0x3000, 0x3FFC, 0x4000, 0x8000, 0xFFFC]
+
+
+def expect(problems, what, seen, expected):
+    if seen != expected:
+        problems.append(f"{what}: read 0x{seen:x}, expected 0x{expected:x}")
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def reset_values_during_and_after_sweep(dut):
+    env = LtmEnv(dut, seed=11)
+    env.ingress.alloc_enabled = False
+    await env.start()
+    await env.reset()
+    problems = []
+
+    # APB works during the sweep
+    status = await env.apb.read_ok(regs.STATUS)
+    expect(problems, "STATUS during the sweep", status & regs.STATUS_INIT_DONE, 0)
+    expect(problems, "MODE during the sweep", await env.apb.read_ok(regs.MODE), 0)
+    await env.apb.write_ok(regs.INT_ENABLE, 0x7FF)
+    expect(problems, "INT_ENABLE during the sweep", await env.apb.read_ok(regs.INT_ENABLE), 0x7FF)
+    await env.apb.write_ok(regs.INT_ENABLE, 0)
+    if env.init_done:
+        problems.append("init_done already high a few cycles after reset")
+
+    await env.wait_init()
+    for reg in regs.register_list():
+        if reg.reset is None or reg.access == "WO":
+            continue
+        data, error = await env.apb.read(reg.addr)
+        if error:
+            problems.append(f"{reg.name} read answered with pslverr")
+        else:
+            expect(problems, f"{reg.name} after reset", data, reg.reset)
+    status = await env.apb.read_ok(regs.STATUS)
+    expect(problems, "STATUS after init", status, regs.STATUS_INIT_DONE)
+    expect(problems, "FREE_CELLS after init", await env.apb.read_ok(regs.FREE_CELLS), env.num_cells)
+    expect(problems, "PORT_DRAINED after init", await env.apb.read_ok(regs.PORT_DRAINED), 0xFF)
+    if problems:
+        raise ScoreboardError("\n  ".join(["register values:"] + problems))
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def access_rules(dut):
+    env = LtmEnv(dut, seed=12)
+    await env.start_and_init()
+    apb = env.apb
+    problems = []
+
+    async def write_check(addr, data, refused, readback=None, name=""):
+        before, _ = await apb.read(addr)
+        error = await apb.write(addr, data)
+        after, _ = await apb.read(addr)
+        label = f"{name or hex(addr)} <= 0x{data:x}"
+        if bool(error) != refused:
+            problems.append(f"{label}: pslverr {error}, expected {int(refused)}")
+        if refused and after != before:
+            problems.append(f"{label}: refused write changed 0x{before:x} to 0x{after:x}")
+        if not refused and readback is not None and after != readback:
+            problems.append(f"{label}: read back 0x{after:x}, expected 0x{readback:x}")
+
+    # Unmapped and reserved addresses
+    for addr in UNMAPPED:
+        _, error = await apb.read(addr)
+        if not error:
+            problems.append(f"read of unmapped 0x{addr:04x} without pslverr")
+        if not await apb.write(addr, 0):
+            problems.append(f"write to unmapped 0x{addr:04x} without pslverr")
+
+    # Read-only registers refuse writes
+    for addr, name in [(regs.PORT_DRAINED, "PORT_DRAINED"), (regs.STATUS, "STATUS"),
+                       (regs.FREE_CELLS, "FREE_CELLS"), (regs.FLUSH_DONE_LO, "FLUSH_DONE_LO"),
+                       (regs.counter(0), "CNT_ADMIT"), (regs.queue_stats(5)[2], "Q_SHARED_CELLS5"),
+                       (regs.group_stats(9)[0], "G_RESV_CELLS9")]:
+        await write_check(addr, 0x1, True, name=name)
+
+    # Byte strobes other than all four are refused
+    error = await apb.write(regs.credit_depth(2), 7, strb=0b0001)
+    if not error:
+        problems.append("CREDIT_DEPTH2 write with pstrb 0001 without pslverr")
+    expect(problems, "CREDIT_DEPTH2 after a partial write", await apb.read_ok(regs.credit_depth(2)), 16)
+
+    # Ranges
+    await write_check(regs.MODE, 3, True, name="MODE")
+    await write_check(regs.MODE, 0x100, True, name="MODE")
+    await write_check(regs.credit_depth(0), 0, True, name="CREDIT_DEPTH0")
+    await write_check(regs.credit_depth(0), 256, True, name="CREDIT_DEPTH0")
+    await write_check(regs.credit_depth(0), 255, False, 255, name="CREDIT_DEPTH0")
+    await write_check(regs.credit_depth(0), 1, False, 1, name="CREDIT_DEPTH0")
+    await write_check(regs.credit_depth(0), 16, False, 16, name="CREDIT_DEPTH0")
+    await write_check(regs.dwrr_weight(63), 0, True, name="DWRR_WEIGHT63")
+    await write_check(regs.dwrr_weight(63), 129, True, name="DWRR_WEIGHT63")
+    await write_check(regs.dwrr_weight(63), 128, False, 128, name="DWRR_WEIGHT63")
+    await write_check(regs.dwrr_weight(63), 1, False, 1, name="DWRR_WEIGHT63")
+    await write_check(regs.DWRR_QUANTUM, MIN_QUANTUM - 1, True, name="DWRR_QUANTUM")
+    await write_check(regs.DWRR_QUANTUM, MAX_QUANTUM + 1, True, name="DWRR_QUANTUM")
+    await write_check(regs.DWRR_QUANTUM, MAX_QUANTUM, False, MAX_QUANTUM, name="DWRR_QUANTUM")
+    await write_check(regs.DWRR_QUANTUM, MIN_QUANTUM, False, MIN_QUANTUM, name="DWRR_QUANTUM")
+    await write_check(regs.INT_ENABLE, 0xFFFFF800 | 0x155, False, 0x155, name="INT_ENABLE")
+    await write_check(regs.INT_ENABLE, 0, False, 0, name="INT_ENABLE")
+
+    # Flush command: range, write-only reads as zero, an empty queue flush completes
+    if await apb.write(regs.QUEUE_FLUSH, 64) == 0:
+        problems.append("QUEUE_FLUSH <= 64 without pslverr")
+    data, error = await apb.read(regs.QUEUE_FLUSH)
+    if error or data:
+        problems.append(f"QUEUE_FLUSH read gave 0x{data:x} pslverr {error}, expected 0 without error")
+    await apb.write_ok(regs.QUEUE_FLUSH, 37)
+    await env.cycles(64)
+    expect(problems, "FLUSH_DONE_HI after flushing empty queue 37",
+           await apb.read_ok(regs.FLUSH_DONE_HI), 0xFFFFFFFF)
+
+    # Mode and port enable while every port is drained
+    for mode in (Mode.M4X50G, Mode.M8X25G, Mode.M8X25G, Mode.M2X100G):
+        await write_check(regs.MODE, int(mode), False, int(mode), name="MODE")
+    await write_check(regs.PORT_ENABLE, 0x1FF, False, 0xFF, name="PORT_ENABLE")
+    await write_check(regs.PORT_ENABLE, 0x00, False, 0x00, name="PORT_ENABLE")
+
+    if problems:
+        raise ScoreboardError("\n  ".join(["access rules:"] + problems))
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def pulses_before_init_are_counted(dut):
+    """Releases and credits in the sweep, from the first cycle after reset, are ignored and
+    counted (DR-8), and a credit with nothing outstanding sets CREDIT_OVER."""
+    env = LtmEnv(dut, seed=13)
+    await env.start()
+    await env.reset(first_cycle=lambda: env.egress.force(credit_mask=0xFF, release=(5, 0x7FF)))
+    rng = env.rng
+
+    # Random pulses through the sweep
+    for _ in range(200):
+        env.egress.force(credit_mask=rng.getrandbits(8) if rng.random() < 0.3 else 0,
+                         release=(rng.randrange(env.num_cells), rng.getrandbits(11))
+                         if rng.random() < 0.3 else None)
+        await FallingEdge(dut.clk)
+    await env.wait_init()
+    await env.cycles(4)
+
+    # A credit with nothing outstanding, after init
+    env.egress.force(credit_mask=0b100)
+    await env.cycles(4)
+    env.model.set_status("CREDIT_OVER")
+    await env.quiet(queues=[], groups="all")
+
+    # Clear the sticky bits and raise irq from one of them
+    await env.apb.write_ok(regs.INT_STATUS, 0x7FF)
+    env.model.clear_status(0x7FF)
+    env.egress.force(credit_mask=0b1)
+    await env.cycles(4)
+    env.model.set_status("CREDIT_OVER")
+    await env.apb.write_ok(regs.INT_ENABLE, 1 << 8)
+    env.int_enable = 1 << 8
+    await env.cycles(4)
+    await env.quiet(queues=[], groups=[])
