@@ -1,12 +1,12 @@
 Queue link manager pipeline
-===========================
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
 The Murphi model ``model/queue_link.m`` follows the queue link manager cycle by cycle. One rule firing is one clock cycle, in which an append may sit in the append register and a pop request may arrive. The model holds the design's own state: the queue table (per queue the packet count, the head and second packets with their node ids, and the tail node id), the packet link RAM, the register that carries a refill read address to the RAM, the RAM output, and the register that carries a link write to the RAM. A packet link read returns the word as it was before the cycle, and a read and a write of the same word in one cycle return undefined data. A reference FIFO per queue records what was appended, in order.
 
 Appends and pops come nondeterministically, under the contracts of the queue interface. A pop only asks for a queue that holds a packet not yet popped, counting the append reported in that same cycle, and pops of one queue are at least two cycles apart. An append takes any node that no queue holds, so a popped node can come back in the next cycle, sooner than a real cell can return through the egress side.
 
 Running it
-----------
+^^^^^^^^^^
 
 We run it at two queues, five nodes and two descriptor values, which is the smallest size where a queue of four packets meets an append and a pop in one cycle::
 
@@ -41,7 +41,7 @@ We run it at two queues, five nodes and two descriptor values, which is the smal
 The larger sizes were run by editing the two constants. Queues and nodes are scalarsets, so states that differ only by their names are counted once.
 
 What is checked
----------------
+^^^^^^^^^^^^^^^
 
 * Data and order. A pop must hand out exactly the oldest packet of its queue, node id and descriptor.
 * Ownership. After every cycle the head, the second (or the refill on its way from the RAM) and the chain of packet link words from there must rebuild each queue exactly as its reference FIFO holds it, ending at the tail. A node is held by a queue exactly while its reference says so, so none is lost or shared.
@@ -49,7 +49,7 @@ What is checked
 * Deadlock. From every reachable state, all queues can still be emptied.
 
 Findings
---------
+^^^^^^^^
 
 The plan gives two bypasses: appends to a queue with fewer than two packets go straight into the flops, and a pop hands out the head while the RAM fetches the next packet. Three questions were left open, and a version of the model that decided each one the other way failed as shown below. In the traces, "append" is the cycle in which the append sits in the append register, one cycle after it was offered on the link interface.
 
@@ -79,7 +79,7 @@ What else had to be decided:
 * The link write of an append is registered too, one cycle after the tail is selected. The model shows that the read of a link word always comes later than its write.
 
 What the model leaves out
--------------------------
+^^^^^^^^^^^^^^^^^^^^^^^^^
 
 * The cell link RAM and its forwarding, which the unit testbench covers.
 * Descriptor contents beyond one bit, queues of more than seven packets, the pop tier, ``empty``, ``queues_empty`` and the packet statistics.
