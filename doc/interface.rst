@@ -10,7 +10,7 @@ Clock and reset
 
 Everything runs on ``clk`` (384 MHz). ``rst_n`` is synchronous and active low. APB uses the same clock and reset.
 
-After ``rst_n`` rises the block clears its release-count RAM, one entry per cycle, so ``init_done`` rises ``NUM_CELLS`` + 1 cycles later. ``alloc_valid`` may rise with ``init_done`` and ``enq_ready`` one cycle after it. Until then ``alloc_valid`` and ``enq_ready`` stay low, every ``rel_valid`` and every ``egr_credit`` pulse is ignored and counted (release-before-init and credit-before-init counters), and APB works normally. No port accepts a transfer while ``rst_n`` is low.
+After ``rst_n`` rises the block clears its release-count RAM, one entry per cycle, so ``init_done`` rises ``NUM_CELLS`` cycles later, give or take one. ``alloc_valid`` may rise with ``init_done`` and ``enq_ready`` one cycle after it. Until then ``alloc_valid`` and ``enq_ready`` stay low, every ``rel_valid`` and every ``egr_credit`` pulse is ignored and counted (release-before-init and credit-before-init counters), and APB works normally. No port accepts a transfer while ``rst_n`` is low.
 
 A reset of Ludza-TM voids every pointer and credit held outside it. The ingress side must drop the pointers it holds and any packet it is sending, and the egress side must discard its entries without returning their addresses or credits (DR-8). After ``init_done`` all ports are disabled, the breakout mode is 2x100G, every credit counter is back at its programmed depth and every queue is empty.
 
@@ -153,6 +153,8 @@ Allocation
 
 ``alloc_valid`` and ``alloc_ready`` form a valid/ready handshake. One address moves in each cycle in which both are high, and the offered address stays stable while ``alloc_valid`` is high and ``alloc_ready`` low. An address handed out belongs to the ingress side until it is enqueued in a beat. ``alloc_valid`` is low when no free address is left, and a sticky exhaustion status bit is set.
 
+The free cell count register counts every address that is free, including those waiting in the allocation prefetch. A released address counts again from about three cycles after its release. So at every quiet point the free count, the addresses held by the ingress side, the cells of queued packets and the addresses held by the egress side add up to ``NUM_CELLS``.
+
 Enqueue
 -------
 
@@ -201,7 +203,7 @@ Errors in the stream are handled as follows. Each sets its sticky error status b
 
 The admitted counter counts every packet admitted at its first beat, including one that fails later, so a single-beat packet whose length needs more cells counts both as admitted and as a cell-count error.
 
-A packet that fails after it was admitted is never queued. All its cells are freed, and its whole charge is reversed in one step (DR-6). The reversal is by cell total with the departure rules below, so counters that departures changed while the packet was arriving never underflow. For example, a 36-cell packet charged to headroom fails at its last beat after 20 older cells of its group were released and took headroom from 36 to 16; the reversal takes 16 from headroom and the other 20 from shared.
+A packet that fails after it was admitted is never queued. All its cells are freed internally, about one cell every two cycles while the internal release port is otherwise idle, and its whole charge is reversed in one step (DR-6). The reversal is by cell total with the departure rules below, so counters that departures changed while the packet was arriving never underflow. For example, a 36-cell packet charged to headroom fails at its last beat after 20 older cells of its group were released and took headroom from 36 to 16; the reversal takes 16 from headroom and the other 20 from shared.
 
 Accounting
 ----------
