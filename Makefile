@@ -22,7 +22,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) dv/lint_waiver
 SLANG_LINT := slang --top $(TOP) -Weverything -Werror \
   --suppress-warnings rtl/ifc/ltm_replica_if.sv,rtl/ifc/ltm_pfc_if.sv
 
-.PHONY: all check lint test elab model venv clean unit top-tests
+.PHONY: all check lint test elab model venv clean unit top-tests coverage
 all: check
 
 venv: $(VENV)/.done
@@ -72,7 +72,7 @@ top-%: venv
 # The same tests under Verilator, which measures line and branch coverage when VL_COVERAGE
 # is set (for example VL_COVERAGE="--coverage-line --coverage-underscore"), one data file
 # per test module in the build folder
-VL_BUILD    := $(BUILD)/top-verilator
+VL_BUILD    ?= $(BUILD)/top-verilator
 VL_COVERAGE ?=
 VL_FLAGS    := --vpi --public-flat-rw --prefix Vtop -o Vtop --assert --timescale 1ns/1ps \
   -Wno-fatal -Wno-lint -Wno-style $(VL_COVERAGE)
@@ -96,18 +96,28 @@ top-vl-%: $(VL_BUILD)/Vtop
 	  PYTHONPATH=$(abspath dv/top) $(COCOTB_ENV) ./Vtop +verilator+coverage+file+$*.dat > $*.log 2>&1 || true
 	$(PYTHON) dv/top/sim_errors.py $(VL_BUILD)/$*.log $(RESULTS)/top-vl.$*.xml
 
+# Line and branch coverage of the RTL from the top-level tests under Verilator, reported
+# and not gated
+COVERAGE := $(BUILD)/coverage
+coverage: venv
+	-$(MAKE) -k top-verilator VL_BUILD=$(COVERAGE) RESULTS=$(COVERAGE)/results \
+	  VL_COVERAGE="--coverage-line --coverage-underscore"
+	verilator_coverage --write-info $(COVERAGE)/ltm.info $(addprefix $(COVERAGE)/,$(addsuffix .dat,$(TOP_TESTS)))
+	python3 dv/coverage.py $(COVERAGE)/ltm.info | tee $(COVERAGE)/summary.txt
+
+TESTS  := $(addprefix unit.,$(UNITS)) $(addprefix top.,$(TOP_TESTS)) $(addprefix top-vl.,$(TOP_TESTS))
 CHECKS := lint.verilator.full lint.verilator.reduced lint.slang.full lint.slang.reduced \
-  elab.full elab.reduced $(addprefix unit.,$(UNITS)) $(addprefix top.,$(TOP_TESTS))
+  elab.full elab.reduced $(TESTS)
 
 test:
-	rm -rf $(RESULTS)/unit.* $(RESULTS)/top.*
-	-$(MAKE) -k unit top-tests
-	python3 dv/summary.py $(RESULTS) doc/known_issues.rst $(addprefix unit.,$(UNITS)) $(addprefix top.,$(TOP_TESTS))
+	rm -rf $(RESULTS)/unit.* $(RESULTS)/top.* $(RESULTS)/top-vl.*
+	-$(MAKE) -k unit top-tests top-verilator
+	python3 dv/summary.py $(RESULTS) doc/known_issues.rst $(TESTS)
 
 # Everything CI runs, one summary line at the end
 check:
 	rm -rf $(RESULTS)
-	-$(MAKE) -k lint elab unit top-tests
+	-$(MAKE) -k lint elab unit top-tests top-verilator
 	python3 dv/summary.py $(RESULTS) doc/known_issues.rst $(CHECKS)
 
 model:
