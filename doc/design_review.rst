@@ -73,7 +73,7 @@ First review
    * - DR-12
      - The descriptor FIFO room was counted in packets, so two or three jumbos still left after a pause.
      - medium
-     - A pick is allowed only while the port's committed cells are fewer than the pick-to-emission latency in slots.
+     - A pick is allowed only while the port's committed cells are fewer than the pick-to-emission latency in slots. After a pause the frame in progress and one more leave, or with small frames at most that many cells (4, 3 or 2 by mode), which keeps every port at line rate.
      - ``unit.scheduler``, ``top.test_pause``
    * - DR-13
      - At 10 km a 25G source needs about 3,800 cells of headroom with 64-byte frames, so 7:1 incast needs more than the buffer.

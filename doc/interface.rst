@@ -160,6 +160,8 @@ Enqueue
 
 A packet is one beat per cell, its beats back to back in order, although ``enq_valid`` may drop between beats. The first beat carries ``enq_sop``, the last ``enq_eop``, and a single-cell packet carries both. The packet fields are sampled on the first beat only. A packet of ``len`` bytes must have exactly ceil(len / 256) beats. The unicast queue is ``port x 8 + enq_tc``, where ``port`` is the single bit set in ``enq_port_mask``, and the ingress priority group is (``enq_src_port``, ``enq_pri``).
 
+``enq_valid`` and ``enq_ready`` form a valid/ready handshake, and a beat offered with ``enq_ready`` low stays offered, unchanged, until it is taken. Before ``init_done`` no beat is taken and the ingress side may withdraw one.
+
 ``enq_ready`` is high in every cycle in steady state. It falls only while the internal frees of dropped cells are held back by the maintenance walker's share of the internal release port (at most one cycle in eight), or while the cells of a failed packet wait to be handed to the maintenance walker.
 
 Each packet gets one decision, made at its first beat. The first rule that applies wins.
@@ -231,7 +233,7 @@ Scheduling
 
 Each slot of a port makes one decision over the port's eight queues. A queue takes part while it holds a packet, its class is not paused by ``rx_pause``, and its port is enabled. Today the only tier is deficit weighted round robin. Each queue has a weight from 1 to 128, and the quantum is programmed in bytes per weight unit, 18,432 at least. A round is split into 128 sub-rounds. A queue of weight w takes part in w of them, spread evenly, and gets one quantum in each, and its deficit carries over. So a heavy queue is served in short turns, and a queue that empties during its turn does not lose its share. Under overload each queue's delivered bytes are within 2% of its weighted share over 50 rounds.
 
-After ``rx_pause`` rises for a class, at most the frame in progress and one more frame of that class leave (DR-12).
+``rx_pause`` is sampled once into a register, and from the next cycle no new packet of a paused class is picked. Packets already picked still leave, because cells of different classes share the port's descriptor FIFO in order. A pick is only made while the port's committed cells (picked, not yet emitted) are fewer than 4, 3 or 2 in 2x100G, 4x50G and 8x25G, so after a pause at most the frame in progress and one more frame leave, or, with frames smaller than that limit, at most that many cells (DR-12). Both fit in the two maximum frames that headroom allows for the block's own response.
 
 Release
 -------

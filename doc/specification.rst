@@ -149,7 +149,7 @@ The DWRR tier gives each queue its weight (1 to 128) times a programmed quantum 
 
 A few rules settle what the plan left open. A sub-round ends when no eligible queue of the port has a positive deficit, and only queues without credit get the next quantum, so a deficit never exceeds one quantum. A queue that empties loses a positive deficit but keeps a negative one. When every eligible queue is out of credit, the port steps straight to the next sub-round that any eligible queue takes part in, and in the cycle it waits for the new quanta it still picks an eligible queue round robin and charges it, so no slot is wasted. A queue being drained by maintenance pops is never picked by DWRR. Lengths are charged when the popped descriptor comes back, tagged with the tier of the pick (DR-11), so a queue can overrun its deficit by up to two packets, and the minimum quantum of 18,432 bytes keeps that error under 2% over 50 rounds.
 
-A pick is allowed only while the port's committed cells (descriptor FIFO, the walker's remaining cells and the picks in flight) are fewer than the pick-to-emission latency counted in the port's slots (DR-12). A pop comes two cycles after its slot, the popped descriptor one cycle later, and its first cell can leave two cycles after that, so the limit is 4 cells in 2x100G, 3 in 4x50G and 2 in 8x25G. That is just enough to keep a port busy with single-cell packets, and after a pause arrives only the frame in progress and one more leave. ``rx_pause`` is registered once before the pick stage.
+A pick is allowed only while the port's committed cells (descriptor FIFO, the walker's remaining cells and the picks in flight) are fewer than the pick-to-emission latency counted in the port's slots (DR-12). A pop comes two cycles after its slot, the popped descriptor one cycle later, and its first cell can leave two cycles after that, so the limit is 4 cells in 2x100G, 3 in 4x50G and 2 in 8x25G. That is just enough to keep a port busy with single-cell packets. After a pause arrives, the frame in progress and one more leave, or with frames smaller than the limit up to the limit in cells, since packets already committed to the port's FIFO cannot be held back without blocking the port's other classes behind them. ``rx_pause`` is registered once before the pick stage.
 
 Accounting
 ~~~~~~~~~~

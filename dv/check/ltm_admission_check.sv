@@ -31,12 +31,12 @@ module ltm_admission_check
   endclocking
   default disable iff (!rst_n);
 
-  // Handshakes
+  // Handshakes, the enqueue one binding the source only from init_done on
   ltm_handshake_check #(
       .WIDTH(CELL_W + 2)
   ) u_enq_check (
       .clk  (clk),
-      .rst_n(rst_n),
+      .rst_n(rst_n && init_done),
       .valid(enq_valid),
       .ready(enq_ready),
       .data ({enq_cell, enq_sop, enq_eop})

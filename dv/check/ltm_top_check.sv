@@ -94,13 +94,14 @@ module ltm_top_check
   a_alloc_ready_known :
   assert property (!$isunknown(alloc_ready));
 
-  // Enqueue handshake, the testbench side
+  // Enqueue handshake, the testbench side. Before init_done the source may
+  // withdraw a beat, because none is taken then.
   a_enq_valid_known :
   assert property (!$isunknown(enq_valid));
   a_enq_valid_held :
-  assert property (enq_valid && !enq_ready |=> enq_valid);
+  assert property (init_done && enq_valid && !enq_ready |=> enq_valid);
   a_enq_beat_stable :
-  assert property (enq_valid && !enq_ready |=> $stable(
+  assert property (init_done && enq_valid && !enq_ready |=> $stable(
       {
         enq_cell,
         enq_sop,
