@@ -29,7 +29,8 @@ Weaknesses
 
 - The top-level model sees pops only through the per-queue packet counts read at quiet points, because pops are not visible at the ports. Once thresholds make the order of charges and pops matter, it needs a tolerance or pop events.
 - The same-queue test cannot prove at the ports that the enqueue and the pop met in one cycle. It sweeps the last beat over a window around the credit return, which covers the collision by the stated latencies.
-- The DWRR shares are checked as plus or minus 2 points over 30,000 to 60,000 cycles in the unit test, not per 50-round window.
+- The DWRR shares are checked as plus or minus 2 points over 30,000 to 60,000 cycles in the unit test, not per 50-round window. The top-level case of the second review runs about 5 rounds at the minimum quantum, not 50: fifty rounds are about 1.4 million cycles, some 15 minutes of simulation.
+- Admission decisions in the cycles right after a ``PORT_ENABLE`` write are not tested.
 - With lengths charged on return, a queue can overrun its deficit by up to two packets in 2x100G.
 - The maintenance walker frees a multi-cell item at one cell every two cycles, because it reads each cell's link before freeing it.
 - A counted internal release (a flushed multicast cell) waits while counted egress releases use the release-count pipeline every cycle. Multicast is not built, so no such release exists yet.

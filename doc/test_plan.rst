@@ -57,6 +57,8 @@ Top-level tests
    * - ``test_review_cases``
      - The second review's failed-packet reversal with concurrent departures (SR-2) and the DWRR shares with emptying queues (SR-5).
 
+The cases of the cell ownership model that the built design can show are tests of their own in ``test_ownership_cases``: a second failure while the walker is busy with a partial chain (``enq_ready`` holds the beat), and cells returned the cycle after they leave with only a few cells in circulation, which needs every link read before the cell is freed. The pipeline model's three counterexamples are directed cases of ``unit.queue_link``.
+
 Planned tests for parts not built yet
 -------------------------------------
 
