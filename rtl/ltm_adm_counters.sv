@@ -1,7 +1,8 @@
 // Occupancy counters of admission, per queue and per priority group, all in flops.
 // Each entry applies its own charge, reversal, pop and discharges every cycle: subtractions
 // first (shared before reserved for a queue, headroom before shared for a group), then the
-// charge. Two read ports give the counts that a beat will see in the decision stage.
+// charge. Two read ports give the terms of the counts that a beat will see in the decision
+// stage, and the threshold check adds them up together with its own sums.
 module ltm_adm_counters
   import ltm_pkg::*;
 (
@@ -27,21 +28,30 @@ module ltm_adm_counters
     ltm_queue_if.adm     queue,
     ltm_discharge_if.adm discharge,
 
-    // Counts after this cycle with the decision stage committing
-    input  queue_t               ahead_queue,
-    input  logic   [GROUP_W-1:0] ahead_group,
-    output occ_t                 ahead_q_resv,
-    output occ_t                 ahead_q_shared,
-    output occ_t                 ahead_g_shared,
-    output occ_t                 ahead_g_headroom,
+    // Terms of the counts after this cycle with the decision stage committing: the counts
+    // now, the cells leaving this cycle and the charge landing
+    input  queue_t                   ahead_queue,
+    input  logic   [    GROUP_W-1:0] ahead_group,
+    output occ_t                     ahead_q_resv,
+    output occ_t                     ahead_q_shared,
+    output logic   [  PKT_CELLS_W:0] ahead_q_leave,
+    output logic   [PKT_CELLS_W-1:0] ahead_q_add_resv,
+    output logic   [PKT_CELLS_W-1:0] ahead_q_add_shared,
+    output occ_t                     ahead_g_shared,
+    output occ_t                     ahead_g_headroom,
+    output logic   [  PKT_CELLS_W:0] ahead_g_leave,
+    output logic   [PKT_CELLS_W-1:0] ahead_g_add_shared,
+    output logic   [PKT_CELLS_W-1:0] ahead_g_add_headroom,
 
-    // Counts after this cycle with the decision stage held
-    input  queue_t               hold_queue,
-    input  logic   [GROUP_W-1:0] hold_group,
-    output occ_t                 hold_q_resv,
-    output occ_t                 hold_q_shared,
-    output occ_t                 hold_g_shared,
-    output occ_t                 hold_g_headroom,
+    // The same with the decision stage held, when only departures land
+    input  queue_t                 hold_queue,
+    input  logic   [  GROUP_W-1:0] hold_group,
+    output occ_t                   hold_q_resv,
+    output occ_t                   hold_q_shared,
+    output logic   [PKT_CELLS_W:0] hold_q_leave,
+    output occ_t                   hold_g_shared,
+    output occ_t                   hold_g_headroom,
+    output logic   [PKT_CELLS_W:0] hold_g_leave,
 
     // Statistics, one cycle after the select
     input  queue_t               stat_queue,
@@ -58,6 +68,7 @@ module ltm_adm_counters
 
   typedef logic [GROUP_W-1:0] group_t;
   typedef logic [PKT_CELLS_W-1:0] cells_t;
+  typedef logic [PKT_CELLS_W:0] leave_t;
 
   typedef struct packed {
     occ_t resv;
@@ -104,6 +115,28 @@ module ltm_adm_counters
     for (int unsigned l = 0; l < LANES; l++) begin
       lane_group[l] <= {discharge.tag[l].src_port, discharge.tag[l].pri};
       lane_resv[l]  <= discharge.tag[l].resv;
+    end
+  end
+
+  // The same departures one-hot by entry, so no decode sits in front of the counter sums
+  logic [NUM_QUEUES-1:0] pop_onehot;
+  logic [NUM_GROUPS-1:0] lane_onehot[LANES];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pop_onehot  <= '0;
+      lane_onehot <= '{default: '0};
+    end else begin
+      pop_onehot <= '0;
+      if (queue.done_valid) begin
+        pop_onehot[queue.done_queue] <= 1'b1;
+      end
+      for (int unsigned l = 0; l < LANES; l++) begin
+        lane_onehot[l] <= '0;
+        if (discharge.valid[l]) begin
+          lane_onehot[l][{discharge.tag[l].src_port, discharge.tag[l].pri}] <= 1'b1;
+        end
+      end
     end
   end
 
@@ -174,7 +207,7 @@ module ltm_adm_counters
         next = queue_apply(
           '{resv: q_resv[q], shared: q_shared[q]},
           reverse_on && reverse_queue == queue_t'(q),
-          pop_valid && pop_queue == queue_t'(q),
+          pop_onehot[q],
           charge_on && charge_queue == queue_t'(q)
         );
         q_resv[q]   <= next.resv;
@@ -188,8 +221,8 @@ module ltm_adm_counters
         pool_occ_t next;
         reverse_hit = reverse_on && reverse_group == group_t'(g);
         charge_hit = charge_on && charge_group == group_t'(g);
-        lane0_hit = lane_valid[0] && lane_group[0] == group_t'(g);
-        lane1_hit = lane_valid[1] && lane_group[1] == group_t'(g);
+        lane0_hit = lane_onehot[0][g];
+        lane1_hit = lane_onehot[1][g];
         next = pool_apply(
           '{shared: g_shared[g], headroom: g_headroom[g]},
           reverse_hit,
@@ -204,51 +237,59 @@ module ltm_adm_counters
     end
   end
 
-  // Forwarded reads. The ahead port applies the decision stage's terms without waiting for
-  // commit, which keeps commit off this path, and is used only when that stage commits or
-  // is empty.
-  always_comb begin
-    queue_occ_t ahead_q;
-    queue_occ_t hold_q;
-    pool_occ_t  ahead_g;
-    pool_occ_t  hold_g;
+  // Untagged lane releases of one group
+  function automatic logic [1:0] untagged_lanes(input logic lane0_hit, input logic lane1_hit,
+                                                input logic lane0_resv, input logic lane1_resv);
+    return 2'(lane0_hit && !lane0_resv) + 2'(lane1_hit && !lane1_resv);
+  endfunction
 
-    ahead_q = queue_apply(
-      '{resv: q_resv[ahead_queue], shared: q_shared[ahead_queue]},
-      reverse_valid && reverse_queue == ahead_queue,
-      pop_valid && pop_queue == ahead_queue,
-      charge_valid && charge_queue == ahead_queue
-    );
-    ahead_g = pool_apply(
-      '{shared: g_shared[ahead_group], headroom: g_headroom[ahead_group]},
-      reverse_valid && reverse_group == ahead_group,
-      charge_valid && charge_group == ahead_group,
+  // Forwarded read terms. The ahead port takes the decision stage's terms without waiting
+  // for commit, which keeps commit off this path, and is used only when that stage commits
+  // or is empty. The leaving cells are summed beside the counter read.
+  logic ahead_reverse_q;
+  logic ahead_charge_q;
+  logic ahead_reverse_g;
+  logic ahead_charge_g;
+  logic [1:0] ahead_lanes;
+  logic [1:0] hold_lanes;
+
+  assign ahead_reverse_q = reverse_valid && reverse_queue == ahead_queue;
+  assign ahead_charge_q = charge_valid && charge_queue == ahead_queue;
+  assign ahead_reverse_g = reverse_valid && reverse_group == ahead_group;
+  assign ahead_charge_g = charge_valid && charge_group == ahead_group;
+  assign ahead_lanes = untagged_lanes(
       lane_valid[0] && lane_group[0] == ahead_group,
-      lane_valid[1] && lane_group[1] == ahead_group
-    );
-    hold_q = queue_apply(
-      '{resv: q_resv[hold_queue], shared: q_shared[hold_queue]},
-      1'b0,
-      pop_valid && pop_queue == hold_queue,
-      1'b0
-    );
-    hold_g = pool_apply(
-      '{shared: g_shared[hold_group], headroom: g_headroom[hold_group]},
-      1'b0,
-      1'b0,
+      lane_valid[1] && lane_group[1] == ahead_group,
+      lane_resv[0],
+      lane_resv[1]
+  );
+  assign hold_lanes = untagged_lanes(
       lane_valid[0] && lane_group[0] == hold_group,
-      lane_valid[1] && lane_group[1] == hold_group
-    );
+      lane_valid[1] && lane_group[1] == hold_group,
+      lane_resv[0],
+      lane_resv[1]
+  );
 
-    ahead_q_resv = ahead_q.resv;
-    ahead_q_shared = ahead_q.shared;
-    ahead_g_shared = ahead_g.shared;
-    ahead_g_headroom = ahead_g.headroom;
-    hold_q_resv = hold_q.resv;
-    hold_q_shared = hold_q.shared;
-    hold_g_shared = hold_g.shared;
-    hold_g_headroom = hold_g.headroom;
-  end
+  assign ahead_q_resv = q_resv[ahead_queue];
+  assign ahead_q_shared = q_shared[ahead_queue];
+  assign ahead_q_leave = (ahead_reverse_q ? leave_t'(reverse_cells) : '0) +
+      ((pop_valid && pop_queue == ahead_queue) ? leave_t'(pop_cells) : '0);
+  assign ahead_q_add_resv = ahead_charge_q ? charge_resv : '0;
+  assign ahead_q_add_shared = ahead_charge_q ? charge_over : '0;
+
+  assign ahead_g_shared = g_shared[ahead_group];
+  assign ahead_g_headroom = g_headroom[ahead_group];
+  assign ahead_g_leave = (ahead_reverse_g ? leave_t'(reverse_over) : '0) + leave_t'(ahead_lanes);
+  assign ahead_g_add_shared = (ahead_charge_g && !charge_headroom) ? charge_over : '0;
+  assign ahead_g_add_headroom = (ahead_charge_g && charge_headroom) ? charge_over : '0;
+
+  assign hold_q_resv = q_resv[hold_queue];
+  assign hold_q_shared = q_shared[hold_queue];
+  assign hold_q_leave = (pop_valid && pop_queue == hold_queue) ? leave_t'(pop_cells) : '0;
+
+  assign hold_g_shared = g_shared[hold_group];
+  assign hold_g_headroom = g_headroom[hold_group];
+  assign hold_g_leave = leave_t'(hold_lanes);
 
   // Statistics
   always_ff @(posedge clk) begin

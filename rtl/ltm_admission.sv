@@ -186,46 +186,111 @@ module ltm_admission
   end
 
   // S2 threshold checks
+  typedef logic [PKT_CELLS_W:0] leave_t;
+  typedef logic [OCC_W+1:0] sum_t;
+
   occ_t ahead_q_resv;
   occ_t ahead_q_shared;
+  leave_t ahead_q_leave;
+  cells_t ahead_q_add_resv;
+  cells_t ahead_q_add_shared;
   occ_t ahead_g_shared;
   occ_t ahead_g_headroom;
+  leave_t ahead_g_leave;
+  cells_t ahead_g_add_shared;
+  cells_t ahead_g_add_headroom;
   occ_t hold_q_resv;
   occ_t hold_q_shared;
+  leave_t hold_q_leave;
   occ_t hold_g_shared;
   occ_t hold_g_headroom;
+  leave_t hold_g_leave;
 
   checked_beat_t s2;
   checked_beat_t ahead_checked;
   checked_beat_t hold_checked;
 
-  function automatic checked_beat_t check_beat(input parsed_beat_t beat, input occ_t q_resv,
-                                               input occ_t q_shared, input occ_t g_shared,
-                                               input occ_t g_headroom);
-    logic short_of_min;
-    occ_t room;
-    occ_t over;
-    logic queue_ok;
-    logic group_ok;
-    logic headroom_ok;
-    {short_of_min, room} = {1'b0, QUEUE_MIN} - {1'b0, q_resv};
+  // We never form the counts after this cycle. A pool whose leaving cells exceed it borrows
+  // from the next one, so each limit is checked for both outcomes of that borrow, each with
+  // one sum, and only one carry chain follows the counter read.
+  function automatic checked_beat_t check_beat(
+      input parsed_beat_t beat, input occ_t q_resv, input occ_t q_shared, input leave_t q_leave,
+      input cells_t q_add_resv, input cells_t q_add_shared, input occ_t g_shared,
+      input occ_t g_headroom, input leave_t g_leave, input cells_t g_add_shared,
+      input cells_t g_add_headroom);
+    logic   queue_borrow;
+    logic   group_borrow;
+    occ_t   resv_after;
+    logic   short_of_min;
+    occ_t   room;
+    cells_t over_cells;
+    sum_t   over;
+    logic   queue_ok;
+    logic   group_ok;
+    logic   headroom_ok;
+
+    queue_borrow = q_shared < occ_t'(q_leave);
+    group_borrow = g_headroom < occ_t'(g_leave);
+
+    // Reserved minimum
+    if (queue_borrow) begin
+      resv_after = q_resv + q_shared - occ_t'(q_leave) + occ_t'(q_add_resv);
+    end else begin
+      resv_after = q_resv + occ_t'(q_add_resv);
+    end
+    {short_of_min, room} = {1'b0, QUEUE_MIN} - {1'b0, resv_after};
     if (short_of_min) room = '0;
     check_beat.beat = beat;
-    check_beat.resv = (room < OCC_W'(beat.cells)) ? PKT_CELLS_W'(room) : beat.cells;
-    over = OCC_W'(beat.cells - check_beat.resv);
-    queue_ok = q_shared + over <= QUEUE_SHARED_MAX;
-    group_ok = g_shared + over <= GROUP_SHARED_MAX;
-    headroom_ok = g_headroom + over <= GROUP_HEADROOM_MAX;
-    check_beat.over = PKT_CELLS_W'(over);
+    check_beat.resv = (room < occ_t'(beat.cells)) ? cells_t'(room) : beat.cells;
+    over_cells = beat.cells - check_beat.resv;
+    over = sum_t'(over_cells);
+    check_beat.over = over_cells;
+
+    // Shared pools and headroom
+    if (queue_borrow) begin
+      queue_ok = sum_t'(q_add_shared) + over <= sum_t'(QUEUE_SHARED_MAX);
+    end else begin
+      queue_ok = sum_t'(q_shared) - sum_t'(q_leave) + sum_t'(q_add_shared) + over <=
+          sum_t'(QUEUE_SHARED_MAX);
+    end
+    if (group_borrow) begin
+      group_ok = sum_t'(g_shared) + sum_t'(g_headroom) - sum_t'(g_leave) +
+          sum_t'(g_add_shared) + over <= sum_t'(GROUP_SHARED_MAX);
+      headroom_ok = sum_t'(g_add_headroom) + over <= sum_t'(GROUP_HEADROOM_MAX);
+    end else begin
+      group_ok = sum_t'(g_shared) + sum_t'(g_add_shared) + over <= sum_t'(GROUP_SHARED_MAX);
+      headroom_ok = sum_t'(g_headroom) - sum_t'(g_leave) + sum_t'(g_add_headroom) + over <=
+          sum_t'(GROUP_HEADROOM_MAX);
+    end
     check_beat.fits = queue_ok && (group_ok || headroom_ok);
     check_beat.headroom = !group_ok;
   endfunction
 
   assign ahead_checked = check_beat(
-      s1, ahead_q_resv, ahead_q_shared, ahead_g_shared, ahead_g_headroom
+      s1,
+      ahead_q_resv,
+      ahead_q_shared,
+      ahead_q_leave,
+      ahead_q_add_resv,
+      ahead_q_add_shared,
+      ahead_g_shared,
+      ahead_g_headroom,
+      ahead_g_leave,
+      ahead_g_add_shared,
+      ahead_g_add_headroom
   );
   assign hold_checked = check_beat(
-      s2.beat, hold_q_resv, hold_q_shared, hold_g_shared, hold_g_headroom
+      s2.beat,
+      hold_q_resv,
+      hold_q_shared,
+      hold_q_leave,
+      '0,
+      '0,
+      hold_g_shared,
+      hold_g_headroom,
+      hold_g_leave,
+      '0,
+      '0
   );
 
   // S2 register, refreshed while S3 holds it
@@ -295,42 +360,50 @@ module ltm_admission
 
   // Occupancy counters
   ltm_adm_counters u_counters (
-      .clk             (clk),
-      .rst_n           (rst_n),
-      .commit          (commit),
-      .charge_valid    (charge_valid),
-      .charge_queue    (charge_queue),
-      .charge_group    (charge_group),
-      .charge_resv     (charge_resv),
-      .charge_over     (charge_over),
-      .charge_headroom (charge_headroom),
-      .reverse_valid   (reverse_valid),
-      .reverse_queue   (reverse_queue),
-      .reverse_group   (reverse_group),
-      .reverse_cells   (reverse_cells),
-      .reverse_resv    (reverse_resv),
-      .reverse_over    (reverse_over),
-      .queue           (queue),
-      .discharge       (discharge),
-      .ahead_queue     (s1.dest),
-      .ahead_group     ({s1.src_port, s1.pri}),
-      .ahead_q_resv    (ahead_q_resv),
-      .ahead_q_shared  (ahead_q_shared),
-      .ahead_g_shared  (ahead_g_shared),
-      .ahead_g_headroom(ahead_g_headroom),
-      .hold_queue      (s2.beat.dest),
-      .hold_group      ({s2.beat.src_port, s2.beat.pri}),
-      .hold_q_resv     (hold_q_resv),
-      .hold_q_shared   (hold_q_shared),
-      .hold_g_shared   (hold_g_shared),
-      .hold_g_headroom (hold_g_headroom),
-      .stat_queue      (cfg.stat_queue),
-      .stat_group      (cfg.stat_group),
-      .stat_q_resv     (cfg.stat_q_resv),
-      .stat_q_shared   (cfg.stat_q_shared),
-      .stat_g_resv     (cfg.stat_g_resv),
-      .stat_g_shared   (cfg.stat_g_shared),
-      .stat_g_headroom (cfg.stat_g_headroom)
+      .clk                 (clk),
+      .rst_n               (rst_n),
+      .commit              (commit),
+      .charge_valid        (charge_valid),
+      .charge_queue        (charge_queue),
+      .charge_group        (charge_group),
+      .charge_resv         (charge_resv),
+      .charge_over         (charge_over),
+      .charge_headroom     (charge_headroom),
+      .reverse_valid       (reverse_valid),
+      .reverse_queue       (reverse_queue),
+      .reverse_group       (reverse_group),
+      .reverse_cells       (reverse_cells),
+      .reverse_resv        (reverse_resv),
+      .reverse_over        (reverse_over),
+      .queue               (queue),
+      .discharge           (discharge),
+      .ahead_queue         (s1.dest),
+      .ahead_group         ({s1.src_port, s1.pri}),
+      .ahead_q_resv        (ahead_q_resv),
+      .ahead_q_shared      (ahead_q_shared),
+      .ahead_q_leave       (ahead_q_leave),
+      .ahead_q_add_resv    (ahead_q_add_resv),
+      .ahead_q_add_shared  (ahead_q_add_shared),
+      .ahead_g_shared      (ahead_g_shared),
+      .ahead_g_headroom    (ahead_g_headroom),
+      .ahead_g_leave       (ahead_g_leave),
+      .ahead_g_add_shared  (ahead_g_add_shared),
+      .ahead_g_add_headroom(ahead_g_add_headroom),
+      .hold_queue          (s2.beat.dest),
+      .hold_group          ({s2.beat.src_port, s2.beat.pri}),
+      .hold_q_resv         (hold_q_resv),
+      .hold_q_shared       (hold_q_shared),
+      .hold_q_leave        (hold_q_leave),
+      .hold_g_shared       (hold_g_shared),
+      .hold_g_headroom     (hold_g_headroom),
+      .hold_g_leave        (hold_g_leave),
+      .stat_queue          (cfg.stat_queue),
+      .stat_group          (cfg.stat_group),
+      .stat_q_resv         (cfg.stat_q_resv),
+      .stat_q_shared       (cfg.stat_q_shared),
+      .stat_g_resv         (cfg.stat_g_resv),
+      .stat_g_shared       (cfg.stat_g_shared),
+      .stat_g_headroom     (cfg.stat_g_headroom)
   );
 
   // Idle report, from first beats that can still be admitted and admitted packets in S3

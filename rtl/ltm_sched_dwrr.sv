@@ -8,20 +8,19 @@ module ltm_sched_dwrr
 #(
     localparam int unsigned DEFICIT_W = QUANTUM_W + 3
 ) (
-    input  logic                    clk,
-    input  logic                    rst_n,
+    input  logic                  clk,
+    input  logic                  rst_n,
     // Queue has a packet to pick, is not paused or draining, and its port is up
-    input  logic   [NUM_QUEUES-1:0] eligible,
+    input  logic [NUM_QUEUES-1:0] eligible,
     // Queue has no packet left to pop
-    input  logic   [NUM_QUEUES-1:0] empty,
-    input  logic   [  WEIGHT_W-1:0] weight      [NUM_QUEUES],
-    input  logic   [ QUANTUM_W-1:0] quantum,
-    // Length of a DWRR pick, returned by its pop
-    input  logic                    charge_valid,
-    input  queue_t                  charge_queue,
-    input  logic   [     LEN_W-1:0] charge_len,
+    input  logic [NUM_QUEUES-1:0] empty,
+    input  logic [  WEIGHT_W-1:0] weight    [NUM_QUEUES],
+    input  logic [ QUANTUM_W-1:0] quantum,
+    // Length of a DWRR pick, returned by its pop, one-hot by queue
+    input  logic [NUM_QUEUES-1:0] charge_hit,
+    input  logic [     LEN_W-1:0] charge_len,
     // Deficit above zero
-    output logic   [NUM_QUEUES-1:0] credit
+    output logic [NUM_QUEUES-1:0] credit
 );
 
   function automatic logic [WEIGHT_W-1:0] bit_reverse(input logic [WEIGHT_W-1:0] value);
@@ -100,7 +99,9 @@ module ltm_sched_dwrr
 
   // Deficits: quantum in, returned length out
   // An empty queue keeps its debt but drops any credit left. The credit flag is
-  // kept in a register of its own to keep the zero test off the step path.
+  // kept in a register of its own to keep the zero test off the step path. It is the
+  // sign of the sum less one, taken from a sum of its own, so no zero test follows
+  // the carry chain.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
@@ -112,14 +113,14 @@ module ltm_sched_dwrr
         logic [DEFICIT_W-1:0] gain;
         logic [DEFICIT_W-1:0] cost;
         logic [DEFICIT_W-1:0] sum;
-        logic [DEFICIT_W-1:0] next_deficit;
+        logic [DEFICIT_W-1:0] sum_less_one;
 
         gain = grant[q] ? DEFICIT_W'(quantum) : '0;
-        cost = (charge_valid && charge_queue == queue_t'(q)) ? DEFICIT_W'(charge_len) : '0;
+        cost = charge_hit[q] ? DEFICIT_W'(charge_len) : '0;
         sum = deficit[q] + gain - cost;
-        next_deficit = (empty[q] && !sum[DEFICIT_W-1]) ? '0 : sum;
-        deficit[q] <= next_deficit;
-        credit[q]  <= !next_deficit[DEFICIT_W-1] && next_deficit != '0;
+        sum_less_one = deficit[q] + gain - cost - 1'b1;
+        deficit[q] <= (empty[q] && !sum[DEFICIT_W-1]) ? '0 : sum;
+        credit[q]  <= !empty[q] && !sum_less_one[DEFICIT_W-1];
       end
     end
   end

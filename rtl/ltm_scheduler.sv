@@ -70,8 +70,7 @@ module ltm_scheduler
   logic [CLASS_W-1:0] since_maint[NUM_PORTS];
 
   // Returned DWRR length
-  logic charge_valid;
-  queue_t charge_queue;
+  logic [NUM_QUEUES-1:0] charge_hit;
   logic [LEN_W-1:0] charge_len;
 
   // Stage 1
@@ -142,29 +141,30 @@ module ltm_scheduler
   end
 
   // Returned lengths of DWRR picks, charged one cycle later
+  // The queue is registered one-hot to keep its decode off the deficit sums.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      charge_valid <= 1'b0;
-      charge_queue <= '0;
-      charge_len   <= '0;
+      charge_hit <= '0;
+      charge_len <= '0;
     end else begin
-      charge_valid <= queue.done_valid && queue.done_tier == TIER_DWRR;
-      charge_queue <= queue.done_queue;
-      charge_len   <= queue.done_desc.len;
+      charge_hit <= '0;
+      if (queue.done_valid && queue.done_tier == TIER_DWRR) begin
+        charge_hit[queue.done_queue] <= 1'b1;
+      end
+      charge_len <= queue.done_desc.len;
     end
   end
 
   ltm_sched_dwrr u_dwrr (
-      .clk         (clk),
-      .rst_n       (rst_n),
-      .eligible    (eligible),
-      .empty       (~has_packet),
-      .weight      (cfg.dwrr_weight),
-      .quantum     (cfg.dwrr_quantum),
-      .charge_valid(charge_valid),
-      .charge_queue(charge_queue),
-      .charge_len  (charge_len),
-      .credit      (credit)
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .eligible  (eligible),
+      .empty     (~has_packet),
+      .weight    (cfg.dwrr_weight),
+      .quantum   (cfg.dwrr_quantum),
+      .charge_hit(charge_hit),
+      .charge_len(charge_len),
+      .credit    (credit)
   );
 
   // Stage 1: state of the slot's queues
