@@ -1,6 +1,7 @@
 # Ludza-TM: lint, test, elab and model
 
 include tools/flow.mk
+include tools/synth.mk
 
 BUILD   ?= build
 SEED    ?= 1
@@ -44,6 +45,18 @@ elab:
 	mkdir -p $(RESULTS)
 	$(call elab_check,-f $(FULL_F),$(TOP),$(BUILD)/elab.full.log) && echo pass > $(RESULTS)/elab.full.status || echo fail > $(RESULTS)/elab.full.status
 	$(call elab_check,-f $(REDUCED_F),$(TOP),$(BUILD)/elab.reduced.log) && echo pass > $(RESULTS)/elab.reduced.status || echo fail > $(RESULTS)/elab.reduced.status
+
+# Synthesis of the full build at the slow corner, netlist and reports in $(BUILD)/synth.
+# It fails on negative setup slack.
+SYNTH_DIR := $(BUILD)/synth
+
+.PHONY: synth
+synth:
+	rm -rf $(SYNTH_DIR)
+	mkdir -p $(SYNTH_DIR)
+	@echo "synth: $(FULL_F) at the slow corner, log in $(SYNTH_DIR)/synth.log"
+	@$(call synth_run,$(FULL_F),$(TOP),syn/ltm_top.sdc,$(SYNTH_DIR))
+	@$(call synth_summary,$(SYNTH_DIR))
 
 # Unit testbenches: dv/unit/NAME/tb.f with top module tb_NAME
 unit: $(addprefix unit-,$(UNITS))
