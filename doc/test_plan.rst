@@ -86,5 +86,7 @@ These cases come from the reviews and the requirements' corner cases. Each becom
      - A multicast packet to eight ports with one replica admitted updates eight counters in one cycle, with an APB read of them in the same burst.
    * - DR-10, DR-13
      - 7:1 incast into one lossless class with no drop for every cable delay from 1 m to 10 km whose headroom is programmed, with jumbo and small frames.
+   * - Ownership model cases
+     - Aging of a queue with a pick in flight, the tag of a multicast packet's partial chain, a replica appended to a port that is down, and a port taken down mid-packet with reserved cells (the hand-over must carry the cell's index so ``resv`` stays right).
    * - Requirements' corner cases
      - Thresholds rewritten while a group sits above its new XOFF level, pointer exhaustion while headroom is in use, alpha changed with the shared pool full, a multicast packet whose last port goes down mid-replication, a pause storm on one class alongside line-rate lossy traffic.
