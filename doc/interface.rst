@@ -233,7 +233,7 @@ Scheduling
 
 Each slot of a port makes one decision over the port's eight queues. A queue takes part while it holds a packet, its class is not paused by ``rx_pause``, and its port is enabled. Today the only tier is deficit weighted round robin. Each queue has a weight from 1 to 128, and the quantum is programmed in bytes per weight unit, 18,432 at least. A round is split into 128 sub-rounds. A queue of weight w takes part in w of them, spread evenly, and gets one quantum in each, and its deficit carries over. So a heavy queue is served in short turns, and a queue that empties during its turn does not lose its share. Under overload each queue's delivered bytes are within 2% of its weighted share over 50 rounds.
 
-``rx_pause`` is sampled once into a register, and from the next cycle no new packet of a paused class is picked. Packets already picked still leave, because cells of different classes share the port's descriptor FIFO in order. A pick is only made while the port's committed cells (picked, not yet emitted) are fewer than 4, 3 or 2 in 2x100G, 4x50G and 8x25G, so after a pause at most the frame in progress and one more frame leave, or, with frames smaller than that limit, at most that many cells (DR-12). Both fit in the two maximum frames that headroom allows for the block's own response.
+``rx_pause`` is sampled once into a register, and from the next cycle no new packet of a paused class is picked. Packets already picked still leave, because cells of different classes share the port's descriptor FIFO in order. A pick is only made while the port's committed cells (picked and not yet emitted, the frame in progress included) are fewer than 4, 3 or 2 in 2x100G, 4x50G and 8x25G. So the frames of a class that leave after its pause were all picked before it, and add up to fewer than that limit plus one frame: with jumbo frames, the frame in progress and one more (DR-12). That fits in the two maximum frames that headroom allows for the block's own response.
 
 Release
 -------

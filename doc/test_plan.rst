@@ -53,7 +53,9 @@ Top-level tests
    * - ``test_port_down``
      - Port disabled in mid-traffic and while a packet is half sent, drained status, re-enable and mode change refused before drained (DR-7), credits back at depth (DR-9).
    * - ``test_pause``
-     - A paused class stops within the frame in progress plus one more, in each mode (DR-12).
+     - After ``rx_pause`` rises, a class stops within the committed-cell rule of the interface, in each mode, with small, mixed and jumbo frames, and every frame that leaves during short pause windows was picked with fewer cells committed than the limit (DR-12).
+   * - ``test_interface_rules``
+     - Allocation stability under backpressure and the four-cycle reuse of a released address, a credit and an emission in one cycle, credit depth and DWRR weights written during traffic, ``enq_ready`` while most beats are dropped, ``init_done`` timing, back-to-back APB transfers and ``irq``.
    * - ``test_review_cases``
      - The second review's failed-packet reversal with concurrent departures (SR-2) and the DWRR shares with emptying queues (SR-5).
 
