@@ -72,7 +72,7 @@ Rules the model had to settle
 
 These rules are not all stated elsewhere, and the RTL must keep them.
 
-* The partial chain of a failed packet waits in a register until the maintenance walker takes it. While that register is full, a beat that would fail another admitted packet (a first beat inside it, or a wrong count) must wait, so ``enq_ready`` falls. A failure can happen on every beat, and the walker may be busy with a flush for many cycles. The interface document currently says ``enq_ready`` falls only for the walker's share of the release port, and it must add this case.
+* The partial chain of a failed packet waits in a register until the maintenance walker takes it. While that register is full, a beat that would fail another admitted packet (a first beat inside it, or a wrong count) must wait, so ``enq_ready`` falls. A failure can happen on every beat, and the walker may be busy with a flush for many cycles. The interface document states this case among the reasons for ``enq_ready`` to fall.
 * A single-cell packet without ``enq_eop``, or a longer one with ``enq_eop`` on its first beat, fails at its first beat. Its cell goes straight to the internal release port, uncharged, and needs no chain. The same beat can then fail the packet before it and still need only one chain.
 * An address the ingress side does not use can go back only in a beat, for example as a single-cell packet with ``enq_discard``. Liveness depends on every allocated address being enqueued.
 * A partial chain is freed with a unicast tag and ``charged`` = 0, even for a multicast packet, because no replica was ever appended.
