@@ -28,3 +28,5 @@ dv/check/ltm_admission_check.sv
 dv/check/ltm_adm_decide_check.sv
 dv/check/ltm_adm_counters_check.sv
 dv/check/ltm_admission_bind.sv
+dv/check/ltm_sched_commit_check.sv
+dv/check/ltm_sched_commit_bind.sv

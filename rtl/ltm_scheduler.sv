@@ -2,7 +2,8 @@
 // Stage 1 reads the state of the port's eight queues, stage 2 selects the tier and
 // the queue round robin, and stage 3 issues the pop. A queue is counted from the
 // append reports and our own pops, so a pick in stage 3 is seen by the next stage 1
-// of its port. DWRR picks are charged when their pop returns the packet length.
+// of its port. DWRR picks are charged when their pop returns the packet length, and
+// the same length finishes the commit limit check of the port's next pick in stage 2.
 module ltm_scheduler
   import ltm_pkg::*;
 (
@@ -19,6 +20,7 @@ module ltm_scheduler
   localparam int unsigned PKTS_W = OCC_W;
   localparam int unsigned COMMIT_W = egress.COMMIT_W;
   localparam int unsigned LIMIT_W = COMMIT_W + 1;
+  localparam int unsigned ROOM_W = 3;
   localparam logic [CLASS_W-1:0] MAINT_GAP = '1;
 
   typedef logic [NUM_CLASSES-1:0] class_vec_t;
@@ -81,6 +83,9 @@ module ltm_scheduler
   logic s1_maint_due;
   logic s1_limit_ok;
   logic [1:0] s1_in_flight;
+  logic [ROOM_W-1:0] s1_room;
+  logic s1_recheck_done;
+  logic s1_recheck_charge;
 
   // Stage 2
   logic s2_valid;
@@ -89,6 +94,11 @@ module ltm_scheduler
   class_vec_t s2_dwrr_vec;
   logic s2_maint_due;
   logic s2_dwrr_ok;
+  logic s2_recheck_done;
+  logic s2_recheck_charge;
+  logic [LEN_W-1:0] s2_len_max;
+  logic [LEN_W-1:0] s2_recheck_len;
+  logic s2_len_ok;
   logic s2_take_maint;
   logic s2_take_dwrr;
   logic [CLASS_W-1:0] s2_class;
@@ -201,30 +211,53 @@ module ltm_scheduler
     s1_in_flight = 2'(pick_in_s2) + 2'(pick_in_s3) + 2'(pick_in_s4);
     s1_commit = LIMIT_W'(egress.committed[s1_port]) + LIMIT_W'(s1_in_flight);
     s1_limit_ok = s1_commit < pick_limit(cfg.mode);
+    s1_room = ROOM_W'(pick_limit(cfg.mode) - s1_commit);
+
+    // Picks in flight count one cell each here. For a pick of this port in stage 3 or 4,
+    // stage 2 checks again with its length, which is then on the done bus or was there
+    // one cycle before (charge_len). A pick in stage 2 is never of this port, because the
+    // calendar never gives a port two slots in a row.
+    s1_recheck_done = pick_in_s3;
+    s1_recheck_charge = pick_in_s4;
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      s2_valid     <= 1'b0;
-      s2_port      <= '0;
-      s2_maint_vec <= '0;
-      s2_dwrr_vec  <= '0;
-      s2_maint_due <= 1'b0;
-      s2_dwrr_ok   <= 1'b0;
+      s2_valid          <= 1'b0;
+      s2_port           <= '0;
+      s2_maint_vec      <= '0;
+      s2_dwrr_vec       <= '0;
+      s2_maint_due      <= 1'b0;
+      s2_dwrr_ok        <= 1'b0;
+      s2_recheck_done   <= 1'b0;
+      s2_recheck_charge <= 1'b0;
+      s2_len_max        <= '0;
     end else begin
-      s2_valid     <= slot.slot_valid;
-      s2_port      <= s1_port;
-      s2_maint_vec <= s1_maint_vec;
-      s2_dwrr_vec  <= s1_dwrr_vec;
-      s2_maint_due <= s1_maint_due;
-      s2_dwrr_ok   <= slot.slot_valid && port.up[s1_port] && s1_limit_ok && s1_eligible != '0;
+      s2_valid          <= slot.slot_valid;
+      s2_port           <= s1_port;
+      s2_maint_vec      <= s1_maint_vec;
+      s2_dwrr_vec       <= s1_dwrr_vec;
+      s2_maint_due      <= s1_maint_due;
+      s2_dwrr_ok        <= slot.slot_valid && port.up[s1_port] && s1_limit_ok && s1_eligible != '0;
+      s2_recheck_done   <= s1_recheck_done;
+      s2_recheck_charge <= s1_recheck_charge;
+      s2_len_max        <= LEN_W'(s1_room) << CELL_SHIFT;
     end
+  end
+
+  // Stage 2: commit limit with the cells of the pick in flight
+  // That pick was counted as one cell, so the limit holds if its frame has no more cells
+  // than the room left in stage 1. We compare its length with the room in bytes, which
+  // keeps the cell rounding off the done path.
+  always_comb begin
+    s2_recheck_len = s2_recheck_done ? queue.done_desc.len : charge_len;
+    s2_len_ok = !(s2_recheck_done || s2_recheck_charge) || s2_recheck_len <= s2_len_max;
   end
 
   // Stage 2: tier select, then round robin within the tier
   always_comb begin
     s2_take_maint = s2_valid && s2_maint_due && s2_maint_vec != '0;
-    s2_take_dwrr  = s2_valid && !s2_take_maint && s2_dwrr_ok;
+    s2_take_dwrr  = s2_valid && !s2_take_maint && s2_dwrr_ok && s2_len_ok;
     if (s2_take_maint) begin
       s2_class = round_robin(s2_maint_vec, maint_next[s2_port]);
     end else begin

@@ -53,6 +53,7 @@ module tb_scheduler;
   int unsigned                 feed_cap        [NUM_QUEUES];
   logic        [NUM_PORTS-1:0] stall;
   int                          reset_append;
+  int unsigned                 slot_period;
 
   // Queue and egress models
   int unsigned                 cycle;
@@ -71,7 +72,7 @@ module tb_scheduler;
   port_t                       hist_slot_port  [      HIST];
   int unsigned                 hist_slot_index [      HIST];
   int unsigned                 hist_committed  [      HIST] [NUM_PORTS];
-  logic        [NUM_PORTS-1:0] hist_dwrr_pop   [      HIST];
+  int unsigned                 hist_dwrr_cells [      HIST] [NUM_PORTS];
 
   // Run lengths of input levels, in cycles up to the current one
   int unsigned                 pause_run       [NUM_QUEUES];
@@ -153,9 +154,9 @@ module tb_scheduler;
       hist_slot_valid[h] = 1'b0;
       hist_slot_port[h]  = '0;
       hist_slot_index[h] = 0;
-      hist_dwrr_pop[h]   = '0;
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        hist_committed[h][p] = 0;
+        hist_committed[h][p]  = 0;
+        hist_dwrr_cells[h][p] = 0;
       end
     end
     next_done_valid = 1'b0;
@@ -194,13 +195,13 @@ module tb_scheduler;
     h = hist_at(cycle);
     hist_slot_valid[h] = slot.slot_valid;
     hist_slot_port[h] = slot.slot_port;
-    hist_dwrr_pop[h] = '0;
     if (slot.slot_valid) begin
       slot_count[slot.slot_port]++;
       hist_slot_index[h] = slot_count[slot.slot_port];
     end
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       hist_committed[h][p] = int'(egress.committed[p]);
+      hist_dwrr_cells[h][p] = 0;
       down_run[p] = port.up[p] ? 0 : down_run[p] + 1;
       if (!port.up[p]) begin
         maint_seen[p] = 1'b0;
@@ -252,22 +253,20 @@ module tb_scheduler;
       if (drain_run[q] >= PICK_LATENCY + 1) begin
         fail($sformatf("pick of draining queue %0d", q));
       end
-      // Committed cells at the slot plus picks not yet counted in them
+      // Committed cells at the slot plus the cells of picks not yet counted in them
       flight = 0;
       for (int unsigned back = 1; back <= PICK_LATENCY + ANSWER_LATENCY; back++) begin
-        if (hist_dwrr_pop[hist_at(cycle-back)][p]) begin
-          flight++;
-        end
+        flight += hist_dwrr_cells[hist_at(cycle-back)][p];
       end
       if (hist_committed[h_slot][p] + flight >= commit_limit(mode)) begin
         fail($sformatf(
-             "pick for port %0d with %0d committed and %0d in flight",
+             "pick for port %0d with %0d cells committed and %0d cells in flight",
              p,
              hist_committed[h_slot][p],
              flight
              ));
       end
-      hist_dwrr_pop[hist_at(cycle)][p] = 1'b1;
+      hist_dwrr_cells[hist_at(cycle)][p] = cells_in(lens[q][0]);
     end else if (queue.pop_tier == TIER_MAINT) begin
       if (clear_run[q] >= PICK_LATENCY + 1) begin
         fail($sformatf("maintenance pop of queue %0d without drain", q));
@@ -390,7 +389,7 @@ module tb_scheduler;
 
   task automatic slot_step();
     next_slot_valid = running;
-    if (running && slot.slot_valid && int'(slot.slot_port) + 1 < ports_in_mode(mode)) begin
+    if (running && slot.slot_valid && int'(slot.slot_port) + 1 < slot_period) begin
       next_slot_port = slot.slot_port + 1'b1;
     end else begin
       next_slot_port = '0;
@@ -468,11 +467,13 @@ module tb_scheduler;
   endfunction
 
   // Test steps
-  task automatic start(input breakout_e m);
+  // A period of zero gives the mode's own slot order.
+  task automatic start(input breakout_e m, input int unsigned period = 0);
     @(negedge clk);
     rst_n = 1'b0;
     running = 1'b0;
     mode = m;
+    slot_period = (period != 0) ? period : ports_in_mode(m);
     stall = '0;
     rx_pause = '0;
     reset_append = -1;
@@ -505,6 +506,30 @@ module tb_scheduler;
       requests.push_back(q);
       waiting[q]++;
     end
+  endtask
+
+  // One frame of the given cells and a random length within them, appended before the next
+  task automatic append_frame(input int unsigned q, input int unsigned cells);
+    while (requests.size() != 0) begin
+      @(negedge clk);
+    end
+    add_packets(q, 1, (cells - 1) * CELL_BYTES + $urandom_range(CELL_BYTES, 1));
+    @(negedge clk);
+  endtask
+
+  task automatic wait_egress_empty(input int unsigned limit);
+    for (int unsigned i = 0; i < limit; i++) begin
+      logic left;
+      @(negedge clk);
+      left = 1'b0;
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (fifo[p].size() != 0) left = 1'b1;
+      end
+      if (!left) begin
+        return;
+      end
+    end
+    fail("descriptor FIFOs not empty");
   endtask
 
   task automatic expect_count(input string what, input int unsigned got, input int unsigned want);
@@ -684,6 +709,109 @@ module tb_scheduler;
     $display("commit limit %0d in %0d-port mode: ok", limit, ports);
   endtask
 
+  // DR-12 in cells: with emission stalled, a port keeps picking while the cells of its
+  // picks are below the limit, so multi-cell frames stop it early
+  task automatic test_commit_cells(input breakout_e m, input int unsigned period);
+    int unsigned limit;
+    start(m, period);
+    limit   = commit_limit(m);
+    port.up = 8'(ports_of_mode(m));
+    for (int unsigned round = 0; round < 6; round++) begin
+      int unsigned frames    [NUM_PORTS] [$];
+      int unsigned want_picks[NUM_PORTS];
+      int unsigned want_cells[NUM_PORTS];
+
+      // Frames per port, the first round by hand
+      for (int unsigned p = 0; p < period; p++) begin
+        if (round == 0) begin
+          case (p % 4)
+            0: frames[p] = '{1, 3, 1, 1};
+            1: frames[p] = '{6, 1, 1};
+            2: frames[p] = '{MAX_PKT_CELLS, MAX_PKT_CELLS};
+            default: frames[p] = '{2, 1, 1, 1};
+          endcase
+        end else begin
+          for (int unsigned i = 0; i < 5; i++) begin
+            int unsigned size;
+            size = $urandom_range(9);
+            if (size < 5) begin
+              frames[p].push_back($urandom_range(3, 1));
+            end else if (size < 8) begin
+              frames[p].push_back($urandom_range(8, 4));
+            end else begin
+              frames[p].push_back($urandom_range(MAX_PKT_CELLS, 9));
+            end
+          end
+        end
+        want_picks[p] = 0;
+        want_cells[p] = 0;
+        for (int unsigned i = 0; i < frames[p].size(); i++) begin
+          if (want_cells[p] < limit) begin
+            want_picks[p]++;
+            want_cells[p] += frames[p][i];
+          end
+        end
+      end
+
+      // Stalled: picks stop at the limit
+      clear_stats();
+      stall = '1;
+      for (int unsigned p = 0; p < period; p++) begin
+        for (int unsigned i = 0; i < frames[p].size(); i++) begin
+          append_frame(p * NUM_CLASSES + round % NUM_CLASSES, frames[p][i]);
+        end
+      end
+      run(100);
+      for (int unsigned p = 0; p < period; p++) begin
+        expect_count($sformatf("round %0d, picks of stalled port %0d", round, p),
+                     pops[p*NUM_CLASSES+round%NUM_CLASSES], want_picks[p]);
+        expect_count($sformatf("round %0d, committed cells of stalled port %0d", round, p),
+                     next_committed[p], want_cells[p]);
+      end
+
+      // Running again: everything leaves
+      stall = '0;
+      wait_all_popped(20000);
+      wait_egress_empty(20000);
+      expect_all_popped();
+    end
+    $display("commit limit %0d in cells, slots every %0d cycles: ok", limit, period);
+  endtask
+
+  // Pause windows of two or three slots on an idle port with jumbo frames in two classes:
+  // one frame per window, because a jumbo alone reaches every mode's limit
+  task automatic test_pause_window(input breakout_e m);
+    int unsigned slots  [6] = '{2, 3, 2, 3, 2, 3};
+    int unsigned extra  [6] = '{0, 0, 1, 1, 0, 1};
+    int unsigned windows[6];
+    int unsigned ports;
+    start(m);
+    ports = ports_in_mode(m);
+    foreach (windows[w]) begin
+      windows[w] = slots[w] * ports + extra[w];
+    end
+    port.up = 8'(ports_of_mode(m));
+    rx_pause[NUM_CLASSES-1:0] = '1;
+    for (int unsigned i = 0; i < 3; i++) begin
+      append_frame(1, MAX_PKT_CELLS);
+      append_frame(2, MAX_PKT_CELLS);
+    end
+    run(20);
+    foreach (windows[w]) begin
+      int unsigned earlier;
+      earlier = pops[1] + pops[2];
+      rx_pause[NUM_CLASSES-1:0] = '0;
+      run(windows[w]);
+      rx_pause[NUM_CLASSES-1:0] = '1;
+      run(MAX_PKT_CELLS * ports + 40);
+      expect_count($sformatf("frames picked in a window of %0d cycles", windows[w]),
+                   pops[1] + pops[2] - earlier, 1);
+      wait_egress_empty(1000);
+    end
+    expect_all_popped();
+    $display("pause windows in %0d-port mode: ok", ports);
+  endtask
+
   // Back-to-back single-cell packets on every port: one pop and one cell every cycle
   task automatic test_throughput(input breakout_e m);
     int unsigned ports;
@@ -802,6 +930,14 @@ module tb_scheduler;
     test_commit_limit(MODE_2X100G);
     test_commit_limit(MODE_4X50G);
     test_commit_limit(MODE_8X25G);
+    test_pause_window(MODE_2X100G);
+    test_pause_window(MODE_4X50G);
+    test_pause_window(MODE_8X25G);
+    test_commit_cells(MODE_2X100G, 2);
+    test_commit_cells(MODE_4X50G, 4);
+    test_commit_cells(MODE_8X25G, 8);
+    // Slots three cycles apart, so the port's previous pick is answered one cycle early
+    test_commit_cells(MODE_4X50G, 3);
     test_throughput(MODE_2X100G);
     test_throughput(MODE_4X50G);
     test_throughput(MODE_8X25G);
