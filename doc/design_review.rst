@@ -1,7 +1,7 @@
 Design review
 =============
 
-The plan was reviewed before any RTL by reviewers who saw only the requirements and the plan, and a second time later by reading the plan against the requirements. Each finding below has the failing case, its severity, the fix now in the design (or why there is none) and the test or run that covers it. A finding whose part is not built yet says so.
+The plan was reviewed before any RTL from the requirements and the plan alone, and a second time later by reading the plan against the requirements. Each finding below has the failing case, its severity, the fix now in the design (or why there is none) and the test or run that covers it. A finding whose part is not built yet says so.
 
 First review
 ------------
