@@ -182,6 +182,43 @@ Reset and initialisation
 
 The block has one clock domain, so a reset of Ludza-TM resets all of it. Every control register is reset. The RAM contents are not, and nothing reads an entry before writing it, except the release counts, which the sweep clears. During the sweep (``NUM_CELLS`` cycles) the allocation and enqueue ports are held off, releases and credit pulses are ignored and counted, and APB works. A pointer or credit held outside the block when it is reset is void. The ingress side drops the pointers it holds and the egress side discards its entries without returning them, because a pre-reset address returned after reset would enter the free list while the never-used counter hands the same address out again (DR-8).
 
+.. list-table:: Ports during reset, during the sweep and after ``init_done``
+   :header-rows: 1
+   :widths: 22 26 26 26
+
+   * - Port group
+     - ``rst_n`` low
+     - Sweep
+     - After ``init_done``
+   * - Allocation
+     - ``alloc_valid`` low
+     - ``alloc_valid`` low
+     - never-used addresses from 0 up, one per cycle
+   * - Enqueue
+     - ``enq_ready`` low
+     - ``enq_ready`` low, a beat may be withdrawn
+     - ``enq_ready`` high from the next cycle
+   * - Read address
+     - ``egr_valid`` low
+     - ``egr_valid`` low
+     - all ports disabled until enabled over APB
+   * - Credit
+     - ignored
+     - ignored and counted
+     - counted against the depth
+   * - Release
+     - ignored
+     - ignored and counted
+     - accepted
+   * - APB
+     - no transfer
+     - works
+     - works
+   * - ``irq``, ``pfc_*``
+     - low
+     - ``irq`` from enabled status only
+     - as programmed
+
 Rules for later work
 --------------------
 
