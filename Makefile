@@ -23,7 +23,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) dv/lint_waiver
 SLANG_LINT := slang --top $(TOP) -Weverything -Werror \
   --suppress-warnings rtl/ifc/ltm_replica_if.sv,rtl/ifc/ltm_pfc_if.sv
 
-.PHONY: all check lint test elab model venv clean unit top-tests coverage
+.PHONY: all check lint test elab model venv clean unit unit-reduced top-tests coverage
 all: check
 
 venv: $(VENV)/.done
@@ -64,6 +64,13 @@ unit-%:
 	mkdir -p $(RESULTS) $(BUILD)/unit
 	$(call sv_sim,-f $(FULL_F) -f $(SIM_F) -f dv/unit/$*/tb.f,tb_$*,$(SEED),$(BUILD)/unit/$*.log) \
 	  && echo pass > $(RESULTS)/unit.$*.status || echo fail > $(RESULTS)/unit.$*.status
+
+# The same unit testbenches on the reduced build, the one that is laid out
+unit-reduced: $(addprefix unit-reduced-,$(UNITS))
+unit-reduced-%:
+	mkdir -p $(RESULTS) $(BUILD)/unit
+	$(call sv_sim,-f $(REDUCED_F) -f $(SIM_F) -f dv/unit/$*/tb.f,tb_$*,$(SEED),$(BUILD)/unit/$*.reduced.log) \
+	  && echo pass > $(RESULTS)/unit-reduced.$*.status || echo fail > $(RESULTS)/unit-reduced.$*.status
 
 # Top-level cocotb tests, one simulator run per test module.
 # TOP_SIM_OPTS_<module> adds simulator options for one module, for example a random start state.
@@ -118,19 +125,20 @@ coverage: venv
 	verilator_coverage --write-info $(COVERAGE)/ltm.info $(addprefix $(COVERAGE)/,$(addsuffix .dat,$(TOP_TESTS)))
 	python3 dv/coverage.py $(COVERAGE)/ltm.info | tee $(COVERAGE)/summary.txt
 
-TESTS  := $(addprefix unit.,$(UNITS)) $(addprefix top.,$(TOP_TESTS)) $(addprefix top-vl.,$(TOP_TESTS))
+TESTS  := $(addprefix unit.,$(UNITS)) $(addprefix unit-reduced.,$(UNITS)) \
+  $(addprefix top.,$(TOP_TESTS)) $(addprefix top-vl.,$(TOP_TESTS))
 CHECKS := lint.verilator.full lint.verilator.reduced lint.slang.full lint.slang.reduced \
   elab.full elab.reduced $(TESTS)
 
 test:
-	rm -rf $(RESULTS)/unit.* $(RESULTS)/top.* $(RESULTS)/top-vl.*
-	-$(MAKE) -k unit top-tests top-verilator
+	rm -rf $(RESULTS)/unit.* $(RESULTS)/unit-reduced.* $(RESULTS)/top.* $(RESULTS)/top-vl.*
+	-$(MAKE) -k unit unit-reduced top-tests top-verilator
 	python3 dv/summary.py $(RESULTS) doc/known_issues.rst $(TESTS)
 
 # Everything CI runs, one summary line at the end
 check:
 	rm -rf $(RESULTS)
-	-$(MAKE) -k lint elab unit top-tests top-verilator
+	-$(MAKE) -k lint elab unit unit-reduced top-tests top-verilator
 	python3 dv/summary.py $(RESULTS) doc/known_issues.rst $(CHECKS)
 
 model:

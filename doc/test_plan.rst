@@ -3,7 +3,7 @@ Test plan
 
 Ludza-TM is tested at two levels. The two hardest units, the cell pointer manager and the queue link manager, have SystemVerilog testbenches of their own with a model in the testbench, and so do the scheduler and the port calendar, whose in-flight tracking and slot sequences are easier to reach there. Everything else is tested at the top through its ports by cocotb tests written from the interface document, against a Python transaction-level model. Bound checker modules with concurrent assertions run in every test, and a failed assertion fails the test that was running. All tests use fixed seeds.
 
-The unit testbenches run with ``make unit-<name>`` and the top-level modules with ``make top-<module>``. The same top-level modules also build and run under Verilator (``make top-vl-<module>``), which is the simulator that measures line and branch coverage.
+The unit testbenches run with ``make unit-<name>``, and on the reduced build with ``make unit-reduced-<name>``. The top-level modules run with ``make top-<module>`` on the full build. The same top-level modules also build and run under Verilator (``make top-vl-<module>``), which is the simulator that measures line and branch coverage.
 
 Unit tests
 ----------
