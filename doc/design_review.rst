@@ -69,7 +69,7 @@ First review
      - Charging every length to both the guarantee and the deficit gives 12.5/12.5 Gb/s instead of 17.5/7.5 for a guaranteed queue.
      - high
      - Each pick carries its tier and the returned length is charged by tier. A minimum DWRR quantum bounds the late-charging error.
-     - Tier tags and DWRR charging are built and covered by ``unit.scheduler``. The guaranteed tier is not built yet.
+     - Tier tags and charging by the returned length are built, and ``unit.scheduler``'s share tests run through them. No test separates the tiers yet, because the guaranteed tier is not built.
    * - DR-12
      - The descriptor FIFO room was counted in packets, so two or three jumbos still left after a pause.
      - medium
