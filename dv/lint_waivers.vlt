@@ -4,3 +4,14 @@
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ltm_csr.sv" -match "*'pprot'*"
 // No ECN marking is made yet, so admission does not look at the ECN-capable flag
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ltm_admission.sv" -match "*'enq_ect'*"
+// The threshold, scheduler settings, PFC and aging interfaces are connected ahead of the
+// units that read them
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ifc/ltm_thresh_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ifc/ltm_sched_cfg_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ifc/ltm_pfc_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ifc/ltm_age_if.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ltm_aging.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ltm_pfc_gen.sv"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ifc/ltm_cfg_if.sv" -match "*'age_event'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ifc/ltm_cfg_if.sv" -match "*'pfc_xoff'*"
+lint_off -rule UNUSEDPARAM -file "*rtl/ltm_pkg.sv"

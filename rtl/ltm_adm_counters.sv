@@ -66,7 +66,6 @@ module ltm_adm_counters
   localparam int unsigned LANES = 2;
   localparam int unsigned DIFF_W = OCC_W + 1;
 
-  typedef logic [GROUP_W-1:0] group_t;
   typedef logic [PKT_CELLS_W-1:0] cells_t;
   typedef logic [PKT_CELLS_W:0] leave_t;
 

@@ -27,10 +27,12 @@ module ltm_admission
            ltm_discharge_if.adm                 discharge,
            ltm_queue_if.adm                     queue,
            ltm_port_if.adm                      port,
+           ltm_thresh_if.adm                    thresh,
+           ltm_pfc_if.adm                       pfc,
+           ltm_age_if.adm                       age,
            ltm_cfg_if.adm                       cfg
 );
 
-  typedef logic [GROUP_W-1:0] group_t;
   typedef logic [PKT_CELLS_W-1:0] cells_t;
 
   // The limits are constants until the threshold registers exist. With no reserved
@@ -405,6 +407,18 @@ module ltm_admission
       .stat_g_shared       (cfg.stat_g_shared),
       .stat_g_headroom     (cfg.stat_g_headroom)
   );
+
+  // Thresholds, PFC evaluation and timestamps are not connected yet
+  assign thresh.egress_used = '0;
+  assign thresh.ingress_used = '0;
+  assign pfc.arr_valid = 1'b0;
+  assign pfc.arr_group = '0;
+  assign pfc.arr_shared = '0;
+  assign pfc.arr_headroom = '0;
+  assign pfc.arr_limit = '0;
+  assign pfc.scan_shared = '0;
+  assign pfc.scan_headroom = '0;
+  assign pfc.scan_limit = '0;
 
   // Idle report, from first beats that can still be admitted and admitted packets in S3
   logic [NUM_PORTS-1:0] pending;

@@ -21,6 +21,8 @@ module ltm_csr
     output logic                             pready,
     output logic                             pslverr,
     output logic                             irq,
+           ltm_thresh_if.csr                 thresh,
+           ltm_sched_cfg_if.csr              sched_cfg,
            ltm_cfg_if.csr                    cfg
 );
 
@@ -378,5 +380,35 @@ module ltm_csr
   assign cfg.flush_queue = flush_queue_q;
   assign cfg.stat_queue = stat_queue_q;
   assign cfg.stat_group = stat_group_q;
+
+  // Threshold, PFC, scheduler tier, shaper and aging registers are not built yet, so the
+  // live sets hold their reset values
+  assign thresh.egress_pool = occ_t'(NUM_CELLS);
+  assign thresh.ingress_pool = occ_t'(NUM_CELLS);
+  assign thresh.q_min = '{default: '0};
+  assign thresh.q_alpha = '{default: ALPHA_NONE};
+  assign thresh.ecn_kmin = '{default: '0};
+  assign thresh.ecn_kmax = '{default: '0};
+  assign thresh.ecn_pmax = '{default: '0};
+  assign thresh.ecn_slope = '{default: '0};
+  assign thresh.ecn_enable = '0;
+  assign thresh.ecn_drop = '0;
+  assign thresh.g_alpha = '{default: ALPHA_NONE};
+  assign thresh.g_headroom = '{default: '0};
+  assign thresh.g_hyst = '{default: '0};
+  assign thresh.lossless = '{default: '0};
+  assign thresh.pfc_quanta = '{default: '1};
+  assign thresh.pfc_refresh = '{default: REFRESH_W'(65536)};
+  assign thresh.commit = 1'b0;
+  assign sched_cfg.strict = '{default: '0};
+  assign sched_cfg.guar_bytes = '{default: '0};
+  assign sched_cfg.guar_period = '{default: PERIOD_W'(65536)};
+  assign sched_cfg.q_rate = '{default: '0};
+  assign sched_cfg.q_burst = '{default: BURST_W'(MAX_PKT_BYTES * 2)};
+  assign sched_cfg.p_rate = '{default: '0};
+  assign sched_cfg.p_burst = '{default: BURST_W'(MAX_PKT_BYTES * 2)};
+  assign sched_cfg.age_tick = AGE_TICK_W'(384);
+  assign sched_cfg.age_limit = '{default: '0};
+  assign sched_cfg.commit = 1'b0;
 
 endmodule

@@ -20,8 +20,11 @@ module ltm_csr_events
     output logic [  COUNT_W-1:0] count       [NUM_COUNTERS]
 );
 
-  localparam int unsigned CNT_REL_EARLY = ADM_EV_W;
-  localparam int unsigned CNT_CREDIT_EARLY = ADM_EV_W + 1;
+  // Counters 0 to 9 follow the first admission events, the later events come after the two
+  // pulse counters so the register offsets of the first twelve stay put
+  localparam int unsigned FIRST_EVENTS = 10;
+  localparam int unsigned CNT_REL_EARLY = FIRST_EVENTS;
+  localparam int unsigned CNT_CREDIT_EARLY = FIRST_EVENTS + 1;
   localparam int unsigned INCR_W = $clog2(NUM_PORTS + 1);
 
   // Status bit positions
@@ -74,7 +77,7 @@ module ltm_csr_events
 
   always_comb begin
     for (int unsigned e = 0; e < ADM_EV_W; e++) begin
-      increment[e] = INCR_W'(adm_event_q[e]);
+      increment[(e < FIRST_EVENTS) ? e : e + 2] = INCR_W'(adm_event_q[e]);
     end
     increment[CNT_REL_EARLY]    = INCR_W'(rel_early_q);
     increment[CNT_CREDIT_EARLY] = ones(credit_early_q);

@@ -97,8 +97,8 @@ module ltm_dequeue
   logic   [ NUM_QUEUES-1:0] flush_pending;
 
   // Popped descriptors
-  assign done_maint = queue.done_valid && (queue.done_tier == TIER_MAINT);
-  assign done_emit  = queue.done_valid && (queue.done_tier != TIER_MAINT);
+  assign done_maint = queue.done_valid && maint_tier(queue.done_tier);
+  assign done_emit  = queue.done_valid && !maint_tier(queue.done_tier);
   assign done_port  = port_of_queue(queue.done_queue);
   assign done_cells = cells_of_len(queue.done_desc.len);
 

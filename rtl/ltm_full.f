@@ -11,6 +11,9 @@ rtl/ifc/ltm_egress_if.sv
 rtl/ifc/ltm_cfg_if.sv
 rtl/ifc/ltm_replica_if.sv
 rtl/ifc/ltm_pfc_if.sv
+rtl/ifc/ltm_thresh_if.sv
+rtl/ifc/ltm_sched_cfg_if.sv
+rtl/ifc/ltm_age_if.sv
 rtl/common/ltm_ram_1rw.sv
 rtl/common/ltm_ram_1r1w.sv
 rtl/common/ltm_fifo.sv
@@ -22,6 +25,8 @@ rtl/ltm_scheduler.sv
 rtl/ltm_port_calendar.sv
 rtl/ltm_dequeue.sv
 rtl/ltm_csr.sv
+rtl/ltm_pfc_gen.sv
+rtl/ltm_aging.sv
 rtl/ltm_top.sv
 rtl/ltm_csr_events.sv
 rtl/ltm_port_walker.sv

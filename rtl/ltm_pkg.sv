@@ -43,6 +43,28 @@ package ltm_pkg;
   localparam int unsigned QUANTUM_W = 20;
   localparam int unsigned MIN_QUANTUM = 18432;
 
+  // Admission thresholds: alpha code c gives a limit of free x 2^c / 128, ALPHA_NONE no limit
+  localparam int unsigned ALPHA_W = 4;
+  localparam logic [ALPHA_W-1:0] ALPHA_MAX = 4'd10;
+  localparam logic [ALPHA_W-1:0] ALPHA_NONE = 4'hf;
+  localparam int unsigned PROB_W = 16;
+
+  // PFC
+  localparam int unsigned QUANTA_W = 16;
+  localparam int unsigned REFRESH_W = 24;
+
+  // Scheduler tiers and shapers, rates in 2^-16 bytes per cycle
+  localparam int unsigned GUAR_W = 24;
+  localparam int unsigned PERIOD_W = 24;
+  localparam int unsigned RATE_W = 24;
+  localparam int unsigned RATE_FRAC_W = 16;
+  localparam int unsigned BURST_W = 20;
+
+  // Aging
+  localparam int unsigned AGE_TICK_W = 16;
+  localparam int unsigned AGE_LIMIT_W = 15;
+  localparam int unsigned MIN_AGE_TICK = 64;
+
   // APB
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
@@ -52,6 +74,11 @@ package ltm_pkg;
   typedef logic [QUEUE_W-1:0] queue_t;
   typedef logic [PORT_W-1:0] port_t;
   typedef logic [OCC_W-1:0] occ_t;
+  typedef logic [GROUP_W-1:0] group_t;
+  typedef logic [ALPHA_W-1:0] alpha_t;
+  typedef logic [PROB_W-1:0] prob_t;
+  typedef logic [RATE_W-1:0] rate_t;
+  typedef logic [BURST_W-1:0] burst_t;
 
   typedef enum logic [1:0] {
     MODE_2X100G = 2'd0,
@@ -60,11 +87,12 @@ package ltm_pkg;
   } breakout_e;
 
   // Tier of a pop, carried from pick to the popped descriptor
-  typedef enum logic [1:0] {
-    TIER_STRICT = 2'd0,
-    TIER_GUAR   = 2'd1,
-    TIER_DWRR   = 2'd2,
-    TIER_MAINT  = 2'd3
+  typedef enum logic [2:0] {
+    TIER_STRICT = 3'd0,
+    TIER_GUAR   = 3'd1,
+    TIER_DWRR   = 3'd2,
+    TIER_MAINT  = 3'd3,
+    TIER_AGE    = 3'd4
   } tier_e;
 
   // Release tag, travels with every read address and comes back with its release
@@ -103,10 +131,13 @@ package ltm_pkg;
     EV_PORT_DOWN  = 6,
     EV_DISCARD    = 7,
     EV_MCAST      = 8,
-    EV_THRESHOLD  = 9
+    EV_THRESHOLD  = 9,
+    EV_LOSSLESS   = 10,
+    EV_ECN_MARK   = 11,
+    EV_ECN_DROP   = 12
   } adm_event_e;
 
-  localparam int unsigned ADM_EV_W = 10;
+  localparam int unsigned ADM_EV_W = 13;
 
   function automatic logic [PKT_CELLS_W-1:0] cells_of_len(input logic [LEN_W-1:0] len);
     logic [LEN_W-1:0] rounded;
@@ -125,6 +156,11 @@ package ltm_pkg;
 
   function automatic port_t port_of_queue(input queue_t queue);
     return port_t'(queue >> CLASS_W);
+  endfunction
+
+  // Pops that go to the maintenance walker instead of an egress port
+  function automatic logic maint_tier(input tier_e tier);
+    return tier == TIER_MAINT || tier == TIER_AGE;
   endfunction
 
 endpackage

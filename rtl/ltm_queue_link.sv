@@ -12,6 +12,7 @@ module ltm_queue_link
           ltm_queue_if.qlink     queue,
           ltm_cell_link_if.qlink cell_link,
           ltm_port_if.qlink      port,
+          ltm_age_if.qlink       age,
           ltm_cfg_if.qlink       cfg
 );
 
@@ -244,5 +245,9 @@ module ltm_queue_link
       cfg.stat_q_packets <= occ_t'(count[cfg.stat_queue]) + occ_t'(app_hit[cfg.stat_queue]);
     end
   end
+
+  // Head timestamps for aging are not connected yet
+  assign age.head_ts = '{default: '0};
+  assign age.head_ok = '0;
 
 endmodule

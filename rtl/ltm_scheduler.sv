@@ -14,6 +14,8 @@ module ltm_scheduler
           ltm_queue_if.sched                              queue,
           ltm_egress_if.sched                             egress,
           ltm_port_if.sched                               port,
+          ltm_sched_cfg_if.sched                          sched_cfg,
+          ltm_age_if.sched                                age,
           ltm_cfg_if.sched                                cfg
 );
 

@@ -78,6 +78,10 @@ module ltm_top
   ltm_port_if port ();
   ltm_egress_if egress ();
   ltm_cfg_if cfg ();
+  ltm_thresh_if thresh ();
+  ltm_sched_cfg_if sched_cfg ();
+  ltm_pfc_if pfc ();
+  ltm_age_if age ();
 
   // Cell pointer manager
   ltm_cell_pool u_cell_pool (
@@ -119,6 +123,9 @@ module ltm_top
       .discharge    (discharge.adm),
       .queue        (queue.adm),
       .port         (port.adm),
+      .thresh       (thresh.adm),
+      .pfc          (pfc.adm),
+      .age          (age.adm),
       .cfg          (cfg.adm)
   );
 
@@ -130,19 +137,22 @@ module ltm_top
       .queue    (queue.qlink),
       .cell_link(cell_link.qlink),
       .port     (port.qlink),
+      .age      (age.qlink),
       .cfg      (cfg.qlink)
   );
 
   // Egress scheduler
   ltm_scheduler u_scheduler (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .rx_pause(rx_pause),
-      .slot    (slot.sched),
-      .queue   (queue.sched),
-      .egress  (egress.sched),
-      .port    (port.sched),
-      .cfg     (cfg.sched)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .rx_pause (rx_pause),
+      .slot     (slot.sched),
+      .queue    (queue.sched),
+      .egress   (egress.sched),
+      .port     (port.sched),
+      .sched_cfg(sched_cfg.sched),
+      .age      (age.sched),
+      .cfg      (cfg.sched)
   );
 
   // Port calendar and egress credits
@@ -179,25 +189,45 @@ module ltm_top
 
   // Configuration and status
   ltm_csr u_csr (
-      .clk    (clk),
-      .rst_n  (rst_n),
-      .psel   (psel),
-      .penable(penable),
-      .pwrite (pwrite),
-      .paddr  (paddr),
-      .pwdata (pwdata),
-      .pstrb  (pstrb),
-      .pprot  (pprot),
-      .prdata (prdata),
-      .pready (pready),
-      .pslverr(pslverr),
-      .irq    (irq),
-      .cfg    (cfg.csr)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .psel     (psel),
+      .penable  (penable),
+      .pwrite   (pwrite),
+      .paddr    (paddr),
+      .pwdata   (pwdata),
+      .pstrb    (pstrb),
+      .pprot    (pprot),
+      .prdata   (prdata),
+      .pready   (pready),
+      .pslverr  (pslverr),
+      .irq      (irq),
+      .thresh   (thresh.csr),
+      .sched_cfg(sched_cfg.csr),
+      .cfg      (cfg.csr)
   );
 
-  // PFC generator is not built yet, no pause is requested
-  assign pfc_xoff   = '0;
-  assign pfc_send   = '0;
-  assign pfc_quanta = '0;
+  // PFC generator
+  ltm_pfc_gen u_pfc_gen (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pfc_xoff  (pfc_xoff),
+      .pfc_send  (pfc_send),
+      .pfc_quanta(pfc_quanta),
+      .pfc       (pfc.pfc),
+      .thresh    (thresh.pfc),
+      .cfg       (cfg.pfc)
+  );
+
+  // Head-of-queue aging
+  ltm_aging u_aging (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .age      (age.aging),
+      .sched_cfg(sched_cfg.aging),
+      .queue    (queue.aging),
+      .egress   (egress.aging),
+      .cfg      (cfg.aging)
+  );
 
 endmodule

@@ -148,7 +148,7 @@ module ltm_dequeue_check
   end
 
   assign port_read = (egr_valid != '0) && !egr_eop;
-  assign maint_pop = done_valid && (done_tier == TIER_MAINT);
+  assign maint_pop = done_valid && maint_tier(done_tier);
   assign accept = rel_valid && rel_ready;
 
   function automatic packet_t packet_of_done();

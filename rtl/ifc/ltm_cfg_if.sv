@@ -44,6 +44,12 @@ interface ltm_cfg_if;
   // Queue link statistics
   occ_t                       stat_q_packets;
 
+  // Aged packet removed, one-cycle pulse
+  logic                       age_event;
+
+  // XOFF state of every priority group, bit port x 8 + priority
+  logic      [NUM_GROUPS-1:0] pfc_xoff;
+
   modport csr(
       output mode,
       output port_enable,
@@ -68,7 +74,9 @@ interface ltm_cfg_if;
       input stat_g_resv,
       input stat_g_shared,
       input stat_g_headroom,
-      input stat_q_packets
+      input stat_q_packets,
+      input age_event,
+      input pfc_xoff
   );
 
   modport pool(output init_done, output free_count, output pool_empty, output rel_early);
@@ -101,4 +109,8 @@ interface ltm_cfg_if;
   );
 
   modport qlink(input stat_queue, output stat_q_packets);
+
+  modport aging(output age_event);
+
+  modport pfc(output pfc_xoff);
 endinterface

@@ -14,4 +14,6 @@ interface ltm_egress_if;
   modport deq(output committed, output drain, input inflight);
 
   modport sched(input committed, input drain, output inflight);
+
+  modport aging(input inflight);
 endinterface

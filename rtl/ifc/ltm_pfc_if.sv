@@ -2,31 +2,41 @@
 interface ltm_pfc_if;
   import ltm_pkg::*;
 
-  // Group evaluated by an arriving packet or by the scan, one per cycle
-  logic               eval_valid;
-  logic [GROUP_W-1:0] eval_group;
-  occ_t               eval_shared;
-  occ_t               eval_headroom;
-  occ_t               eval_limit;
+  // Group of an admitted packet, with its counts after the charge, in the decision cycle.
+  // Limits saturate at all ones where the group's alpha sets no limit.
+  logic   arr_valid;
+  group_t arr_group;
+  occ_t   arr_shared;
+  occ_t   arr_headroom;
+  occ_t   arr_limit;
 
-  // Group the scan asks for next
-  logic [GROUP_W-1:0] scan_group;
+  // Group the scan asks for, answered in the same cycle from the counter registers
+  group_t scan_group;
+  occ_t   scan_shared;
+  occ_t   scan_headroom;
+  occ_t   scan_limit;
 
   modport adm(
-      output eval_valid,
-      output eval_group,
-      output eval_shared,
-      output eval_headroom,
-      output eval_limit,
-      input scan_group
+      output arr_valid,
+      output arr_group,
+      output arr_shared,
+      output arr_headroom,
+      output arr_limit,
+      input scan_group,
+      output scan_shared,
+      output scan_headroom,
+      output scan_limit
   );
 
   modport pfc(
-      input eval_valid,
-      input eval_group,
-      input eval_shared,
-      input eval_headroom,
-      input eval_limit,
-      output scan_group
+      input arr_valid,
+      input arr_group,
+      input arr_shared,
+      input arr_headroom,
+      input arr_limit,
+      output scan_group,
+      input scan_shared,
+      input scan_headroom,
+      input scan_limit
   );
 endinterface

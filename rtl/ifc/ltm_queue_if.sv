@@ -58,6 +58,15 @@ interface ltm_queue_if;
       input empty
   );
 
+  modport aging(
+      input pop_valid,
+      input pop_queue,
+      input done_valid,
+      input done_queue,
+      input done_tier,
+      input empty
+  );
+
   modport adm(
       input done_valid,
       input done_queue,

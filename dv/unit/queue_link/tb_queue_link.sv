@@ -35,6 +35,7 @@ module tb_queue_link;
   ltm_cell_link_if cell_link ();
   ltm_port_if port ();
   ltm_cfg_if cfg ();
+  ltm_age_if age ();
 
   ltm_queue_link u_dut (
       .clk      (clk),
@@ -43,6 +44,7 @@ module tb_queue_link;
       .queue    (queue.qlink),
       .cell_link(cell_link.qlink),
       .port     (port.qlink),
+      .age      (age.qlink),
       .cfg      (cfg.qlink)
   );
 

@@ -31,17 +31,36 @@ module tb_scheduler;
   ltm_egress_if egress ();
   ltm_port_if port ();
   ltm_cfg_if cfg ();
+  ltm_sched_cfg_if sched_cfg ();
+  ltm_age_if age ();
 
   ltm_scheduler u_dut (
-      .clk     (clk),
-      .rst_n   (rst_n),
-      .rx_pause(rx_pause),
-      .slot    (slot.sched),
-      .queue   (queue.sched),
-      .egress  (egress.sched),
-      .port    (port.sched),
-      .cfg     (cfg.sched)
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .rx_pause (rx_pause),
+      .slot     (slot.sched),
+      .queue    (queue.sched),
+      .egress   (egress.sched),
+      .port     (port.sched),
+      .sched_cfg(sched_cfg.sched),
+      .age      (age.sched),
+      .cfg      (cfg.sched)
   );
+
+  // No strict classes, guarantees, shapers or aging
+  initial begin
+    sched_cfg.strict = '{default: '0};
+    sched_cfg.guar_bytes = '{default: '0};
+    sched_cfg.guar_period = '{default: PERIOD_W'(65536)};
+    sched_cfg.q_rate = '{default: '0};
+    sched_cfg.q_burst = '{default: '0};
+    sched_cfg.p_rate = '{default: '0};
+    sched_cfg.p_burst = '{default: '0};
+    sched_cfg.age_tick = AGE_TICK_W'(MIN_AGE_TICK);
+    sched_cfg.age_limit = '{default: '0};
+    sched_cfg.commit = 1'b0;
+    age.due = '0;
+  end
 
   // Test settings, changed on the falling edge only
   breakout_e                   mode;
