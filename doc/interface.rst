@@ -188,11 +188,17 @@ Each packet gets one decision, made at its first beat. The first rule that appli
    * - ``enq_discard``
      - discard
      - dropped
-   * - admission threshold (not built yet)
+   * - lossy packet that fails a shared-pool check (see Admission thresholds)
      - threshold
      - dropped
+   * - lossless packet that fails its group's shared check and does not fit in the group's headroom
+     - lossless drop
+     - dropped
+   * - lossy packet, not ECN-capable, on its queue's ECN ramp with ECN drop enabled, and the draw falls below the ramp's probability
+     - ECN drop
+     - dropped
    * - otherwise
-     - admitted
+     - admitted, and ECN mark if marked
      - charged and queued
 
 A dropped packet is never charged. Its cells are freed as its beats arrive, up to its last beat or the next first beat, and its beat count is not checked.
@@ -215,7 +221,93 @@ Two views of occupancy are kept, both readable through APB.
 * The egress view counts cells per queue, as reserved and shared. An admitted packet is charged to its queue at its decision and leaves it when it is popped by the scheduler. A pop takes the packet's cells from shared first, then from reserved, so a queue's reserved minimum is restored whatever order its cells leave in.
 * The ingress view counts cells per priority group (source port and priority), as reserved, shared and headroom. An admitted packet is charged at its decision. Each returned cell leaves its group when it is released: a cell whose tag has ``resv`` set leaves reserved, any other leaves headroom first, then shared.
 
-Until the admission thresholds exist, every reserved minimum and headroom is zero, so every cell is charged as shared and ``resv`` is never set. At every quiet point each counter equals the sum recomputed from the packets in the queues and the cells not yet returned.
+At every quiet point each counter equals the sum recomputed from the packets in the queues and the cells not yet returned.
+
+Admission thresholds
+--------------------
+
+Each packet is decided once, at its first beat, on counts that include every charge, reversal, pop and release that landed before its decision. The settings come from the live register set (see Shadow registers and commit in the register section).
+
+A packet of n cells to queue q from group g is first split. Its reserved part is r = min(n, max(0, ``Q_MIN[q]`` - q_resv)) cells, where q_resv is the queue's reserved count, and the other s = n - r cells are shared. A packet with s = 0 is admitted with no further check.
+
+The shared cells are checked against two pools. The egress pool has the size ``EGRESS_POOL``, its use E is the sum of the shared counts of all queues, and its free count is F_e = max(0, ``EGRESS_POOL`` - E). The ingress pool has the size ``INGRESS_POOL``, its use I is the sum of the shared counts of all groups, and F_i = max(0, ``INGRESS_POOL`` - I). A dynamic limit is alpha times the pool's free count, where the alpha code c from 0 to 10 gives alpha = 2^(c-7), from 1/128 to 8. The limit is (F << c) >> 7, rounded down to a whole cell. Code 15 sets no limit.
+
+* Queue check: q_shared + s <= limit(``Q_ALPHA[q]``, F_e) and s <= F_e.
+* Group check: g_shared + s <= limit(``G_ALPHA[g]``, F_i) and s <= F_i.
+
+A packet is lossless when its priority is set in ``LOSSLESS`` of its ingress port, and lossless packets skip the queue check.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 20 30 30
+
+   * - Queue check
+     - Group check
+     - Lossy packet
+     - Lossless packet
+   * - fails
+     - any
+     - dropped (threshold)
+     - not made
+   * - passes
+     - passes
+     - admitted, s cells shared
+     - admitted, s cells shared
+   * - passes
+     - fails
+     - dropped (threshold)
+     - admitted into headroom if g_headroom + s <= ``G_HEADROOM[g]``, otherwise dropped (lossless drop)
+
+The charge lands in both views at the decision. The queue gets r reserved and s shared cells, also for a packet that goes to headroom. The group gets r reserved cells, and s shared or, for a packet that goes to headroom, s headroom cells. The descriptor records r, and the first r cells of the packet carry ``resv`` in their tags.
+
+The reset values let every packet through: both pools hold ``NUM_CELLS``, every alpha code is 15, and minimums, headroom and the lossless masks are zero.
+
+The buffer is partitioned by software, and the partition must satisfy
+
+   sum(``Q_MIN``) + ``EGRESS_POOL`` + ``INGRESS_POOL`` + sum(``G_HEADROOM``) + in flight <= ``NUM_CELLS``
+
+where the in-flight term is the addresses held by the ingress side, 16 in the allocation prefetch, five descriptors of up to 36 cells per enabled port and every port's credit depth. While it holds, the allocation port never runs dry before admission would drop, and a lossless packet within its headroom is never dropped.
+
+ECN marking
+-----------
+
+Each queue has a marking ramp, set by ``ECN_KMIN``, ``ECN_KMAX``, ``ECN_PMAX`` and ``ECN_SLOPE`` and switched on by ``ECN_CTRL``. Take o as the queue's cell count (reserved plus shared) seen by the packet's decision, without the packet itself. The marking probability P, in units of 1/65536, is
+
+* 0 for o < ``ECN_KMIN``,
+* min((o - ``ECN_KMIN``) x ``ECN_SLOPE``, ``ECN_PMAX``) for ``ECN_KMIN`` <= o < ``ECN_KMAX``,
+* 65536 (always) for o >= ``ECN_KMAX``.
+
+Software sets ``ECN_SLOPE`` to ``ECN_PMAX`` / (``ECN_KMAX`` - ``ECN_KMIN``), rounded, so the probability rises linearly from 0 at the minimum to ``ECN_PMAX`` at the maximum. The block has no divider.
+
+A 16-bit maximal-length LFSR runs freely from reset, and each packet takes the value of its decision cycle as its draw, uniform over 1 to 65535. An admitted ECN-capable packet (``enq_ect``) to a queue with ``ECN_CTRL.ENABLE`` set is marked when its draw is below P: ``egr_ce`` is set on every cell of the packet and the ECN mark counter counts it. A lossy packet that is not ECN-capable, to a queue with ``ECN_CTRL.DROP`` set, is dropped when its draw is below P and counted as an ECN drop. The count o may lag the exact count by up to four cycles of charges and departures, so the ramp is checked statistically.
+
+Priority flow control
+---------------------
+
+Every priority group (ingress port, priority) has an XOFF state, which is reset to XON. It is evaluated on every packet admitted to the group, in its decision cycle, with the counts after its charge, and by a scan that visits each group once every 64 cycles. With L the group's dynamic shared limit (no limit for code 15):
+
+* XOFF while g_headroom > 0, or while g_shared > 0 and g_shared >= L;
+* XON when g_headroom = 0 and either g_shared = 0 or g_shared + ``G_XON_HYST[g]`` < L;
+* otherwise the state is kept.
+
+An empty group therefore always returns to XON, even when its limit is below its hysteresis (SR-1). Only priorities set in ``LOSSLESS`` of the port request pause.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Signal
+     - Meaning
+   * - ``pfc_xoff[8p+i]``
+     - Level: group (p, i) is in XOFF and priority i is lossless on port p.
+   * - ``pfc_send[p]``
+     - One-cycle pulse: the MAC of port p sends one PFC frame now. It pulses when the port's 8-bit ``pfc_xoff`` vector differs from the vector of the port's last pulse, and, while the vector is not zero, ``PFC_REFRESH[p]`` cycles after the last pulse.
+   * - ``pfc_quanta[16p+15:16p]``
+     - ``PFC_QUANTA[p]``. The frame carries this quanta for every priority whose ``pfc_xoff`` bit is set and zero (XON) for the others.
+
+A packet whose charge puts its group into XOFF raises the ``pfc_xoff`` bit, with a ``pfc_send`` pulse, at most 8 cycles after its first beat is accepted, when admission does not stall. A group that meets the XON rule without an arrival returns to XON within 72 cycles. Software must set ``PFC_REFRESH`` below the time the partner's pause timer takes to run out at the port's speed.
+
+The headroom that a lossless group needs is given in the specification, with the cable lengths it covers.
 
 Read address and credits
 ------------------------
@@ -231,9 +323,31 @@ With back-to-back single-cell packets on every active port and enough credit, on
 Scheduling
 ----------
 
-Each slot of a port makes one decision over the port's eight queues. A queue takes part while it holds a packet, its class is not paused by ``rx_pause``, and its port is enabled. Today the only tier is deficit weighted round robin. Each queue has a weight from 1 to 128, and the quantum is programmed in bytes per weight unit, 18,432 at least. A round is split into 128 sub-rounds. A queue of weight w takes part in w of them, spread evenly, and gets one quantum in each, and its deficit carries over. So a heavy queue is served in short turns, and a queue that empties during its turn does not lose its share. Under overload each queue's delivered bytes are within 2% of its weighted share over 50 rounds.
+Each slot of a port makes one decision over the port's eight queues. A queue is eligible while it holds a packet not yet picked, its class is not paused by ``rx_pause``, its port is enabled, neither its own shaper nor its port's shaper is negative, and it is not being flushed. An eligible queue is picked by the first tier that has one:
+
+1. Strict priority. Classes set in ``STRICT_CLASSES[p]`` are served before every other tier, the highest class first.
+2. Guaranteed rate. A queue that is not strict, has a non-zero ``GUAR_BYTES`` and has guarantee left in the current period is served round robin.
+3. Deficit weighted round robin over the other eligible queues that are not strict, which share the excess.
+
+Each port counts its own round period of ``GUAR_PERIOD[p]`` cycles, restarted by a commit. At the start of every period each queue's guarantee is set to ``GUAR_BYTES[q]`` plus its overdraft, if it has one, so unused guarantee is not carried over and an overdraft is. A queue has guarantee left while this credit is above zero.
+
+Each queue has a weight from 1 to 128, and the DWRR quantum is programmed in bytes per weight unit, 18,432 at least. A round is split into 128 sub-rounds. A queue of weight w takes part in w of them, spread evenly, and gets one quantum in each, and its deficit carries over. So a heavy queue is served in short turns, and a queue that empties during its turn does not lose its share.
+
+A packet's length is charged when its pop returns it, by the tier that picked it (DR-11): a strict pick charges only the shapers, a guaranteed pick the guarantee and the shapers, and a DWRR pick the deficit and the shapers. Under overload each queue's delivered bytes are within 2% of its guarantee plus its weighted share of the excess, over 50 rounds.
+
+Shapers
+~~~~~~~
+
+Every queue and every port has a token bucket. The bucket gains ``RATE`` / 65536 bytes per cycle up to ``BURST`` bytes, loses a packet's length when the packet's pop returns, and may go negative. The queue, or every queue of the port, is held back while its bucket is negative. A ``RATE`` of 0 leaves the queue or port unshaped. Every commit refills each bucket to its ``BURST``.
+
+One unit of ``RATE`` is 2^-16 bytes per cycle, 46.875 kb/s at 384 MHz, so ``RATE`` = round(bits per second / 46,875). 10 Mb/s is 213 (0.16% low) and 200 Gb/s is 4,266,667. A shaped queue with a backlog that no other tier holds back sends ``BURST`` + ``RATE`` x T / 65536 bytes in T cycles, give or take one maximum packet.
 
 ``rx_pause`` is sampled once into a register, and from the next cycle no new packet of a paused class is picked. Packets already picked still leave, because cells of different classes share the port's descriptor FIFO in order. A pick is only made while the port's committed cells (picked and not yet emitted, the frame in progress included) are fewer than 4, 3 or 2 in 2x100G, 4x50G and 8x25G. So the frames of a class that leave after its pause were all picked before it, and add up to fewer than that limit plus one frame: with jumbo frames, the frame in progress and one more (DR-12). That fits in the two maximum frames that headroom allows for the block's own response.
+
+Aging
+-----
+
+A timestamp counter advances once every ``AGE_TICK`` cycles, and every packet is stamped with it at its decision. A packet at the head of queue q of class c is aged when (now - stamp) mod 65536 > ``AGE_LIMIT[c]`` ticks, with ``AGE_LIMIT`` 0 turning aging off for the class. An aged head is removed by the block: popped, its cells freed internally, and counted by the aged counter. It never leaves on the egress side after that. A packet is never removed before it has been queued for ``AGE_LIMIT[c]`` x ``AGE_TICK`` cycles, and an aged head is removed within 512 cycles unless the scheduler picks it first, in which case it leaves normally. A head that the scheduler has just picked is never aged in its place, so aging never removes the packet behind it (DR-3). Aging works the same on paused queues and on ports that are down.
 
 Release
 -------
@@ -266,6 +380,12 @@ Requests that meet
      - Both count. The outstanding count does not change.
    * - APB write during traffic
      - Takes effect from the cycle after the access. A breakout mode write or a port re-enable that is refused changes nothing. Weights and the quantum apply from the next decision of the queue's port.
+   * - ``COMMIT`` write and an admission decision
+     - Each decision uses either the old or the new live set, whole. A packet whose first beat is accepted four or more cycles after the write's access cycle is decided with the new set.
+   * - ``COMMIT`` write and a group above its new XOFF level
+     - The group goes to XOFF within 72 cycles, by the scan, without waiting for an arrival.
+   * - Aging and a scheduler pick of the same head
+     - The pick wins and the packet leaves normally. The packet behind it is then judged on its own stamp.
 
 Power-on and first cycles
 -------------------------

@@ -54,18 +54,16 @@ Range              Contents                                     State
 0x0000 - 0x00FF    Global control, status and interrupts        in use
 0x0100 - 0x01FF    Event counters                               in use
 0x0200 - 0x02FF    Port settings                                in use
-0x0300 - 0x03FF    Port shapers                                 reserved
+0x0300 - 0x03FF    Port shapers (shadowed)                      in use
 0x0400 - 0x04FF    Queue DWRR weights                           in use
-0x0500 - 0x07FF    Scheduler tiers: strict-priority classes,    reserved
-                   guaranteed rate and round period per queue
-0x0800 - 0x0BFF    Queue shapers                                reserved
-0x0C00 - 0x0FFF    PFC settings: lossless classes, hysteresis,  reserved
-                   pause quanta and refresh
+0x0500 - 0x07FF    Scheduler tiers and aging (shadowed)         in use
+0x0800 - 0x0BFF    Queue shapers (shadowed)                     in use
+0x0C00 - 0x0FFF    PFC settings (shadowed) and XOFF state       in use
 0x1000 - 0x13FF    Queue statistics                             in use
 0x1400 - 0x17FF    Group statistics                             in use
 0x1800 - 0x1FFF    Pause-storm watchdog                         reserved
-0x2000 - 0x2FFF    Admission thresholds, shadow registers and   reserved
-                   commit
+0x2000 - 0x2FFF    Commit, pools and admission thresholds       in use
+                   (shadowed)
 0x3000 - 0x3FFF    Per-queue enqueue, drop and mark counters    reserved
                    and watermarks
 0x4000 - 0xFFFF    Unassigned                                   unmapped
@@ -171,6 +169,7 @@ Bit  Name             Set by
 8    CREDIT_OVER      An egress credit returned with nothing outstanding, any port
 9    REL_EARLY        A release ignored because it came before ``init_done``
 10   CREDIT_EARLY     A credit ignored because it came before ``init_done``
+11   LOSSLESS_DROP    A lossless packet dropped because its headroom was full
 ===  ===============  ===========================================================
 
 Bits 1 to 7 follow the admission event of the same name, and their packets are
@@ -197,9 +196,14 @@ Index  Offset  Name                Counts
 9      0x0124  CNT_THRESHOLD       Packets dropped by an admission threshold
 10     0x0128  CNT_REL_EARLY       Releases ignored before ``init_done``
 11     0x012C  CNT_CREDIT_EARLY    Credit pulses ignored before ``init_done``
+12     0x0130  CNT_LOSSLESS_DROP   Lossless packets dropped with full headroom
+13     0x0134  CNT_ECN_MARK        Packets admitted with an ECN mark
+14     0x0138  CNT_ECN_DROP        Packets dropped on an ECN ramp
+15     0x013C  CNT_AGED            Aged packets removed from their queues
 =====  ======  ==================  ==============================================
 
-Counters 0 to 9 count the admission event pulses of the same index. A credit
+Counters 0 to 9 and 12 to 14 count the admission events of those names, and
+``CNT_AGED`` counts aged packets at their removal. A credit
 pulse on several ports in one cycle adds one per port to ``CNT_CREDIT_EARLY``.
 
 The event pulses reach the counters and the status bits through two
@@ -265,6 +269,103 @@ Offset  Name               Value
 
 Offset +0xC of every slot is unmapped.
 
+Shadow registers and commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every setting in the ranges marked shadowed is held twice. A write goes into the
+shadow copy, and a read returns the shadow copy. Writing 1 to ``COMMIT`` copies
+every shadow register into the live set in one cycle, at the end of the
+write's access cycle. The units use only the live set. So software can rewrite
+any number of thresholds, alphas, headroom sizes, ECN ramps, PFC settings,
+scheduler tiers, shapers and aging limits and apply them together. What a
+decision in flight sees is stated under Requests that meet in the interface
+document. The reset value of a shadowed register is also the reset value of
+its live copy.
+
+The live statuses ``EGRESS_USED``, ``INGRESS_USED`` and ``PFC_XOFF_LO`` and
+``PFC_XOFF_HI`` are read-only and not shadowed.
+
+Admission thresholds and commit
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+===========================  ============  ======  ==========  ===========================================
+Offset                       Name          Access  Reset       Description
+===========================  ============  ======  ==========  ===========================================
+0x2000                       COMMIT        WO      n/a         Write 1 to apply every shadow register
+0x2004                       EGRESS_POOL   RW      NUM_CELLS   Egress shared pool size in cells
+0x2008                       INGRESS_POOL  RW      NUM_CELLS   Ingress shared pool size in cells
+0x200C                       EGRESS_USED   RO      live        Shared cells of all queues
+0x2010                       INGRESS_USED  RO      live        Shared cells of all groups
+0x2100 + 4 x q (q 0-63)      Q_MIN         RW      0           Reserved minimum of queue q in cells
+0x2200 + 4 x q               Q_ALPHA       RW      15          Alpha code of queue q
+0x2300 + 4 x g (g 0-63)      G_ALPHA       RW      15          Alpha code of group g
+0x2400 + 4 x g               G_HEADROOM    RW      0           Headroom of group g in cells
+0x2500 + 4 x g               G_XON_HYST    RW      0           XON hysteresis of group g in cells
+0x2600 + 16 x q              ECN_KMIN      RW      0           Ramp start of queue q in cells
+0x2604 + 16 x q              ECN_KMAX      RW      0           Ramp end of queue q in cells
+0x2608 + 16 x q              ECN_PMAX      RW      0           Probability at the ramp end, in 1/65536
+0x260C + 16 x q              ECN_SLOPE     RW      0           Probability per cell, in 1/65536
+0x2A00 + 4 x q               ECN_CTRL      RW      0           Bit 0 ENABLE marks ECN-capable packets,
+                                                               bit 1 DROP drops lossy ones that are not
+===========================  ============  ======  ==========  ===========================================
+
+Group g is ingress port g / 8, priority g mod 8. Writing ``COMMIT`` with bit 0
+clear does nothing, and ``COMMIT`` reads as zero without an error.
+``EGRESS_POOL``, ``INGRESS_POOL``, ``Q_MIN``, ``G_HEADROOM``, ``G_XON_HYST``,
+``ECN_KMIN`` and ``ECN_KMAX`` take 0 to ``NUM_CELLS``. An alpha code takes 0 to
+10 (alpha 1/128 to 8) or 15 (no limit). ``ECN_PMAX`` and ``ECN_SLOPE`` take 0
+to 65535. ``ECN_CTRL`` is a bit mask. The use registers hold their counts in
+the low 15 bits (12 bits in the reduced build).
+
+PFC settings
+~~~~~~~~~~~~
+
+===========================  ============  ======  ==========  ===========================================
+Offset                       Name          Access  Reset       Description
+===========================  ============  ======  ==========  ===========================================
+0x0C00 + 4 x p (p 0-7)       LOSSLESS      RW      0x00        Lossless priorities of port p, bit i
+0x0C20 + 4 x p               PFC_QUANTA    RW      0xFFFF      Pause quanta sent by port p
+0x0C40 + 4 x p               PFC_REFRESH   RW      65,536      Pause refresh period of port p in cycles
+0x0C60                       PFC_XOFF_LO   RO      live        ``pfc_xoff`` bits 31 to 0 (ports 0 to 3)
+0x0C64                       PFC_XOFF_HI   RO      live        ``pfc_xoff`` bits 63 to 32 (ports 4 to 7)
+===========================  ============  ======  ==========  ===========================================
+
+A ``LOSSLESS`` write with more than four bits set in its low eight bits is
+refused. ``LOSSLESS`` of port p marks both the ingress groups of port p that
+request pause and the egress classes of port p that are lossless.
+``PFC_QUANTA`` takes 0 to 65535 and ``PFC_REFRESH`` 1 to 16,777,215.
+
+Scheduler tiers and aging
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+===========================  ==============  ======  ==========  =========================================
+Offset                       Name            Access  Reset       Description
+===========================  ==============  ======  ==========  =========================================
+0x0500 + 4 x p (p 0-7)       STRICT_CLASSES  RW      0x00        Strict-priority classes of port p, bit c
+0x0520 + 4 x p               GUAR_PERIOD     RW      65,536      Round period of port p in cycles
+0x0600 + 4 x q (q 0-63)      GUAR_BYTES      RW      0           Guaranteed bytes of queue q per period
+0x0700                       AGE_TICK        RW      384         Aging tick in cycles
+0x0720 + 4 x c (c 0-7)       AGE_LIMIT       RW      0           Age limit of class c in ticks, 0 is off
+===========================  ==============  ======  ==========  =========================================
+
+``GUAR_PERIOD`` takes 1 to 16,777,215, ``GUAR_BYTES`` 0 to 16,777,215,
+``AGE_TICK`` 64 to 65,535 and ``AGE_LIMIT`` 0 to 32,767. ``STRICT_CLASSES`` is
+a bit mask.
+
+Shapers
+~~~~~~~
+
+===========================  =============  ======  ==========  ==========================================
+Offset                       Name           Access  Reset       Description
+===========================  =============  ======  ==========  ==========================================
+0x0300 + 8 x p (p 0-7)       P_SHAPE_RATE   RW      0           Rate of port p, 2^-16 bytes per cycle
+0x0304 + 8 x p               P_SHAPE_BURST  RW      18,432      Bucket size of port p in bytes
+0x0800 + 8 x q (q 0-63)      Q_SHAPE_RATE   RW      0           Rate of queue q, 2^-16 bytes per cycle
+0x0804 + 8 x q               Q_SHAPE_BURST  RW      18,432      Bucket size of queue q in bytes
+===========================  =============  ======  ==========  ==========================================
+
+A rate takes 0 (unshaped) to 16,777,215 and a bucket size 1 to 1,048,575.
+
 Reserved ranges
 ~~~~~~~~~~~~~~~
 
@@ -274,17 +375,8 @@ kept for these features:
 =================  ===========================================================
 Range              Planned contents
 =================  ===========================================================
-0x0300 - 0x03FF    Port shaper rate and burst, per port
-0x0500 - 0x07FF    Strict-priority class mask per port, guaranteed bytes and
-                   round period per queue
-0x0800 - 0x0BFF    Queue shaper rate and burst, per queue
-0x0C00 - 0x0FFF    Lossless class mask (at most four), XOFF hysteresis, pause
-                   quanta and refresh interval, per port and priority group
 0x1800 - 0x1FFF    Pause-storm watchdog timeout and restore time per lossless
                    class, watchdog status and its interrupt
-0x2000 - 0x2FFF    Queue minimums, alphas, shared pool sizes, headroom and ECN
-                   ramps as shadow registers, and the commit register that
-                   applies them between two admission decisions
 0x3000 - 0x3FFF    Per-queue enqueue, drop and mark counters (48 bits, read as
                    two words with the high half latched) and watermarks
 =================  ===========================================================
