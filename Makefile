@@ -130,10 +130,12 @@ coverage: venv
 	verilator_coverage --write-info $(COVERAGE)/ltm.info $(addprefix $(COVERAGE)/,$(addsuffix .dat,$(TOP_TESTS)))
 	python3 dv/coverage.py $(COVERAGE)/ltm.info | tee $(COVERAGE)/summary.txt
 
+include dv/mutants/mutants.mk
+
 TESTS  := $(addprefix unit.,$(UNITS)) $(addprefix unit-reduced.,$(UNITS)) \
   $(addprefix top.,$(TOP_TESTS)) $(addprefix top-vl.,$(TOP_TESTS))
 CHECKS := lint.verilator.full lint.verilator.reduced lint.slang.full lint.slang.reduced \
-  elab.full elab.reduced $(TESTS)
+  elab.full elab.reduced $(TESTS) $(addprefix mutant.,$(MUTANT_IDS))
 
 test:
 	rm -rf $(RESULTS)/unit.* $(RESULTS)/unit-reduced.* $(RESULTS)/top.* $(RESULTS)/top-vl.*
@@ -143,7 +145,7 @@ test:
 # Everything CI runs, one summary line at the end
 check:
 	rm -rf $(RESULTS)
-	-$(MAKE) -k lint elab unit unit-reduced top-tests top-verilator
+	-$(MAKE) -k lint elab unit unit-reduced top-tests top-verilator mutants
 	python3 dv/summary.py $(RESULTS) doc/known_issues.rst $(CHECKS)
 
 model:

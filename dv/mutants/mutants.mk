@@ -1,0 +1,26 @@
+# Mutants: each row of the table runs its unit test in a copy of the tree under
+# $(MUTANT_BUILD), after the unmutated test has passed in a copy of its own
+
+MUTANT_TABLE   := dv/mutants/mutants.tsv
+MUTANT_BUILD    = $(BUILD)/mutants
+MUTANT_TIMEOUT ?= 900
+MUTANT_SOURCE  ?= .
+MUTANT_RUN      = python3 dv/mutants/run.py --table $(MUTANT_TABLE) --build $(MUTANT_BUILD) \
+  --source $(MUTANT_SOURCE) --seed $(SEED) --timeout $(MUTANT_TIMEOUT)
+
+MUTANT_ROWS  := $(shell python3 dv/mutants/run.py --table $(MUTANT_TABLE) --list)
+MUTANT_IDS   := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
+
+.PHONY: mutants
+mutants: $(addprefix mutant-,$(MUTANT_IDS))
+
+# A failed reference is recorded in its folder and fails every row of its test
+mutant-reference-%:
+	-$(MUTANT_RUN) --reference $*
+
+mutant-%:
+	mkdir -p $(RESULTS)
+	$(MUTANT_RUN) --results $(RESULTS) $*
+
+# Each row waits for the reference run of its own test
+$(foreach row,$(MUTANT_ROWS),$(eval mutant-$(subst :,: mutant-reference-,$(row))))

@@ -1,0 +1,158 @@
+#!/usr/bin/env python3
+"""Apply mutants of the mutant table to copies of the tree and run each row's unit test."""
+import argparse
+import csv
+import os
+import shutil
+import signal
+import subprocess
+import sys
+from pathlib import Path
+
+ROOT = Path(__file__).resolve().parents[2]
+COPIED = ["rtl", "dv", "tools", "Makefile"]
+
+
+def read_rows(table):
+    lines = [line for line in Path(table).read_text().splitlines() if not line.startswith("#")]
+    return list(csv.DictReader(lines, delimiter="\t"))
+
+
+def copy_tree(source, folder):
+    shutil.rmtree(folder, ignore_errors=True)
+    folder.mkdir(parents=True)
+    for name in COPIED:
+        if (source / name).is_dir():
+            shutil.copytree(source / name, folder / name, ignore=shutil.ignore_patterns("__pycache__"))
+        else:
+            shutil.copy2(source / name, folder / name)
+
+
+def apply(row, folder):
+    """Replace the old line by the new one, taking the match nearest the drawn line number."""
+    path = folder / row["file"]
+    lines = path.read_text().split("\n")
+    matches = [index for index, line in enumerate(lines) if line == row["old"]]
+    if not matches:
+        return False
+    index = min(matches, key=lambda match: abs(match + 1 - int(row["line"])))
+    lines[index] = row["new"]
+    path.write_text("\n".join(lines))
+    return True
+
+
+def builds(folder, test):
+    """The mutated testbench elaborates in an open front end, so a failed run is a real kill."""
+    command = ["slang", "-q", "--top", f"tb_{test}", "-f", "rtl/ltm_full.f", "-f", "dv/sim.f",
+               "-f", f"dv/unit/{test}/tb.f"]
+    result = subprocess.run(command, cwd=folder, capture_output=True, text=True)
+    return result.returncode == 0, (result.stdout + result.stderr).strip().splitlines()[:3]
+
+
+def unit_test(folder, test, seed, timeout):
+    """Run the unit test in the copy: 'pass', 'fail' or 'timeout'."""
+    environment = {key: value for key, value in os.environ.items()
+                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL")}
+    status = folder / "build" / "results" / f"unit.{test}.status"
+    status.unlink(missing_ok=True)
+    command = ["make", "-C", str(folder), f"unit-{test}", "BUILD=build", f"SEED={seed}"]
+    process = subprocess.Popen(command, env=environment, stdout=subprocess.DEVNULL,
+                               stderr=subprocess.DEVNULL, start_new_session=True)
+    try:
+        process.wait(timeout=timeout)
+    except subprocess.TimeoutExpired:
+        os.killpg(process.pid, signal.SIGKILL)
+        process.wait()
+        return "timeout"
+    return status.read_text().strip() if status.exists() else "no status"
+
+
+def proved_equivalent(args, row, folder):
+    """Run the row's equivalence proof, dv/mutants/<id>.eqy, against the unmutated file."""
+    config = Path(__file__).with_name(f"{row['id']}.eqy")
+    if not config.exists():
+        return False
+    (folder / "gold").mkdir(exist_ok=True)
+    shutil.copy2(args.source / row["file"], folder / "gold")
+    command = ["eqy", "-f", "-d", "build/eqy", str(config)]
+    try:
+        result = subprocess.run(command, cwd=folder, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
+                                env=dict(os.environ, TMPDIR="/tmp"), timeout=args.timeout)
+    except subprocess.TimeoutExpired:
+        return False
+    return result.returncode == 0
+
+
+def reference(args, test):
+    folder = args.build / f"reference.{test}"
+    copy_tree(args.source, folder)
+    outcome = unit_test(folder, test, args.seed, args.timeout)
+    (folder / "reference.outcome").write_text(outcome + "\n")
+    print(f"reference {test}: {outcome}")
+    return outcome
+
+
+def mutant(args, row):
+    folder = args.build / row["id"]
+    copy_tree(args.source, folder)
+    reference_file = args.build / f"reference.{row['test']}" / "reference.outcome"
+    if not reference_file.exists():
+        reference(args, row["test"])
+    if reference_file.read_text().strip() != "pass":
+        return "reference fails, the unmutated test does not pass"
+    if not apply(row, folder):
+        return f"line gone, old text not found in {row['file']}"
+    built, messages = builds(folder, row["test"])
+    if not built:
+        return "does not build: " + " | ".join(messages)
+    outcome = unit_test(folder, row["test"], args.seed, args.timeout)
+    if outcome == "fail":
+        return f"killed by unit.{row['test']}, log in {folder}/build/unit/{row['test']}.log"
+    if outcome == "pass" and proved_equivalent(args, row, folder):
+        return f"equivalent, proved by dv/mutants/{row['id']}.eqy, survived unit.{row['test']}"
+    if outcome == "pass":
+        return f"survived unit.{row['test']}"
+    if outcome == "timeout":
+        return f"timeout, undecided after {args.timeout} s"
+    return f"undecided, the unit test left {outcome}"
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("ids", nargs="*", help="row ids, all rows when none are given")
+    parser.add_argument("--table", default=Path(__file__).with_name("mutants.tsv"))
+    parser.add_argument("--build", type=Path, default=ROOT / "build" / "mutants")
+    parser.add_argument("--results", type=Path, help="folder of the status files")
+    parser.add_argument("--source", type=Path, default=ROOT, help="tree the copies are taken from")
+    parser.add_argument("--seed", default="1")
+    parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per run")
+    parser.add_argument("--reference", help="run the unmutated unit test of this name")
+    parser.add_argument("--list", action="store_true", help="print id:test for every row")
+    args = parser.parse_args()
+    rows = read_rows(args.table)
+
+    if args.list:
+        print(" ".join(f"{row['id']}:{row['test']}" for row in rows))
+        return 0
+    args.build = args.build.resolve()
+    args.source = args.source.resolve()
+    if args.reference:
+        return 0 if reference(args, args.reference) == "pass" else 1
+
+    results = (args.results or args.build / "results").resolve()
+    results.mkdir(parents=True, exist_ok=True)
+    wanted = [row for row in rows if not args.ids or row["id"] in args.ids]
+    missing = set(args.ids) - {row["id"] for row in rows}
+    if missing:
+        sys.exit(f"run.py: no rows {sorted(missing)} in {args.table}")
+    for row in wanted:
+        outcome = mutant(args, row)
+        (results / f"mutant.{row['id']}.outcome").write_text(outcome + "\n")
+        (results / f"mutant.{row['id']}.status").write_text(
+            ("pass" if outcome.startswith(("killed", "equivalent")) else "fail") + "\n")
+        print(f"mutant {row['id']}: {outcome}")
+    return 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())
