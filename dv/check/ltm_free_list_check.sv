@@ -53,6 +53,10 @@ module ltm_free_list_check #(
   a_spill_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       spill_level <= SPILL_LEVEL_W'(SPILL_DEPTH - LANES));
+  // A whole spill word goes to the RAM as soon as it is complete
+  a_spill_word_out :
+  assert property (@(posedge clk) disable iff (!rst_n)
+      spill_level <= SPILL_LEVEL_W'(PACK + LANES - 1));
   a_ram_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       ram_words <= LEVEL_W'(WORDS) && fresh_word <= LEVEL_W'(WORDS));
