@@ -30,3 +30,5 @@ dv/check/ltm_adm_counters_check.sv
 dv/check/ltm_admission_bind.sv
 dv/check/ltm_sched_commit_check.sv
 dv/check/ltm_sched_commit_bind.sv
+dv/check/ltm_pfc_gen_check.sv
+dv/check/ltm_pfc_gen_bind.sv

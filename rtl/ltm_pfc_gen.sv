@@ -1,21 +1,166 @@
-// PFC generator, not built yet: no pause is requested
+// PFC generator.
+// Every priority group keeps an XOFF state, evaluated from admission's arrival counts and
+// from a scan that reads one group per cycle, so each group is seen at least once every 64
+// cycles. Both inputs are registered and the rule is applied in the next cycle, together
+// with the port's pause vector, its send pulse and its refresh timer, so an arrival reaches
+// the outputs two cycles after its decision.
 module ltm_pfc_gen
   import ltm_pkg::*;
 (
-    input  logic                                 clk,
-    input  logic                                 rst_n,
-    output logic           [NUM_PORTS*NUM_PRIS-1:0] pfc_xoff,
-    output logic           [         NUM_PORTS-1:0] pfc_send,
-    output logic           [NUM_PORTS*QUANTA_W-1:0] pfc_quanta,
-           ltm_pfc_if.pfc                           pfc,
-           ltm_thresh_if.pfc                        thresh,
-           ltm_cfg_if.pfc                           cfg
+    input  logic                                      clk,
+    input  logic                                      rst_n,
+    output logic             [NUM_PORTS*NUM_PRIS-1:0] pfc_xoff,
+    output logic             [         NUM_PORTS-1:0] pfc_send,
+    output logic             [NUM_PORTS*QUANTA_W-1:0] pfc_quanta,
+           ltm_pfc_if.pfc                             pfc,
+           ltm_thresh_if.pfc                          thresh,
+           ltm_cfg_if.pfc                             cfg
 );
 
-  assign pfc_xoff = '0;
-  assign pfc_send = '0;
-  assign pfc_quanta = '0;
-  assign pfc.scan_group = '0;
-  assign cfg.pfc_xoff = '0;
+  localparam logic [REFRESH_W-1:0] ELAPSED_MAX = '1;
+
+  typedef struct packed {
+    occ_t shared;
+    occ_t headroom;
+    occ_t limit;
+  } counts_t;
+
+  typedef struct packed {
+    logic    valid;
+    group_t  group;
+    counts_t counts;
+  } sample_t;
+
+  sample_t                          arrival;
+  sample_t                          scan;
+  logic    [        NUM_GROUPS-1:0] xoff_state;
+  logic    [         REFRESH_W-1:0] elapsed      [NUM_PORTS];
+
+  logic                             arrival_xoff;
+  logic                             arrival_xon;
+  logic                             scan_xoff;
+  logic                             scan_xon;
+  logic    [        NUM_GROUPS-1:0] xoff_next;
+  logic    [NUM_PORTS*NUM_PRIS-1:0] vector_next;
+  logic    [         NUM_PORTS-1:0] send_next;
+
+  // XOFF and XON terms of one sample. A limit of all ones is no limit, because a real
+  // limit that large is above every count the group can reach.
+  function automatic logic rule_xoff(input counts_t counts);
+    logic at_limit;
+    at_limit = counts.limit != '1 && counts.shared >= counts.limit;
+    return counts.headroom != '0 || (counts.shared != '0 && at_limit);
+  endfunction
+
+  function automatic logic rule_xon(input counts_t counts, input occ_t hyst);
+    logic [OCC_W:0] with_hyst;
+    with_hyst = {1'b0, counts.shared} + {1'b0, hyst};
+    return counts.headroom == '0
+           && (counts.shared == '0 || counts.limit == '1 || with_hyst < {1'b0, counts.limit});
+  endfunction
+
+  // Scan pointer, one group per cycle
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pfc.scan_group <= '0;
+    end else begin
+      pfc.scan_group <= pfc.scan_group + 1'b1;
+    end
+  end
+
+  // Input registers
+  // Admission answers the scan from its counter registers, before this cycle's charge,
+  // so an arrival of the same group is newer and wins in the rule stage.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      arrival <= '0;
+      scan    <= '0;
+    end else begin
+      arrival.valid <= pfc.arr_valid;
+      arrival.group <= pfc.arr_group;
+      arrival.counts <= '{
+          shared: pfc.arr_shared,
+          headroom: pfc.arr_headroom,
+          limit: pfc.arr_limit
+      };
+      scan.valid <= 1'b1;
+      scan.group <= pfc.scan_group;
+      scan.counts <= '{
+          shared: pfc.scan_shared,
+          headroom: pfc.scan_headroom,
+          limit: pfc.scan_limit
+      };
+    end
+  end
+
+  // Rule
+  always_comb begin
+    arrival_xoff = rule_xoff(arrival.counts);
+    arrival_xon  = rule_xon(arrival.counts, thresh.g_hyst[arrival.group]);
+    scan_xoff    = rule_xoff(scan.counts);
+    scan_xon     = rule_xon(scan.counts, thresh.g_hyst[scan.group]);
+
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      xoff_next[g] = xoff_state[g];
+      if (scan.valid && scan.group == group_t'(g)) begin
+        xoff_next[g] = scan_xoff || (xoff_state[g] && !scan_xon);
+      end
+      if (arrival.valid && arrival.group == group_t'(g)) begin
+        xoff_next[g] = arrival_xoff || (xoff_state[g] && !arrival_xon);
+      end
+    end
+  end
+
+  // Pause vectors and send pulses
+  // The pfc_xoff register holds the vector of the last pulse, because the vector only
+  // changes together with a pulse.
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      logic [NUM_PRIS-1:0] vector;
+      logic                changed;
+      logic                due;
+      vector = xoff_next[p*NUM_PRIS+:NUM_PRIS] & thresh.lossless[p];
+      changed = vector != pfc_xoff[p*NUM_PRIS+:NUM_PRIS];
+      due = vector != '0 && elapsed[p] >= thresh.pfc_refresh[p];
+      vector_next[p*NUM_PRIS+:NUM_PRIS] = vector;
+      send_next[p] = changed || due;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      xoff_state <= '0;
+      pfc_xoff   <= '0;
+      pfc_send   <= '0;
+    end else begin
+      xoff_state <= xoff_next;
+      pfc_xoff   <= vector_next;
+      pfc_send   <= send_next;
+    end
+  end
+
+  // Refresh timers, cycles since the port's last pulse
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      elapsed <= '{default: '0};
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (send_next[p]) begin
+          elapsed[p] <= REFRESH_W'(1);
+        end else if (elapsed[p] != ELAPSED_MAX) begin
+          elapsed[p] <= elapsed[p] + 1'b1;
+        end
+      end
+    end
+  end
+
+  // Quanta and status
+  always_ff @(posedge clk) begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      pfc_quanta[p*QUANTA_W+:QUANTA_W] <= thresh.pfc_quanta[p];
+    end
+  end
+
+  assign cfg.pfc_xoff = pfc_xoff;
 
 endmodule

@@ -202,11 +202,18 @@ class LtmEnv:
         self.ingress.alloc_enabled = alloc_enabled
 
     def check_pfc_idle(self, problems):
-        """PFC generation is not built yet, so its outputs stay zero."""
-        for name in ("pfc_xoff", "pfc_send", "pfc_quanta"):
+        """No lossless priority is set here, so no pause is requested, and each port's quanta
+        output shows its live PFC_QUANTA."""
+        for name in ("pfc_xoff", "pfc_send"):
             value = read(getattr(self.dut, name))
             if value:
-                problems.append(f"{name} is 0x{value:x}, expected zero while PFC is not built")
+                problems.append(f"{name} is 0x{value:x}, expected zero with no lossless priority")
+        quanta = read(self.dut.pfc_quanta)
+        for port in range(NUM_PORTS):
+            seen = (quanta >> (16 * port)) & 0xFFFF
+            expected = self.model.config.pfc_quanta[port]
+            if seen != expected:
+                problems.append(f"pfc_quanta of port {port} is 0x{seen:04x}, expected 0x{expected:04x}")
         irq = read(self.dut.irq)
         expected = int(bool(self.model.status & self.int_enable))
         if irq != expected:

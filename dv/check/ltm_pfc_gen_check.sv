@@ -1,0 +1,91 @@
+// Checker bound into ltm_pfc_gen
+module ltm_pfc_gen_check
+  import ltm_pkg::*;
+(
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic   [NUM_PORTS*NUM_PRIS-1:0] pfc_xoff,
+    input logic   [         NUM_PORTS-1:0] pfc_send,
+    input logic   [NUM_PORTS*QUANTA_W-1:0] pfc_quanta,
+    input group_t                          scan_group,
+    input logic   [        NUM_GROUPS-1:0] status_xoff,
+    input logic   [          NUM_PRIS-1:0] lossless   [NUM_PORTS],
+    input logic   [          QUANTA_W-1:0] quanta     [NUM_PORTS],
+    input logic   [         REFRESH_W-1:0] refresh    [NUM_PORTS]
+);
+  default clocking cb @(posedge clk);
+  endclocking
+  default disable iff (!rst_n);
+
+  localparam int unsigned SINCE_W = REFRESH_W + 1;
+  localparam logic [SINCE_W-1:0] SINCE_MAX = '1;
+
+  logic   rst_n_last;
+  group_t scan_group_last;
+
+  always_ff @(posedge clk) begin
+    rst_n_last      <= rst_n;
+    scan_group_last <= scan_group;
+  end
+
+  a_known :
+  assert property (!$isunknown({pfc_xoff, pfc_send, scan_group, status_xoff}));
+  a_status :
+  assert property (status_xoff == pfc_xoff);
+
+  // Every group once per 64 cycles
+  a_scan_step :
+  assert property (rst_n_last |-> scan_group == scan_group_last + 1'b1);
+
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    logic [NUM_PRIS-1:0] vector;
+    logic [NUM_PRIS-1:0] sent;
+    logic [ SINCE_W-1:0] since;
+    logic [NUM_PRIS-1:0] lossless_last;
+    logic [QUANTA_W-1:0] quanta_last;
+    logic [ SINCE_W-1:0] refresh_last;
+    logic                changed;
+    logic                due;
+
+    assign vector  = pfc_xoff[p*NUM_PRIS+:NUM_PRIS];
+    assign changed = vector != sent;
+    assign due     = vector != '0 && since >= refresh_last;
+
+    // Vector of the last pulse and cycles since it
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        sent  <= '0;
+        since <= '0;
+      end else if (pfc_send[p]) begin
+        sent  <= vector;
+        since <= SINCE_W'(1);
+      end else if (since != SINCE_MAX) begin
+        since <= since + 1'b1;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      lossless_last <= lossless[p];
+      quanta_last   <= quanta[p];
+      refresh_last  <= SINCE_W'(refresh[p]);
+    end
+
+    // Lossy priorities never pause
+    a_lossy_quiet :
+    assert property (rst_n_last |-> (vector & ~lossless_last) == '0);
+
+    // A pulse only on a change or a refresh, and every change is sent
+    a_send_cause :
+    assert property (pfc_send[p] |-> changed || due);
+    a_change_sent :
+    assert property (changed |-> pfc_send[p]);
+
+    // A port in XOFF is refreshed within its period
+    a_refresh :
+    assert property (rst_n_last && vector != '0 && !pfc_send[p] |-> since < refresh_last);
+
+    a_quanta :
+    assert property (rst_n_last |-> pfc_quanta[p*QUANTA_W+:QUANTA_W] == quanta_last);
+  end
+
+endmodule

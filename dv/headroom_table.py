@@ -1,0 +1,77 @@
+"""Headroom per lossless group and the groups that fit, printed as the table of the headroom document."""
+import math
+
+NUM_CELLS = 16384
+CELL_BYTES = 256
+MAX_FRAME = 9216
+MAX_FRAME_CELLS = 36
+WIRE_OVERHEAD = 20
+CLOCK_HZ = 384e6
+REACTION_CYCLES = 8
+CABLE_NS_PER_M = 5.0
+
+PREFETCH = 16
+DESCRIPTORS = 5
+CREDIT_DEPTH = 16
+
+MODES = [(100, 2), (50, 4), (25, 8)]
+CABLES = [(1, "1 m"), (100, "100 m"), (1000, "1 km"), (10000, "10 km")]
+FRAMES = [64, MAX_FRAME]
+
+
+def delay_cycles(metres, response_ns=0.0):
+    """Cable both ways plus the partner's response, in cycles as the link partner counts them."""
+    return math.ceil((2 * CABLE_NS_PER_M * metres + response_ns) * CLOCK_HZ / 1e9 - 1e-9)
+
+
+def bytes_per_cycle(gbps):
+    return gbps * 1e9 / 8 / CLOCK_HZ
+
+
+def headroom(gbps, frame, delay):
+    """Cells a lossless group takes after its XOFF decision, for frames of one size."""
+    wire = bytes_per_cycle(gbps) * (REACTION_CYCLES + delay) + MAX_FRAME + WIRE_OVERHEAD
+    frames = math.ceil(wire / (frame + WIRE_OVERHEAD) - 1e-9)
+    return frames * math.ceil(frame / CELL_BYTES) + MAX_FRAME_CELLS
+
+
+def free_for_headroom(ports):
+    """Cells left with no queue minimums, one maximum frame per port in each shared pool
+    and the in-flight term (one packet under reception per ingress port)."""
+    in_flight = PREFETCH + ports * (DESCRIPTORS * MAX_FRAME_CELLS + CREDIT_DEPTH + MAX_FRAME_CELLS)
+    pools = 2 * ports * MAX_FRAME_CELLS
+    return NUM_CELLS - in_flight - pools
+
+
+def main():
+    header = ["Cable", "Delay", "Frame"]
+    for gbps, _ in MODES:
+        header += [f"{gbps}G", "Fit"]
+    header.append("7:1 at 25G")
+    rows = []
+    for metres, name in CABLES:
+        delay = delay_cycles(metres)
+        for frame in FRAMES:
+            row = [name, f"{delay:,}", f"{frame:,}"]
+            for gbps, ports in MODES:
+                cells = headroom(gbps, frame, delay)
+                row += [f"{cells:,}", str(min(4, free_for_headroom(ports) // (cells * ports)))]
+            incast = 7 * headroom(25, frame, delay)
+            row.append(f"{incast:,}" + ("" if incast <= free_for_headroom(8) else ", no"))
+            rows.append(row)
+    widths = [max(len(r[i]) for r in rows + [header]) for i in range(len(header))]
+    rule = "  ".join("=" * w for w in widths)
+    print(rule)
+    print("  ".join(h.ljust(w) for h, w in zip(header, widths)).rstrip())
+    print(rule)
+    for row in rows:
+        print("  ".join(c.ljust(w) for c, w in zip(row, widths)).rstrip())
+    print(rule)
+    print()
+    for gbps, ports in MODES:
+        print(f"{gbps}G: {bytes_per_cycle(gbps):.3f} bytes per cycle, "
+              f"{free_for_headroom(ports):,} cells free for headroom with {ports} ports")
+
+
+if __name__ == "__main__":
+    main()

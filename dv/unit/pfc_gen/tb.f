@@ -1,0 +1,1 @@
+dv/unit/pfc_gen/tb_pfc_gen.sv

@@ -1,0 +1,722 @@
+// PFC generator against the testbench's own model of the pause rule
+module tb_pfc_gen;
+  import ltm_pkg::*;
+
+  // Admission decides a packet three cycles after its first beat, and the block must
+  // show the pause within eight, so its own part may take five at most.
+  localparam int unsigned DECISION_DELAY = 3;
+  localparam int unsigned ARRIVAL_BOUND = 8;
+  localparam int unsigned OUTPUT_LATENCY = 2;
+  localparam int unsigned SCAN_BOUND = 72;
+  localparam int unsigned NO_LIMIT = (1 << OCC_W) - 1;
+  localparam int unsigned MAX_COUNT = NUM_CELLS;
+  localparam int unsigned RESET_REFRESH = 65536;
+
+  typedef struct {
+    bit          valid;
+    int unsigned group;
+    int unsigned shared;
+    int unsigned headroom;
+    int unsigned limit;
+  } sample_t;
+
+  logic                          clk = 1'b0;
+  logic                          rst_n = 1'b0;
+  logic [NUM_PORTS*NUM_PRIS-1:0] pfc_xoff;
+  logic [         NUM_PORTS-1:0] pfc_send;
+  logic [NUM_PORTS*QUANTA_W-1:0] pfc_quanta;
+
+  always #1 clk = ~clk;
+
+  ltm_pfc_if pfc ();
+  ltm_thresh_if thresh ();
+  ltm_cfg_if cfg ();
+
+  ltm_pfc_gen u_dut (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .pfc_xoff  (pfc_xoff),
+      .pfc_send  (pfc_send),
+      .pfc_quanta(pfc_quanta),
+      .pfc       (pfc.pfc),
+      .thresh    (thresh.pfc),
+      .cfg       (cfg.pfc)
+  );
+
+  // Admission's counter registers as the scan reads them
+  int unsigned                          cnt_shared      [NUM_GROUPS];
+  int unsigned                          cnt_headroom    [NUM_GROUPS];
+  int unsigned                          cnt_limit       [NUM_GROUPS];
+
+  // Settings, shadow and live
+  int unsigned                          shadow_hyst     [NUM_GROUPS];
+  bit          [          NUM_PRIS-1:0] shadow_lossless [ NUM_PORTS];
+  int unsigned                          shadow_quanta   [ NUM_PORTS];
+  int unsigned                          shadow_refresh  [ NUM_PORTS];
+  int unsigned                          live_hyst       [NUM_GROUPS];
+  bit          [          NUM_PRIS-1:0] live_lossless   [ NUM_PORTS];
+  int unsigned                          live_quanta     [ NUM_PORTS];
+  int unsigned                          live_refresh    [ NUM_PORTS];
+  bit                                   commit_request;
+
+  // Requests of the directed cases for the next cycle
+  sample_t                              arrival_request;
+
+  // Random traffic
+  bit                                   random_on;
+  int unsigned                          arrival_percent;
+  int unsigned                          depart_percent;
+  int unsigned                          hot_groups      [         $];
+
+  // Model
+  int unsigned                          cycle;
+  bit                                   state           [NUM_GROUPS];
+  bit          [          NUM_PRIS-1:0] sent            [ NUM_PORTS];
+  int unsigned                          last_pulse      [ NUM_PORTS];
+  sample_t                              arrival_last;
+  sample_t                              scan_last;
+  sample_t                              arrival_now;
+  int unsigned                          scan_expect;
+  logic        [        NUM_GROUPS-1:0] xoff_expect;
+  logic        [         NUM_PORTS-1:0] send_expect;
+  logic        [NUM_PORTS*QUANTA_W-1:0] quanta_expect;
+
+  // Cycles for which a group has met the XON rule with no arrival
+  int unsigned                          xon_run         [NUM_GROUPS];
+
+  // Statistics
+  int unsigned                          pulses;
+  int unsigned                          refresh_pulses;
+  int unsigned                          xoff_rises;
+  int unsigned                          xon_falls;
+  int unsigned                          stale_scans;
+  int unsigned                          commits;
+
+  task automatic fail(input string text);
+    $fatal(1, "FAIL cycle %0d: %s", cycle, text);
+  endtask
+
+  function automatic bit rule_xoff(input sample_t s);
+    return s.headroom > 0 || (s.shared > 0 && s.limit != NO_LIMIT && s.shared >= s.limit);
+  endfunction
+
+  function automatic bit rule_xon(input sample_t s, input int unsigned hyst);
+    return s.headroom == 0 && (s.shared == 0 || s.limit == NO_LIMIT || s.shared + hyst < s.limit);
+  endfunction
+
+  function automatic sample_t counters_of(input int unsigned g);
+    sample_t s;
+    s.valid = 1'b1;
+    s.group = g;
+    s.shared = cnt_shared[g];
+    s.headroom = cnt_headroom[g];
+    s.limit = cnt_limit[g];
+    return s;
+  endfunction
+
+  function automatic bit [NUM_PRIS-1:0] vector_of(input int unsigned p);
+    bit [NUM_PRIS-1:0] v;
+    for (int unsigned i = 0; i < NUM_PRIS; i++) begin
+      v[i] = state[p*NUM_PRIS+i] && live_lossless[p][i];
+    end
+    return v;
+  endfunction
+
+  // Settings onto the interface
+  task automatic drive_settings();
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      thresh.g_hyst[g] = occ_t'(live_hyst[g]);
+    end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      thresh.lossless[p] = live_lossless[p];
+      thresh.pfc_quanta[p] = QUANTA_W'(live_quanta[p]);
+      thresh.pfc_refresh[p] = REFRESH_W'(live_refresh[p]);
+    end
+  endtask
+
+  task automatic settings_default();
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      shadow_hyst[g] = 0;
+    end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      shadow_lossless[p] = '0;
+      shadow_quanta[p]   = 16'hffff;
+      shadow_refresh[p]  = RESET_REFRESH;
+    end
+    live_hyst = shadow_hyst;
+    live_lossless = shadow_lossless;
+    live_quanta = shadow_quanta;
+    live_refresh = shadow_refresh;
+    thresh.commit = 1'b0;
+    drive_settings();
+  endtask
+
+  task automatic counters_clear();
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      cnt_shared[g] = 0;
+      cnt_headroom[g] = 0;
+      cnt_limit[g] = NO_LIMIT;
+    end
+  endtask
+
+  task automatic drive_arrival(input sample_t s);
+    pfc.arr_valid = s.valid;
+    pfc.arr_group = group_t'(s.group);
+    pfc.arr_shared = occ_t'(s.shared);
+    pfc.arr_headroom = occ_t'(s.headroom);
+    pfc.arr_limit = occ_t'(s.limit);
+  endtask
+
+  // Model state right after reset, with the outputs of the first cycle out of reset
+  task automatic model_reset();
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      state[g]   = 1'b0;
+      xon_run[g] = 0;
+    end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      sent[p] = '0;
+      last_pulse[p] = 0;
+    end
+    arrival_last = '{default: 0};
+    scan_last = '{default: 0};
+    scan_expect = 0;
+    xoff_expect = '0;
+    send_expect = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      quanta_expect[p*QUANTA_W+:QUANTA_W] = QUANTA_W'(live_quanta[p]);
+    end
+  endtask
+
+  task automatic check_outputs();
+    if (pfc.scan_group !== group_t'(scan_expect)) begin
+      fail($sformatf("scan group %0d, expected %0d", pfc.scan_group, scan_expect));
+    end
+    if (pfc_xoff !== xoff_expect) begin
+      fail($sformatf("pfc_xoff %h, expected %h", pfc_xoff, xoff_expect));
+    end
+    if (cfg.pfc_xoff !== xoff_expect) begin
+      fail($sformatf("status XOFF %h, expected %h", cfg.pfc_xoff, xoff_expect));
+    end
+    if (pfc_send !== send_expect) begin
+      fail($sformatf("pfc_send %b, expected %b", pfc_send, send_expect));
+    end
+    if (pfc_quanta !== quanta_expect) begin
+      fail($sformatf("pfc_quanta %h, expected %h", pfc_quanta, quanta_expect));
+    end
+
+    // A group that met the XON rule for the whole scan bound has no pause left
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      if (xon_run[g] >= SCAN_BOUND && pfc_xoff[g]) begin
+        fail($sformatf("group %0d still in XOFF %0d cycles after meeting XON", g, xon_run[g]));
+      end
+    end
+  endtask
+
+  // Random counter changes: one group loses a few cells, and now and then a limit moves
+  task automatic random_departures();
+    if ($urandom_range(99) < depart_percent) begin
+      int unsigned g;
+      int unsigned cells;
+      g = hot_groups[$urandom_range(hot_groups.size()-1)];
+      cells = $urandom_range(8, 1);
+      if (cnt_headroom[g] >= cells) begin
+        cnt_headroom[g] -= cells;
+      end else begin
+        cells -= cnt_headroom[g];
+        cnt_headroom[g] = 0;
+        cnt_shared[g]   = (cnt_shared[g] > cells) ? cnt_shared[g] - cells : 0;
+      end
+    end
+    if ($urandom_range(99) < 2) begin
+      int unsigned g;
+      g = hot_groups[$urandom_range(hot_groups.size()-1)];
+      cnt_limit[g] = ($urandom_range(9) == 0) ? NO_LIMIT : $urandom_range(160);
+    end
+  endtask
+
+  // A random packet after its charge: shared while it fits under the limit, headroom
+  // otherwise, and now and then lower counts as when a reversal lands in the same cycle
+  function automatic sample_t random_arrival();
+    sample_t s;
+    int unsigned cells;
+    s = counters_of(hot_groups[$urandom_range(hot_groups.size()-1)]);
+    cells = ($urandom_range(3) == 0) ? $urandom_range(36, 1) : $urandom_range(4, 1);
+    if ($urandom_range(19) == 0) begin
+      s.headroom = 0;
+      s.shared   = $urandom_range(s.shared);
+    end else if (s.limit == NO_LIMIT || s.shared + cells <= s.limit) begin
+      s.shared += cells;
+    end else begin
+      s.headroom += cells;
+    end
+    if (s.shared > MAX_COUNT) s.shared = MAX_COUNT;
+    if (s.headroom > MAX_COUNT) s.headroom = MAX_COUNT;
+    return s;
+  endfunction
+
+  task automatic random_settings();
+    int unsigned p;
+    p = $urandom_range(NUM_PORTS - 1);
+    case ($urandom_range(
+        3
+    ))
+      0: begin
+        shadow_lossless[p] = '0;
+        repeat ($urandom_range(4)) shadow_lossless[p][$urandom_range(NUM_PRIS-1)] = 1'b1;
+      end
+      1: shadow_refresh[p] = ($urandom_range(7) == 0) ? 1 : $urandom_range(300, 1);
+      2: shadow_quanta[p] = $urandom_range(16'hffff);
+      default: begin
+        repeat (8) shadow_hyst[$urandom_range(NUM_GROUPS-1)] = $urandom_range(60);
+      end
+    endcase
+    commit_request = 1'b1;
+  endtask
+
+  // One cycle, run at the falling edge: check the outputs, land last cycle's charge, drive
+  // this cycle's settings, arrival and scan answer, and apply the rule to last cycle's
+  // samples with this cycle's settings, giving the outputs of the next cycle.
+  task automatic step_body();
+    sample_t                  scan_now;
+    bit      [NUM_GROUPS-1:0] next_xoff;
+
+    check_outputs();
+
+    if (arrival_last.valid) begin
+      cnt_shared[arrival_last.group]   = arrival_last.shared;
+      cnt_headroom[arrival_last.group] = arrival_last.headroom;
+    end
+    if (random_on) begin
+      random_departures();
+      if ($urandom_range(999) < 3) random_settings();
+    end
+
+    thresh.commit = 1'b0;
+    if (commit_request) begin
+      live_hyst = shadow_hyst;
+      live_lossless = shadow_lossless;
+      live_quanta = shadow_quanta;
+      live_refresh = shadow_refresh;
+      drive_settings();
+      thresh.commit  = 1'b1;
+      commit_request = 1'b0;
+      commits++;
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) xon_run[g] = 0;
+    end
+
+    arrival_now = arrival_request;
+    arrival_request = '{default: 0};
+    if (!arrival_now.valid && random_on && $urandom_range(99) < arrival_percent) begin
+      arrival_now = random_arrival();
+    end
+    drive_arrival(arrival_now);
+
+    scan_now = counters_of(scan_expect);
+    pfc.scan_shared = occ_t'(scan_now.shared);
+    pfc.scan_headroom = occ_t'(scan_now.headroom);
+    pfc.scan_limit = occ_t'(scan_now.limit);
+    if (arrival_now.valid && arrival_now.group == scan_expect) stale_scans++;
+
+    // Rule on last cycle's samples. A scan of the group that an arrival charged in the
+    // same cycle read the counts before that charge, so only the arrival counts.
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) next_xoff[g] = state[g];
+    if (scan_last.valid && !(arrival_last.valid && arrival_last.group == scan_last.group)) begin
+      if (rule_xoff(scan_last)) next_xoff[scan_last.group] = 1'b1;
+      else if (rule_xon(scan_last, live_hyst[scan_last.group])) next_xoff[scan_last.group] = 1'b0;
+    end
+    if (arrival_last.valid) begin
+      if (rule_xoff(arrival_last)) next_xoff[arrival_last.group] = 1'b1;
+      else if (rule_xon(arrival_last, live_hyst[arrival_last.group]))
+        next_xoff[arrival_last.group] = 1'b0;
+    end
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      if (next_xoff[g] && !state[g]) xoff_rises++;
+      if (!next_xoff[g] && state[g]) xon_falls++;
+      state[g] = next_xoff[g];
+    end
+
+    // Outputs of the next cycle
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      bit [NUM_PRIS-1:0] v;
+      bit changed;
+      bit refresh;
+      v = vector_of(p);
+      changed = v != sent[p];
+      refresh = v != '0 && cycle + 1 - last_pulse[p] >= live_refresh[p];
+      xoff_expect[p*NUM_PRIS+:NUM_PRIS] = v;
+      send_expect[p] = changed || refresh;
+      if (changed || refresh) begin
+        sent[p] = v;
+        last_pulse[p] = cycle + 1;
+        pulses++;
+        if (!changed) refresh_pulses++;
+      end
+      quanta_expect[p*QUANTA_W+:QUANTA_W] = QUANTA_W'(live_quanta[p]);
+    end
+
+    // XON rule met with no arrival, on the counts the scan reads now
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      if ((arrival_now.valid && arrival_now.group == g) || !rule_xon(
+              counters_of(g), live_hyst[g]
+          )) begin
+        xon_run[g] = 0;
+      end else begin
+        xon_run[g]++;
+      end
+    end
+
+    arrival_last = arrival_now;
+    scan_last = scan_now;
+    scan_expect = (scan_expect + 1) % NUM_GROUPS;
+  endtask
+
+  task automatic step();
+    @(negedge clk);
+    cycle++;
+    step_body();
+  endtask
+
+  task automatic run(input int unsigned cycles);
+    repeat (cycles) step();
+  endtask
+
+  // Reset with the settings and counters back at their reset values
+  task automatic reset_dut();
+    @(negedge clk);
+    rst_n = 1'b0;
+    random_on = 1'b0;
+    commit_request = 1'b0;
+    arrival_request = '{default: 0};
+    counters_clear();
+    settings_default();
+    drive_arrival('{default: 0});
+    pfc.scan_shared = '0;
+    pfc.scan_headroom = '0;
+    pfc.scan_limit = occ_t'(NO_LIMIT);
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    cycle++;
+    model_reset();
+    step_body();
+  endtask
+
+  // Settings helpers, each applied by a commit in the next cycle
+  task automatic set_group(input int unsigned g, input int unsigned hyst);
+    shadow_hyst[g] = hyst;
+    commit_request = 1'b1;
+  endtask
+
+  task automatic set_port(input int unsigned p, input bit [NUM_PRIS-1:0] lossless,
+                          input int unsigned refresh);
+    shadow_lossless[p] = lossless;
+    shadow_refresh[p] = refresh;
+    commit_request = 1'b1;
+  endtask
+
+  task automatic arrive(input int unsigned g, input int unsigned shared,
+                        input int unsigned headroom);
+    arrival_request = '{
+        valid: 1'b1,
+        group: g,
+        shared: shared,
+        headroom: headroom,
+        limit: cnt_limit[g]
+    };
+    step();
+  endtask
+
+  // Steps until the next cycle's scan reads group g
+  task automatic step_to_scan(input int unsigned g);
+    step();
+    while (scan_expect != g) step();
+  endtask
+
+  // Direct checks on top of the model
+  task automatic expect_bit(input int unsigned g, input bit value, input string what);
+    if (pfc_xoff[g] !== value) fail($sformatf("%s: group %0d pfc_xoff %b", what, g, pfc_xoff[g]));
+  endtask
+
+  task automatic wait_bit(input int unsigned g, input bit value, input int unsigned limit,
+                          input string what);
+    int unsigned waited;
+    waited = 0;
+    while (pfc_xoff[g] !== value) begin
+      if (waited == limit)
+        fail($sformatf("%s: group %0d not %b after %0d cycles", what, g, value, limit));
+      step();
+      waited++;
+    end
+  endtask
+
+  task automatic hold_bit(input int unsigned g, input bit value, input int unsigned cycles,
+                          input string what);
+    repeat (cycles) begin
+      step();
+      expect_bit(g, value, what);
+    end
+  endtask
+
+  // An arrival's pause is seen exactly OUTPUT_LATENCY cycles after its decision
+  task automatic expect_arrival_latency(input int unsigned g, input string what);
+    int unsigned port;
+    port = g / NUM_PRIS;
+    for (int unsigned c = 1; c <= OUTPUT_LATENCY; c++) begin
+      step();
+      if (c < OUTPUT_LATENCY && pfc_xoff[g]) fail($sformatf("%s: pause early", what));
+    end
+    expect_bit(g, 1'b1, what);
+    if (!pfc_send[port]) fail($sformatf("%s: no pause frame with the XOFF", what));
+  endtask
+
+  // SR-1: an empty group returns to XON although its limit is below its hysteresis
+  task automatic test_sr1();
+    reset_dut();
+    set_port(0, 8'h01, RESET_REFRESH);
+    set_group(0, 36);
+    cnt_limit[0] = 31;
+    run(2);
+    arrive(0, 40, 0);
+    expect_arrival_latency(0, "SR-1 XOFF");
+    cnt_shared[0] = 10;
+    hold_bit(0, 1'b1, 200, "SR-1 between limit and hysteresis");
+    cnt_shared[0] = 0;
+    wait_bit(0, 1'b0, SCAN_BOUND, "SR-1 empty group");
+    if (!pfc_send[0] || pfc_xoff[7:0] != '0) fail("SR-1: no XON frame");
+    $display("SR-1: ok");
+  endtask
+
+  // DR-10: headroom in use holds XOFF while shared is below the limit
+  task automatic test_dr10();
+    reset_dut();
+    set_port(1, 8'h02, RESET_REFRESH);
+    set_group(9, 20);
+    cnt_limit[9] = 100;
+    run(2);
+    arrive(9, 60, 5);
+    expect_arrival_latency(9, "DR-10 XOFF");
+    hold_bit(9, 1'b1, 200, "DR-10 headroom in use");
+    cnt_headroom[9] = 0;
+    cnt_shared[9]   = 90;
+    hold_bit(9, 1'b1, 200, "DR-10 inside the hysteresis");
+    cnt_shared[9] = 79;
+    wait_bit(9, 1'b0, SCAN_BOUND, "DR-10 headroom empty");
+    $display("DR-10: ok");
+  endtask
+
+  // No limit: full shared count with the largest hysteresis still returns to XON
+  task automatic test_no_limit();
+    reset_dut();
+    set_port(4, 8'h04, RESET_REFRESH);
+    set_group(34, MAX_COUNT);
+    run(2);
+    arrive(34, MAX_COUNT, 1);
+    expect_arrival_latency(34, "XOFF by headroom without a limit");
+    hold_bit(34, 1'b1, 100, "headroom in use without a limit");
+    cnt_headroom[34] = 0;
+    wait_bit(34, 1'b0, SCAN_BOUND, "full group without a limit");
+    $display("no limit: ok");
+  endtask
+
+  // An arrival and a stale scan of the same group in one cycle
+  task automatic test_stale_scan();
+    reset_dut();
+    set_port(2, 8'h08, RESET_REFRESH);
+    set_group(19, 10);
+    cnt_limit[19] = 40;
+    run(2);
+
+    // Empty counters in the scan, XOFF by the arrival
+    step_to_scan(19);
+    arrive(19, 45, 0);
+    expect_arrival_latency(19, "stale scan under an XOFF arrival");
+    hold_bit(19, 1'b1, 100, "XOFF after the stale scan");
+
+    // Counts over the limit in the scan, XON by an arrival after a reversal
+    step_to_scan(19);
+    arrive(19, 5, 0);
+    run(OUTPUT_LATENCY);
+    expect_bit(19, 1'b0, "stale scan under an XON arrival");
+
+    // Empty counts in the scan, an arrival that keeps XOFF
+    arrive(19, 45, 0);
+    run(OUTPUT_LATENCY);
+    expect_bit(19, 1'b1, "XOFF again");
+    step_to_scan(19);
+    cnt_shared[19] = 0;
+    arrive(19, 35, 0);
+    run(OUTPUT_LATENCY);
+    expect_bit(19, 1'b1, "stale XON scan under a keeping arrival");
+    $display("stale scan: ok");
+  endtask
+
+  // Refresh while XOFF holds, exactly every period, and a new period by commit
+  task automatic test_refresh();
+    int unsigned last;
+    int unsigned seen;
+    reset_dut();
+    set_port(2, 8'h10, 100);
+    run(2);
+    arrive(20, 0, 1);
+    expect_arrival_latency(20, "refresh XOFF");
+    last = cycle;
+    seen = 0;
+    repeat (1000) begin
+      step();
+      if (pfc_send[2]) begin
+        if (cycle - last != 100) fail($sformatf("refresh after %0d cycles", cycle - last));
+        last = cycle;
+        seen++;
+      end
+    end
+    if (seen != 10) fail($sformatf("%0d refreshes in 1000 cycles", seen));
+
+    // A shorter period applies at once, one cycle is every cycle
+    set_port(2, 8'h10, 37);
+    run(40);
+    last = cycle;
+    repeat (200) begin
+      step();
+      if (pfc_send[2]) last = cycle;
+      if (cycle - last > 37) fail("no refresh within 37 cycles");
+    end
+    set_port(2, 8'h10, 1);
+    run(2);
+    repeat (20) begin
+      step();
+      if (!pfc_send[2]) fail("no refresh with a period of one cycle");
+    end
+    $display("refresh: ok");
+  endtask
+
+  // XON frame when the vector returns to zero, then silence
+  task automatic test_xon_frame();
+    reset_dut();
+    set_port(5, 8'h81, 50);
+    run(2);
+    arrive(40, 0, 3);
+    arrive(47, 0, 2);
+    run(OUTPUT_LATENCY + 100);
+    cnt_headroom[40] = 0;
+    wait_bit(40, 1'b0, SCAN_BOUND, "first priority XON");
+    if (!pfc_send[5] || pfc_xoff[47:40] != 8'h80) fail("no frame for the partial XON");
+    cnt_headroom[47] = 0;
+    wait_bit(47, 1'b0, SCAN_BOUND, "last priority XON");
+    if (!pfc_send[5] || pfc_xoff[47:40] != '0) fail("no XON frame");
+    repeat (500) begin
+      step();
+      if (pfc_send[5]) fail("frame with an empty vector");
+    end
+    $display("XON frame: ok");
+  endtask
+
+  // Lossless mask changes while a group is in XOFF
+  task automatic test_mask_change();
+    reset_dut();
+    set_port(3, 8'h00, RESET_REFRESH);
+    run(2);
+    arrive(30, 0, 4);
+    repeat (OUTPUT_LATENCY + 20) begin
+      step();
+      if (pfc_xoff != '0 || pfc_send != '0) fail("pause of a lossy priority");
+    end
+    set_port(3, 8'h40, RESET_REFRESH);
+    step();
+    step();
+    expect_bit(30, 1'b1, "mask set in XOFF");
+    if (!pfc_send[3]) fail("no frame when the mask was set");
+    set_port(3, 8'h41, RESET_REFRESH);
+    repeat (10) begin
+      step();
+      if (pfc_send[3]) fail("frame for a mask change of an XON priority");
+    end
+    set_port(3, 8'h01, RESET_REFRESH);
+    step();
+    step();
+    expect_bit(30, 1'b0, "mask cleared in XOFF");
+    if (!pfc_send[3]) fail("no frame when the mask was cleared");
+    $display("mask change: ok");
+  endtask
+
+  // Quanta follow the live set one cycle later
+  task automatic test_quanta();
+    reset_dut();
+    for (int unsigned p = 0; p < NUM_PORTS; p++) shadow_quanta[p] = 16'h1000 + p;
+    commit_request = 1'b1;
+    step();
+    step();
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (pfc_quanta[p*QUANTA_W+:QUANTA_W] !== QUANTA_W'(16'h1000 + p)) fail("quanta not applied");
+    end
+    $display("quanta: ok");
+  endtask
+
+  // A reset clears every pause
+  task automatic test_reset_clears();
+    reset_dut();
+    set_port(6, 8'hff, 30);
+    run(2);
+    for (int unsigned i = 0; i < NUM_PRIS; i++) arrive(48 + i, 0, 1);
+    run(OUTPUT_LATENCY);
+    if (pfc_xoff[55:48] != 8'hff) fail("not every priority paused");
+    reset_dut();
+    run(200);
+    if (pfc_xoff != '0) fail("pause left after reset");
+    $display("reset: ok");
+  endtask
+
+  task automatic test_random(input int unsigned cycles, input int unsigned groups);
+    reset_dut();
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      shadow_lossless[p] = 8'h0f << (p % 5);
+      shadow_refresh[p]  = $urandom_range(300, 1);
+      shadow_quanta[p]   = $urandom_range(16'hffff);
+    end
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      shadow_hyst[g] = $urandom_range(40);
+      cnt_limit[g]   = ($urandom_range(7) == 0) ? NO_LIMIT : $urandom_range(120, 10);
+    end
+    commit_request = 1'b1;
+    hot_groups.delete();
+    repeat (groups) hot_groups.push_back($urandom_range(NUM_GROUPS - 1));
+    arrival_percent = 30;
+    depart_percent = 60;
+    random_on = 1'b1;
+    run(cycles);
+    random_on = 1'b0;
+    $display("random over %0d groups: ok, %0d cycles", groups, cycles);
+  endtask
+
+  initial begin
+    if (DECISION_DELAY + OUTPUT_LATENCY > ARRIVAL_BOUND) $fatal(1, "FAIL: arrival bound");
+    cycle = 0;
+    pulses = 0;
+    refresh_pulses = 0;
+    xoff_rises = 0;
+    xon_falls = 0;
+    stale_scans = 0;
+    commits = 0;
+
+    test_sr1();
+    test_dr10();
+    test_no_limit();
+    test_stale_scan();
+    test_refresh();
+    test_xon_frame();
+    test_mask_change();
+    test_quanta();
+    test_reset_clears();
+    test_random(20000, 64);
+    test_random(20000, 6);
+    test_random(20000, 2);
+
+    $display(
+        "%0d pulses (%0d refreshes), %0d XOFF and %0d XON changes, %0d stale scans, %0d commits",
+        pulses, refresh_pulses, xoff_rises, xon_falls, stale_scans, commits);
+    if (refresh_pulses == 0 || xoff_rises < 100 || xon_falls < 100 || stale_scans == 0) begin
+      fail("random traffic missed a case");
+    end
+    $display("PASS");
+    $finish;
+  end
+
+endmodule
