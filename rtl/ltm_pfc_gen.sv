@@ -154,10 +154,14 @@ module ltm_pfc_gen
     end
   end
 
-  // Quanta and status
+  // Quanta and status, low during reset like every PFC output
   always_ff @(posedge clk) begin
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      pfc_quanta[p*QUANTA_W+:QUANTA_W] <= thresh.pfc_quanta[p];
+    if (!rst_n) begin
+      pfc_quanta <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        pfc_quanta[p*QUANTA_W+:QUANTA_W] <= thresh.pfc_quanta[p];
+      end
     end
   end
 

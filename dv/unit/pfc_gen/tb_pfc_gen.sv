@@ -167,7 +167,8 @@ module tb_pfc_gen;
     pfc.arr_limit = occ_t'(s.limit);
   endtask
 
-  // Model state right after reset, with the outputs of the first cycle out of reset
+  // Model state right after reset, with the outputs of the first cycle out of reset, when
+  // the quanta register still holds its reset value
   task automatic model_reset();
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       state[g]   = 1'b0;
@@ -183,7 +184,7 @@ module tb_pfc_gen;
     xoff_expect = '0;
     send_expect = '0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      quanta_expect[p*QUANTA_W+:QUANTA_W] = QUANTA_W'(live_quanta[p]);
+      quanta_expect[p*QUANTA_W+:QUANTA_W] = '0;
     end
   endtask
 
