@@ -37,3 +37,5 @@ rtl/ltm_adm_decide.sv
 rtl/ltm_free_list.sv
 rtl/ltm_release_count.sv
 rtl/ltm_cell_link.sv
+rtl/ltm_sched_shaper.sv
+rtl/ltm_sched_guar.sv

@@ -1,22 +1,23 @@
 // Egress scheduler: one decision per cycle for the port owning the slot.
-// Stage 1 reads the state of the port's eight queues, stage 2 selects the tier and
-// the queue round robin, and stage 3 issues the pop. A queue is counted from the
-// append reports and our own pops, so a pick in stage 3 is seen by the next stage 1
-// of its port. DWRR picks are charged when their pop returns the packet length, and
-// the same length finishes the commit limit check of the port's next pick in stage 2.
+// Stage 1 reads the registered state of the port's eight queues and forms one candidate
+// vector per tier, stage 2 takes the first tier that has a candidate (maintenance or
+// aging when due, strict, guaranteed, DWRR) and selects the queue, and stage 3 issues the
+// pop. A queue is counted from the append reports and our own pops, so a pick in stage 3
+// is seen by the next stage 1 of its port. Returned lengths are charged by the tier of
+// the pick, and the same length finishes the commit limit check of the port's next pick.
 module ltm_scheduler
   import ltm_pkg::*;
 (
-    input logic                                           clk,
-    input logic                                           rst_n,
-    input logic               [NUM_PORTS*NUM_CLASSES-1:0] rx_pause,
-          ltm_slot_if.sched                               slot,
-          ltm_queue_if.sched                              queue,
-          ltm_egress_if.sched                             egress,
-          ltm_port_if.sched                               port,
-          ltm_sched_cfg_if.sched                          sched_cfg,
-          ltm_age_if.sched                                age,
-          ltm_cfg_if.sched                                cfg
+    input logic                                              clk,
+    input logic                                              rst_n,
+    input logic                  [NUM_PORTS*NUM_CLASSES-1:0] rx_pause,
+          ltm_slot_if.sched                                  slot,
+          ltm_queue_if.sched                                 queue,
+          ltm_egress_if.sched                                egress,
+          ltm_port_if.sched                                  port,
+          ltm_sched_cfg_if.sched                             sched_cfg,
+          ltm_age_if.sched                                   age,
+          ltm_cfg_if.sched                                   cfg
 );
 
   localparam int unsigned PKTS_W = OCC_W;
@@ -60,29 +61,57 @@ module ltm_scheduler
     return start + offset;
   endfunction
 
+  // Highest set bit of the vector
+  function automatic logic [CLASS_W-1:0] highest(input class_vec_t vec);
+    logic [CLASS_W-1:0] result;
+    result = '0;
+    for (int unsigned i = 0; i < NUM_CLASSES; i++) begin
+      if (vec[i]) begin
+        result = CLASS_W'(i);
+      end
+    end
+    return result;
+  endfunction
+
   // Queue state
   logic [PKTS_W-1:0] packets[NUM_QUEUES];
   logic [NUM_QUEUES-1:0] pause_q;
   logic [NUM_QUEUES-1:0] has_packet;
   logic [NUM_QUEUES-1:0] one_packet;
-  logic [NUM_QUEUES-1:0] eligible;
+  logic [NUM_QUEUES-1:0] strict_q;
+  logic [NUM_QUEUES-1:0] open_q;
+  logic [NUM_QUEUES-1:0] dwrr_eligible;
   logic [NUM_QUEUES-1:0] credit;
+  logic [NUM_QUEUES-1:0] guar_ok;
+  logic [NUM_QUEUES-1:0] queue_open;
+  logic [NUM_PORTS-1:0] port_open;
+
+  // Settings loaded after reset and after every commit
+  logic load;
 
   // Per-port pointers and maintenance spacing
   logic [CLASS_W-1:0] dwrr_next[NUM_PORTS];
+  logic [CLASS_W-1:0] guar_next[NUM_PORTS];
   logic [CLASS_W-1:0] maint_next[NUM_PORTS];
   logic [CLASS_W-1:0] since_maint[NUM_PORTS];
 
-  // Returned DWRR length
-  logic [NUM_QUEUES-1:0] charge_hit;
+  // Returned lengths, one-hot by queue and port, by tier
+  logic [NUM_QUEUES-1:0] charge_dwrr;
+  logic [NUM_QUEUES-1:0] charge_guar;
+  logic [NUM_QUEUES-1:0] charge_queue;
+  logic [NUM_PORTS-1:0] charge_port;
   logic [LEN_W-1:0] charge_len;
 
   // Stage 1
   port_t s1_port;
   class_vec_t s1_maint_vec;
-  class_vec_t s1_eligible;
+  class_vec_t s1_drain_vec;
+  class_vec_t s1_strict_vec;
+  class_vec_t s1_guar_vec;
   class_vec_t s1_dwrr_vec;
+  class_vec_t s1_open;
   logic s1_maint_due;
+  logic s1_age_blocked;
   logic s1_limit_ok;
   logic [1:0] s1_in_flight;
   logic [ROOM_W-1:0] s1_room;
@@ -93,16 +122,22 @@ module ltm_scheduler
   logic s2_valid;
   port_t s2_port;
   class_vec_t s2_maint_vec;
+  class_vec_t s2_drain_vec;
+  class_vec_t s2_strict_vec;
+  class_vec_t s2_guar_vec;
   class_vec_t s2_dwrr_vec;
+  logic s2_strict_any;
+  logic s2_guar_any;
   logic s2_maint_due;
-  logic s2_dwrr_ok;
+  logic s2_pick_ok;
   logic s2_recheck_done;
   logic s2_recheck_charge;
   logic [LEN_W-1:0] s2_len_max;
   logic [LEN_W-1:0] s2_recheck_len;
   logic s2_len_ok;
   logic s2_take_maint;
-  logic s2_take_dwrr;
+  logic s2_take_pick;
+  tier_e s2_tier;
   logic [CLASS_W-1:0] s2_class;
 
   // Stage 3 (pop) and the cycle of its answer
@@ -122,12 +157,26 @@ module ltm_scheduler
     end
   end
 
-  // Eligible for DWRR: backlogged, not paused, not draining, port up
+  // Reset and commit load the buckets and restart the periods one cycle later, when
+  // the live set is the new one whichever edge the pulse was raised on.
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      load <= 1'b1;
+    end else begin
+      load <= sched_cfg.commit;
+    end
+  end
+
+  // Eligible in any tier but aging: backlogged, not paused, not draining, port up, shapers
+  // not negative. Strict queues stay out of DWRR.
   always_comb begin
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
-      logic queue_up;
-      queue_up = port.up[port_of_queue(queue_t'(q))];
-      eligible[q] = has_packet[q] && !pause_q[q] && !egress.drain[q] && queue_up;
+      port_t queue_port;
+      queue_port = port_of_queue(queue_t'(q));
+      strict_q[q] = sched_cfg.strict[queue_port][q%NUM_CLASSES];
+      open_q[q] = has_packet[q] && !pause_q[q] && !egress.drain[q] && port.up[queue_port]
+                  && queue_open[q] && port_open[queue_port];
+      dwrr_eligible[q] = open_q[q] && !strict_q[q];
     end
   end
 
@@ -152,16 +201,25 @@ module ltm_scheduler
     end
   end
 
-  // Returned lengths of DWRR picks, charged one cycle later
-  // The queue is registered one-hot to keep its decode off the deficit sums.
+  // Returned lengths, charged one cycle later by the tier of the pick
+  // The queue is registered one-hot to keep its decode off the charge sums.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      charge_hit <= '0;
-      charge_len <= '0;
+      charge_dwrr  <= '0;
+      charge_guar  <= '0;
+      charge_queue <= '0;
+      charge_port  <= '0;
+      charge_len   <= '0;
     end else begin
-      charge_hit <= '0;
-      if (queue.done_valid && queue.done_tier == TIER_DWRR) begin
-        charge_hit[queue.done_queue] <= 1'b1;
+      charge_dwrr  <= '0;
+      charge_guar  <= '0;
+      charge_queue <= '0;
+      charge_port  <= '0;
+      if (queue.done_valid && !maint_tier(queue.done_tier)) begin
+        charge_queue[queue.done_queue] <= 1'b1;
+        charge_port[port_of_queue(queue.done_queue)] <= 1'b1;
+        charge_dwrr[queue.done_queue] <= queue.done_tier == TIER_DWRR;
+        charge_guar[queue.done_queue] <= queue.done_tier == TIER_GUAR;
       end
       charge_len <= queue.done_desc.len;
     end
@@ -170,19 +228,58 @@ module ltm_scheduler
   ltm_sched_dwrr u_dwrr (
       .clk       (clk),
       .rst_n     (rst_n),
-      .eligible  (eligible),
+      .eligible  (dwrr_eligible),
       .empty     (~has_packet),
       .weight    (cfg.dwrr_weight),
       .quantum   (cfg.dwrr_quantum),
-      .charge_hit(charge_hit),
+      .charge_hit(charge_dwrr),
       .charge_len(charge_len),
       .credit    (credit)
   );
 
-  // Stage 1: state of the slot's queues
+  ltm_sched_guar u_guar (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .load       (load),
+      .guar_bytes (sched_cfg.guar_bytes),
+      .guar_period(sched_cfg.guar_period),
+      .charge_hit (charge_guar),
+      .charge_len (charge_len),
+      .guar_ok    (guar_ok)
+  );
+
+  ltm_sched_shaper #(
+      .COUNT(NUM_QUEUES)
+  ) u_queue_shaper (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load      (load),
+      .rate      (sched_cfg.q_rate),
+      .burst     (sched_cfg.q_burst),
+      .charge_hit(charge_queue),
+      .charge_len(charge_len),
+      .open      (queue_open)
+  );
+
+  ltm_sched_shaper #(
+      .COUNT(NUM_PORTS)
+  ) u_port_shaper (
+      .clk       (clk),
+      .rst_n     (rst_n),
+      .load      (load),
+      .rate      (sched_cfg.p_rate),
+      .burst     (sched_cfg.p_burst),
+      .charge_hit(charge_port),
+      .charge_len(charge_len),
+      .open      (port_open)
+  );
+
+  // Stage 1: candidates of the slot's queues per tier
   // The pop in stage 3 has not reached the packet count yet, so it is taken off here.
   always_comb begin
     class_vec_t avail;
+    class_vec_t due;
+    class_vec_t regular;
     class_vec_t with_credit;
     logic pick_in_s2;
     logic pick_in_s3;
@@ -190,26 +287,39 @@ module ltm_scheduler
     logic [LIMIT_W-1:0] s1_commit;
 
     s1_port = slot.slot_port;
+
+    // An aged head is only taken while no pop of its queue is in the pipeline, because
+    // the due bit of a queue whose pick is in flight refers to a head that has left. A
+    // stage 2 pick is never of this port, so a pick there blocks aging only by its port.
+    s1_age_blocked = s2_valid && s2_port == s1_port;
+
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       queue_t q;
+      logic   popping;
       q = {s1_port, CLASS_W'(c)};
+      popping = (s3_valid && s3_queue == q) || (s4_valid && s4_queue == q);
       avail[c] = has_packet[q] && !(s3_valid && s3_queue == q && one_packet[q]);
-      s1_maint_vec[c] = avail[c] && egress.drain[q];
-      s1_eligible[c] = avail[c] && !pause_q[q] && !egress.drain[q];
-      with_credit[c] = s1_eligible[c] && credit[q];
+      s1_drain_vec[c] = avail[c] && egress.drain[q];
+      due[c] = avail[c] && age.due[q] && !popping && !s1_age_blocked;
+      s1_open[c] = avail[c] && open_q[q];
+      regular[c] = s1_open[c] && !strict_q[q];
+      s1_strict_vec[c] = s1_open[c] && strict_q[q];
+      s1_guar_vec[c] = regular[c] && guar_ok[q];
+      with_credit[c] = regular[c] && credit[q];
     end
+    s1_maint_vec = s1_drain_vec | due;
 
     // Queues with credit first. When none has credit left we still pick an eligible
     // queue, so the slot is not lost while the next sub-round's quanta land, and its
     // length is charged as usual.
-    s1_dwrr_vec = (with_credit != '0) ? with_credit : s1_eligible;
+    s1_dwrr_vec = (with_credit != '0) ? with_credit : regular;
 
     s1_maint_due = !port.up[s1_port] || since_maint[s1_port] == MAINT_GAP;
 
     // Picks of this port not yet counted in its committed cells
-    pick_in_s2 = s2_valid && s2_port == s1_port && s2_dwrr_ok;
-    pick_in_s3 = s3_valid && s3_tier == TIER_DWRR && port_of_queue(s3_queue) == s1_port;
-    pick_in_s4 = s4_valid && s4_tier == TIER_DWRR && port_of_queue(s4_queue) == s1_port;
+    pick_in_s2 = s2_valid && s2_port == s1_port && s2_pick_ok;
+    pick_in_s3 = s3_valid && !maint_tier(s3_tier) && port_of_queue(s3_queue) == s1_port;
+    pick_in_s4 = s4_valid && !maint_tier(s4_tier) && port_of_queue(s4_queue) == s1_port;
     s1_in_flight = 2'(pick_in_s2) + 2'(pick_in_s3) + 2'(pick_in_s4);
     s1_commit = LIMIT_W'(egress.committed[s1_port]) + LIMIT_W'(s1_in_flight);
     s1_limit_ok = s1_commit < pick_limit(cfg.mode);
@@ -228,9 +338,14 @@ module ltm_scheduler
       s2_valid          <= 1'b0;
       s2_port           <= '0;
       s2_maint_vec      <= '0;
+      s2_drain_vec      <= '0;
+      s2_strict_vec     <= '0;
+      s2_guar_vec       <= '0;
       s2_dwrr_vec       <= '0;
+      s2_strict_any     <= 1'b0;
+      s2_guar_any       <= 1'b0;
       s2_maint_due      <= 1'b0;
-      s2_dwrr_ok        <= 1'b0;
+      s2_pick_ok        <= 1'b0;
       s2_recheck_done   <= 1'b0;
       s2_recheck_charge <= 1'b0;
       s2_len_max        <= '0;
@@ -238,9 +353,14 @@ module ltm_scheduler
       s2_valid          <= slot.slot_valid;
       s2_port           <= s1_port;
       s2_maint_vec      <= s1_maint_vec;
+      s2_drain_vec      <= s1_drain_vec;
+      s2_strict_vec     <= s1_strict_vec;
+      s2_guar_vec       <= s1_guar_vec;
       s2_dwrr_vec       <= s1_dwrr_vec;
+      s2_strict_any     <= s1_strict_vec != '0;
+      s2_guar_any       <= s1_guar_vec != '0;
       s2_maint_due      <= s1_maint_due;
-      s2_dwrr_ok        <= slot.slot_valid && port.up[s1_port] && s1_limit_ok && s1_eligible != '0;
+      s2_pick_ok        <= slot.slot_valid && s1_limit_ok && s1_open != '0;
       s2_recheck_done   <= s1_recheck_done;
       s2_recheck_charge <= s1_recheck_charge;
       s2_len_max        <= LEN_W'(s1_room) << CELL_SHIFT;
@@ -256,14 +376,33 @@ module ltm_scheduler
     s2_len_ok = !(s2_recheck_done || s2_recheck_charge) || s2_recheck_len <= s2_len_max;
   end
 
-  // Stage 2: tier select, then round robin within the tier
+  // Stage 2: tier select, then the queue within the tier
+  // The four selections run side by side and the tier flags only steer the last mux.
   always_comb begin
+    logic [CLASS_W-1:0] maint_class;
+    logic [CLASS_W-1:0] strict_class;
+    logic [CLASS_W-1:0] guar_class;
+    logic [CLASS_W-1:0] dwrr_class;
+
+    maint_class   = round_robin(s2_maint_vec, maint_next[s2_port]);
+    strict_class  = highest(s2_strict_vec);
+    guar_class    = round_robin(s2_guar_vec, guar_next[s2_port]);
+    dwrr_class    = round_robin(s2_dwrr_vec, dwrr_next[s2_port]);
+
     s2_take_maint = s2_valid && s2_maint_due && s2_maint_vec != '0;
-    s2_take_dwrr  = s2_valid && !s2_take_maint && s2_dwrr_ok && s2_len_ok;
+    s2_take_pick  = s2_valid && !s2_take_maint && s2_pick_ok && s2_len_ok;
     if (s2_take_maint) begin
-      s2_class = round_robin(s2_maint_vec, maint_next[s2_port]);
+      s2_class = maint_class;
+      s2_tier  = s2_drain_vec[maint_class] ? TIER_MAINT : TIER_AGE;
+    end else if (s2_strict_any) begin
+      s2_class = strict_class;
+      s2_tier  = TIER_STRICT;
+    end else if (s2_guar_any) begin
+      s2_class = guar_class;
+      s2_tier  = TIER_GUAR;
     end else begin
-      s2_class = round_robin(s2_dwrr_vec, dwrr_next[s2_port]);
+      s2_class = dwrr_class;
+      s2_tier  = TIER_DWRR;
     end
   end
 
@@ -271,12 +410,16 @@ module ltm_scheduler
     if (!rst_n) begin
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         dwrr_next[p]   <= '0;
+        guar_next[p]   <= '0;
         maint_next[p]  <= '0;
         since_maint[p] <= MAINT_GAP;
       end
     end else if (s2_valid) begin
-      if (s2_take_dwrr) begin
+      if (s2_take_pick && s2_tier == TIER_DWRR) begin
         dwrr_next[s2_port] <= s2_class + 1'b1;
+      end
+      if (s2_take_pick && s2_tier == TIER_GUAR) begin
+        guar_next[s2_port] <= s2_class + 1'b1;
       end
       if (s2_take_maint) begin
         maint_next[s2_port]  <= s2_class + 1'b1;
@@ -296,9 +439,9 @@ module ltm_scheduler
       s4_queue <= '0;
       s4_tier  <= TIER_DWRR;
     end else begin
-      s3_valid <= s2_take_maint || s2_take_dwrr;
+      s3_valid <= s2_take_maint || s2_take_pick;
       s3_queue <= {s2_port, s2_class};
-      s3_tier  <= s2_take_maint ? TIER_MAINT : TIER_DWRR;
+      s3_tier  <= s2_tier;
       s4_valid <= s3_valid;
       s4_queue <= s3_queue;
       s4_tier  <= s3_tier;
@@ -320,7 +463,7 @@ module ltm_scheduler
       logic busy_s2;
       logic busy_s3;
       logic busy_s4;
-      busy_s2 = s2_valid && s2_port == port_t'(p) && (s2_dwrr_ok || s2_take_maint);
+      busy_s2 = s2_valid && s2_port == port_t'(p) && (s2_pick_ok || s2_take_maint);
       busy_s3 = s3_valid && port_of_queue(s3_queue) == port_t'(p);
       busy_s4 = s4_valid && port_of_queue(s4_queue) == port_t'(p);
       port.sched_idle[p] = !(busy_s2 || busy_s3 || busy_s4);

@@ -31,7 +31,7 @@ module ltm_sched_commit_check
     endcase
   endfunction
 
-  // Cells of the DWRR pops answered now and in the two cycles before, per port
+  // Cells of the picks answered now and in the two cycles before, per port
   count_t done_cells      [NUM_PORTS];
   count_t done_cells_last [NUM_PORTS];
   count_t done_cells_older[NUM_PORTS];
@@ -45,7 +45,7 @@ module ltm_sched_commit_check
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       done_cells[p] = 0;
-      if (done_valid && done_tier == TIER_DWRR && port_of_queue(done_queue) == port_t'(p)) begin
+      if (done_valid && !maint_tier(done_tier) && port_of_queue(done_queue) == port_t'(p)) begin
         done_cells[p] = (count_t'(done_len) + CELL_BYTES - 1) >> CELL_SHIFT;
       end
     end
@@ -77,5 +77,5 @@ module ltm_sched_commit_check
   end
 
   a_pick_within_commit_limit :
-  assert property (pop_valid && pop_tier == TIER_DWRR |-> within_limit);
+  assert property (pop_valid && !maint_tier(pop_tier) |-> within_limit);
 endmodule

@@ -18,7 +18,12 @@ bind ltm_scheduler ltm_scheduler_check u_scheduler_check (
     .has_packet(has_packet),
     .one_packet(one_packet),
     .packets   (packets),
-    .inflight  (egress.inflight)
+    .inflight  (egress.inflight),
+    .strict    (strict_q),
+    .guar_ok   (guar_ok),
+    .queue_open(queue_open),
+    .port_open (port_open),
+    .due       (age.due)
 );
 
 bind ltm_sched_dwrr ltm_sched_dwrr_check #(

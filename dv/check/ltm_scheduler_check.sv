@@ -20,7 +20,12 @@ module ltm_scheduler_check
     input logic   [NUM_QUEUES-1:0] has_packet,
     input logic   [NUM_QUEUES-1:0] one_packet,
     input logic   [     OCC_W-1:0] packets   [NUM_QUEUES],
-    input logic   [NUM_QUEUES-1:0] inflight
+    input logic   [NUM_QUEUES-1:0] inflight,
+    input logic   [NUM_QUEUES-1:0] strict,
+    input logic   [NUM_QUEUES-1:0] guar_ok,
+    input logic   [NUM_QUEUES-1:0] queue_open,
+    input logic   [ NUM_PORTS-1:0] port_open,
+    input logic   [NUM_QUEUES-1:0] due
 );
   default clocking cb @(posedge clk);
   endclocking
@@ -41,6 +46,64 @@ module ltm_scheduler_check
   logic   [ NUM_PORTS-1:0] up_at_pick;
   logic   [NUM_QUEUES-1:0] drain_at_pick;
   logic   [NUM_QUEUES-1:0] paused_at_pick;
+
+  // Eligibility per tier as stage 1 sees it, and two cycles later at the pop
+  logic   [NUM_QUEUES-1:0] avail;
+  logic   [NUM_QUEUES-1:0] shaper_ok;
+  logic   [NUM_QUEUES-1:0] eligible;
+  logic   [NUM_QUEUES-1:0] strict_eligible;
+  logic   [NUM_QUEUES-1:0] guar_eligible;
+  logic   [NUM_QUEUES-1:0] eligible_last;
+  logic   [NUM_QUEUES-1:0] strict_eligible_last;
+  logic   [NUM_QUEUES-1:0] guar_eligible_last;
+  logic   [NUM_QUEUES-1:0] shaper_ok_last;
+  logic   [NUM_QUEUES-1:0] strict_last;
+  logic   [NUM_QUEUES-1:0] due_last;
+  logic   [NUM_QUEUES-1:0] inflight_last;
+  logic   [NUM_QUEUES-1:0] eligible_at_pick;
+  logic   [NUM_QUEUES-1:0] strict_eligible_at_pick;
+  logic   [NUM_QUEUES-1:0] guar_eligible_at_pick;
+  logic   [NUM_QUEUES-1:0] shaper_ok_at_pick;
+  logic   [NUM_QUEUES-1:0] strict_at_pick;
+  logic   [NUM_QUEUES-1:0] due_at_pick;
+  logic   [NUM_QUEUES-1:0] inflight_at_pick;
+
+  // Queues of the pop's port, and those of a higher class
+  logic   [NUM_QUEUES-1:0] port_mask;
+  logic   [NUM_QUEUES-1:0] higher_mask;
+  logic                    pick_tier;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      port_t p;
+      p = port_of_queue(queue_t'(q));
+      avail[q] = has_packet[q] && !(pop_valid && pop_queue == queue_t'(q) && one_packet[q]);
+      shaper_ok[q] = queue_open[q] && port_open[p];
+      eligible[q] = avail[q] && !paused[q] && !drain[q] && up[p] && shaper_ok[q];
+      strict_eligible[q] = eligible[q] && strict[q];
+      guar_eligible[q] = eligible[q] && !strict[q] && guar_ok[q];
+      port_mask[q] = p == port_of_queue(pop_queue);
+      higher_mask[q] = port_mask[q] && queue_t'(q) > pop_queue;
+    end
+    pick_tier = pop_valid && !maint_tier(pop_tier);
+  end
+
+  always_ff @(posedge clk) begin
+    eligible_last           <= eligible;
+    strict_eligible_last    <= strict_eligible;
+    guar_eligible_last      <= guar_eligible;
+    shaper_ok_last          <= shaper_ok;
+    strict_last             <= strict;
+    due_last                <= due;
+    inflight_last           <= inflight;
+    eligible_at_pick        <= eligible_last;
+    strict_eligible_at_pick <= strict_eligible_last;
+    guar_eligible_at_pick   <= guar_eligible_last;
+    shaper_ok_at_pick       <= shaper_ok_last;
+    strict_at_pick          <= strict_last;
+    due_at_pick             <= due_last;
+    inflight_at_pick        <= inflight_last;
+  end
 
   always_ff @(posedge clk) begin
     rst_n_last         <= rst_n;
@@ -65,7 +128,8 @@ module ltm_scheduler_check
   a_pop_fields_known :
   assert property (pop_valid |-> !$isunknown({pop_queue, pop_tier}));
   a_pop_tier :
-  assert property (pop_valid |-> pop_tier == TIER_DWRR || pop_tier == TIER_MAINT);
+  assert property (pop_valid |-> pop_tier inside {TIER_STRICT, TIER_GUAR, TIER_DWRR, TIER_MAINT,
+                                                 TIER_AGE});
   a_pop_has_packet :
   assert property (pop_valid |-> has_packet[pop_queue]);
   a_pop_spacing :
@@ -77,13 +141,43 @@ module ltm_scheduler_check
       pop_queue
   ));
   a_pick_port_up :
-  assert property (pop_valid && pop_tier == TIER_DWRR |-> up_at_pick[port_of_queue(pop_queue)]);
+  assert property (pick_tier |-> up_at_pick[port_of_queue(pop_queue)]);
   a_pick_not_paused :
-  assert property (pop_valid && pop_tier == TIER_DWRR |-> !paused_at_pick[pop_queue]);
+  assert property (pick_tier |-> !paused_at_pick[pop_queue]);
   a_pick_not_draining :
-  assert property (pop_valid && pop_tier == TIER_DWRR |-> !drain_at_pick[pop_queue]);
+  assert property (pick_tier |-> !drain_at_pick[pop_queue]);
+  a_pick_eligible :
+  assert property (pick_tier |-> eligible_at_pick[pop_queue]);
   a_maint_draining :
   assert property (pop_valid && pop_tier == TIER_MAINT |-> drain_at_pick[pop_queue]);
+
+  // Shapers: neither the queue's nor its port's bucket negative when stage 1 looked
+  a_pick_shaper_open :
+  assert property (pick_tier |-> shaper_ok_at_pick[pop_queue]);
+
+  // Tier rules: strict first and highest class first, then guarantee, then DWRR
+  a_strict_class :
+  assert property (pop_valid && pop_tier == TIER_STRICT |-> strict_at_pick[pop_queue]);
+  a_strict_highest :
+  assert property (pop_valid && pop_tier == TIER_STRICT |->
+                   (strict_eligible_at_pick & higher_mask) == '0);
+  a_guar_no_strict :
+  assert property (pop_valid && pop_tier == TIER_GUAR |->
+                   (strict_eligible_at_pick & port_mask) == '0);
+  a_guar_credit :
+  assert property (pop_valid && pop_tier == TIER_GUAR |-> guar_eligible_at_pick[pop_queue]);
+  a_dwrr_not_strict :
+  assert property (pop_valid && pop_tier == TIER_DWRR |-> !strict_at_pick[pop_queue]);
+  a_dwrr_last :
+  assert property (pop_valid && pop_tier == TIER_DWRR |->
+                   ((strict_eligible_at_pick | guar_eligible_at_pick) & port_mask) == '0);
+
+  // Aging pops: due when stage 1 looked, and no other pop of the queue in the pipeline
+  a_age_due :
+  assert property (pop_valid && pop_tier == TIER_AGE |-> due_at_pick[pop_queue]);
+  a_age_not_in_flight :
+  assert property (pop_valid && pop_tier == TIER_AGE |-> !inflight_at_pick[pop_queue]
+                   && !(pop_valid_last && pop_queue_last == pop_queue));
 
   // The calendar never gives one port two slots in a row
   a_slot_ports_differ :

@@ -47,79 +47,71 @@ module tb_scheduler;
       .cfg      (cfg.sched)
   );
 
-  // No strict classes, guarantees, shapers or aging
-  initial begin
-    sched_cfg.strict = '{default: '0};
-    sched_cfg.guar_bytes = '{default: '0};
-    sched_cfg.guar_period = '{default: PERIOD_W'(65536)};
-    sched_cfg.q_rate = '{default: '0};
-    sched_cfg.q_burst = '{default: '0};
-    sched_cfg.p_rate = '{default: '0};
-    sched_cfg.p_burst = '{default: '0};
-    sched_cfg.age_tick = AGE_TICK_W'(MIN_AGE_TICK);
-    sched_cfg.age_limit = '{default: '0};
-    sched_cfg.commit = 1'b0;
-    age.due = '0;
-  end
+  localparam int unsigned RESET_BURST = 18432;
+  localparam int unsigned RESET_PERIOD = 65536;
+  localparam real RATE_UNIT = 65536.0;
 
   // Test settings, changed on the falling edge only
-  breakout_e                   mode;
-  logic                        running;
-  feed_e                       feed            [NUM_QUEUES];
-  int unsigned                 feed_len        [NUM_QUEUES];
-  int unsigned                 feed_depth      [NUM_QUEUES];
-  int unsigned                 feed_percent    [NUM_QUEUES];
-  int unsigned                 feed_cap        [NUM_QUEUES];
-  logic        [NUM_PORTS-1:0] stall;
-  int                          reset_append;
-  int unsigned                 slot_period;
+  breakout_e                    mode;
+  logic                         running;
+  feed_e                        feed            [NUM_QUEUES];
+  int unsigned                  feed_len        [NUM_QUEUES];
+  int unsigned                  feed_depth      [NUM_QUEUES];
+  int unsigned                  feed_percent    [NUM_QUEUES];
+  int unsigned                  feed_cap        [NUM_QUEUES];
+  logic        [ NUM_PORTS-1:0] stall;
+  int                           reset_append;
+  int unsigned                  slot_period;
 
   // Queue and egress models
-  int unsigned                 cycle;
-  int unsigned                 lens            [NUM_QUEUES] [        $];
-  int unsigned                 queued_cells    [NUM_QUEUES];
-  int unsigned                 waiting         [NUM_QUEUES];
-  int unsigned                 requests        [         $];
-  entry_t                      fifo            [ NUM_PORTS] [        $];
-  int unsigned                 last_pop        [NUM_QUEUES];
-  int unsigned                 slot_count      [ NUM_PORTS];
-  int unsigned                 last_maint_slot [ NUM_PORTS];
-  logic        [NUM_PORTS-1:0] maint_seen;
+  int unsigned                  cycle;
+  int unsigned                  lens            [NUM_QUEUES] [        $];
+  int unsigned                  queued_cells    [NUM_QUEUES];
+  int unsigned                  waiting         [NUM_QUEUES];
+  int unsigned                  requests        [         $];
+  entry_t                       fifo            [ NUM_PORTS] [        $];
+  int unsigned                  last_pop        [NUM_QUEUES];
+  int unsigned                  slot_count      [ NUM_PORTS];
+  int unsigned                  last_maint_slot [ NUM_PORTS];
+  logic        [ NUM_PORTS-1:0] maint_seen;
 
   // History, indexed by cycle modulo HIST
-  logic                        hist_slot_valid [      HIST];
-  port_t                       hist_slot_port  [      HIST];
-  int unsigned                 hist_slot_index [      HIST];
-  int unsigned                 hist_committed  [      HIST] [NUM_PORTS];
-  int unsigned                 hist_dwrr_cells [      HIST] [NUM_PORTS];
+  logic                         hist_slot_valid [      HIST];
+  port_t                        hist_slot_port  [      HIST];
+  int unsigned                  hist_slot_index [      HIST];
+  int unsigned                  hist_committed  [      HIST] [NUM_PORTS];
+  int unsigned                  hist_dwrr_cells [      HIST] [NUM_PORTS];
+  logic        [NUM_QUEUES-1:0] hist_due        [      HIST];
 
   // Run lengths of input levels, in cycles up to the current one
-  int unsigned                 pause_run       [NUM_QUEUES];
-  int unsigned                 drain_run       [NUM_QUEUES];
-  int unsigned                 clear_run       [NUM_QUEUES];
-  int unsigned                 down_run        [ NUM_PORTS];
+  int unsigned                  pause_run       [NUM_QUEUES];
+  int unsigned                  drain_run       [NUM_QUEUES];
+  int unsigned                  clear_run       [NUM_QUEUES];
+  int unsigned                  down_run        [ NUM_PORTS];
 
   // Statistics
-  int unsigned                 pops            [NUM_QUEUES];
-  int unsigned                 maint_pops      [NUM_QUEUES];
-  int unsigned                 bytes           [NUM_QUEUES];
-  int unsigned                 appends         [NUM_QUEUES];
-  int unsigned                 drops           [NUM_QUEUES];
-  int unsigned                 emitted         [ NUM_PORTS];
-  int unsigned                 pop_cycles;
-  int unsigned                 emit_cycles;
-  int unsigned                 window_cycles;
+  int unsigned                  pops            [NUM_QUEUES];
+  int unsigned                  maint_pops      [NUM_QUEUES];
+  int unsigned                  age_pops        [NUM_QUEUES];
+  int unsigned                  tier_pops       [NUM_QUEUES] [        5];
+  int unsigned                  bytes           [NUM_QUEUES];
+  int unsigned                  appends         [NUM_QUEUES];
+  int unsigned                  drops           [NUM_QUEUES];
+  int unsigned                  emitted         [ NUM_PORTS];
+  int unsigned                  pop_cycles;
+  int unsigned                  emit_cycles;
+  int unsigned                  window_cycles;
 
   // Values driven in the next cycle
-  logic                        next_done_valid;
-  queue_t                      next_done_queue;
-  tier_e                       next_done_tier;
-  int unsigned                 next_done_len;
-  logic                        next_app_valid;
-  queue_t                      next_app_queue;
-  logic                        next_slot_valid;
-  port_t                       next_slot_port;
-  int unsigned                 next_committed  [ NUM_PORTS];
+  logic                         next_done_valid;
+  queue_t                       next_done_queue;
+  tier_e                        next_done_tier;
+  int unsigned                  next_done_len;
+  logic                         next_app_valid;
+  queue_t                       next_app_queue;
+  logic                         next_slot_valid;
+  port_t                        next_slot_port;
+  int unsigned                  next_committed  [ NUM_PORTS];
 
   function automatic int unsigned ports_in_mode(input breakout_e m);
     case (m)
@@ -171,8 +163,9 @@ module tb_scheduler;
     maint_seen = '0;
     for (int unsigned h = 0; h < HIST; h++) begin
       hist_slot_valid[h] = 1'b0;
-      hist_slot_port[h]  = '0;
+      hist_slot_port[h] = '0;
       hist_slot_index[h] = 0;
+      hist_due[h] = '0;
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         hist_committed[h][p]  = 0;
         hist_dwrr_cells[h][p] = 0;
@@ -192,9 +185,13 @@ module tb_scheduler;
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
       pops[q] = 0;
       maint_pops[q] = 0;
-      bytes[q] = 0;
+      age_pops[q] = 0;
+      for (int unsigned t = 0; t < 5; t++) begin
+        tier_pops[q][t] = 0;
+      end
+      bytes[q]   = 0;
       appends[q] = 0;
-      drops[q] = 0;
+      drops[q]   = 0;
     end
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       emitted[p] = 0;
@@ -214,6 +211,7 @@ module tb_scheduler;
     h = hist_at(cycle);
     hist_slot_valid[h] = slot.slot_valid;
     hist_slot_port[h] = slot.slot_port;
+    hist_due[h] = age.due;
     if (slot.slot_valid) begin
       slot_count[slot.slot_port]++;
       hist_slot_index[h] = slot_count[slot.slot_port];
@@ -255,6 +253,12 @@ module tb_scheduler;
     if (last_pop[q] != 0 && cycle < last_pop[q] + 2) begin
       fail($sformatf("pops of queue %0d one cycle apart", q));
     end
+    // An aged head is taken only with no other pop of its queue in the pipeline when
+    // stage 1 looked: none picked then, popping then, or answering then
+    if (queue.pop_tier == TIER_AGE && last_pop[q] != 0 && cycle <= last_pop[q] + 3) begin
+      fail($sformatf("aging pop of queue %0d %0d cycles after its last pop", q, cycle - last_pop[q]
+           ));
+    end
     last_pop[q] = cycle;
 
     h_slot = hist_at(cycle - PICK_LATENCY);
@@ -262,7 +266,18 @@ module tb_scheduler;
       fail($sformatf("pop of queue %0d outside a slot of port %0d", q, p));
     end
 
-    if (queue.pop_tier == TIER_DWRR) begin
+    if (queue.pop_tier == TIER_STRICT && !sched_cfg.strict[p][q%NUM_CLASSES]) begin
+      fail($sformatf("strict pop of queue %0d, which is not strict", q));
+    end
+    if ((queue.pop_tier == TIER_GUAR || queue.pop_tier == TIER_DWRR)
+        && sched_cfg.strict[p][q%NUM_CLASSES]) begin
+      fail($sformatf("tier %0d pop of strict queue %0d", queue.pop_tier, q));
+    end
+    if (queue.pop_tier == TIER_GUAR && sched_cfg.guar_bytes[q] == '0) begin
+      fail($sformatf("guaranteed pop of queue %0d without a guarantee", q));
+    end
+
+    if (!maint_tier(queue.pop_tier)) begin
       if (down_run[p] >= PICK_LATENCY + 1) begin
         fail($sformatf("pick of queue %0d while port %0d is down", q, p));
       end
@@ -286,9 +301,12 @@ module tb_scheduler;
              ));
       end
       hist_dwrr_cells[hist_at(cycle)][p] = cells_in(lens[q][0]);
-    end else if (queue.pop_tier == TIER_MAINT) begin
-      if (clear_run[q] >= PICK_LATENCY + 1) begin
+    end else if (queue.pop_tier == TIER_MAINT || queue.pop_tier == TIER_AGE) begin
+      if (queue.pop_tier == TIER_MAINT && clear_run[q] >= PICK_LATENCY + 1) begin
         fail($sformatf("maintenance pop of queue %0d without drain", q));
+      end
+      if (queue.pop_tier == TIER_AGE && !hist_due[h_slot][q]) begin
+        fail($sformatf("aging pop of queue %0d, not due at its pick", q));
       end
       if (down_run[p] == 0) begin
         if (maint_seen[p] && hist_slot_index[h_slot] < last_maint_slot[p] + 8) begin
@@ -301,7 +319,11 @@ module tb_scheduler;
         maint_seen[p] = 1'b1;
       end
       last_maint_slot[p] = hist_slot_index[h_slot];
-      maint_pops[q]++;
+      if (queue.pop_tier == TIER_MAINT) begin
+        maint_pops[q]++;
+      end else begin
+        age_pops[q]++;
+      end
     end else begin
       fail($sformatf("pop of queue %0d with tier %0d", q, queue.pop_tier));
     end
@@ -309,6 +331,7 @@ module tb_scheduler;
     len = lens[q].pop_front();
     queued_cells[q] -= cells_in(len);
     pops[q]++;
+    tier_pops[q][int'(queue.pop_tier)]++;
     bytes[q] += len;
     next_done_valid = 1'b1;
     next_done_queue = q;
@@ -350,7 +373,7 @@ module tb_scheduler;
     if (emit) begin
       emit_cycles++;
     end
-    if (queue.done_valid && queue.done_tier == TIER_DWRR) begin
+    if (queue.done_valid && !maint_tier(queue.done_tier)) begin
       entry_t entry;
       entry.cells = cells_in(int'(queue.done_desc.len));
       entry.ready = cycle + EMIT_LATENCY;
@@ -506,6 +529,17 @@ module tb_scheduler;
     end
     cfg.mode = m;
     cfg.dwrr_quantum = QUANTUM_W'(MIN_QUANTUM_BYTES);
+    sched_cfg.strict = '{default: '0};
+    sched_cfg.guar_bytes = '{default: '0};
+    sched_cfg.guar_period = '{default: PERIOD_W'(RESET_PERIOD)};
+    sched_cfg.q_rate = '{default: '0};
+    sched_cfg.q_burst = '{default: BURST_W'(RESET_BURST)};
+    sched_cfg.p_rate = '{default: '0};
+    sched_cfg.p_burst = '{default: BURST_W'(RESET_BURST)};
+    sched_cfg.age_tick = AGE_TICK_W'(MIN_AGE_TICK);
+    sched_cfg.age_limit = '{default: '0};
+    sched_cfg.commit = 1'b0;
+    age.due = '0;
     port.up = '0;
     egress.drain = '0;
     clear_stats();
@@ -516,6 +550,13 @@ module tb_scheduler;
 
   task automatic run(input int unsigned cycles);
     repeat (cycles) @(negedge clk);
+  endtask
+
+  // One-cycle commit pulse with the settings written before it
+  task automatic commit();
+    sched_cfg.commit = 1'b1;
+    @(negedge clk);
+    sched_cfg.commit = 1'b0;
   endtask
 
   task automatic add_packets(input int unsigned q, input int unsigned count,
@@ -934,11 +975,344 @@ module tb_scheduler;
     $display("reset in traffic: ok");
   endtask
 
+  // Strict classes take every slot, highest first, and yield only to pause
+  task automatic test_strict();
+    int unsigned backlog[4] = '{0, 1, 5, 6};
+    start(MODE_2X100G);
+    port.up = 8'h03;
+    foreach (backlog[i]) begin
+      feed[backlog[i]] = FEED_BACKLOG;
+      feed_depth[backlog[i]] = 8;
+      feed[NUM_CLASSES+backlog[i]] = FEED_BACKLOG;
+      feed_depth[NUM_CLASSES+backlog[i]] = 8;
+    end
+    feed_len[1] = 1024;
+    feed_len[6] = 512;
+    feed_len[9] = 1024;
+    sched_cfg.strict[0] = 8'b0110_0000;
+    sched_cfg.strict[1] = 8'b0000_0010;
+    commit();
+    run(200);
+
+    // Class 6 alone on port 0, class 1 alone on port 1
+    clear_stats();
+    run(2000);
+    expect_count("strict class 5 under class 6", pops[5], 0);
+    expect_count("DWRR classes under strict ones", pops[0] + pops[1], 0);
+    expect_count("port 1 classes under its strict class 1", pops[8] + pops[13] + pops[14], 0);
+    if (bytes[6] < 2000 * 128 * 95 / 100 || bytes[9] < 2000 * 128 * 95 / 100) begin
+      fail($sformatf("strict classes short of line rate: %0d and %0d bytes", bytes[6], bytes[9]));
+    end
+
+    // A paused strict class hands the port to the next strict class
+    rx_pause[6] = 1'b1;
+    run(20);
+    clear_stats();
+    run(2000);
+    expect_count("paused strict class 6", pops[6], 0);
+    expect_count("DWRR classes under strict class 5", pops[0] + pops[1], 0);
+    if (pops[5] < 2000 / 2 * 90 / 100) begin
+      fail($sformatf("strict class 5 took only %0d slots", pops[5]));
+    end
+
+    // Both strict classes paused: DWRR shares the port
+    rx_pause[5] = 1'b1;
+    rx_pause[9] = 1'b1;
+    run(20);
+    clear_stats();
+    run(4000);
+    expect_count("paused strict classes", pops[5] + pops[6] + pops[9], 0);
+    if (bytes[0] == 0 || bytes[1] == 0 || bytes[13] == 0) begin
+      fail("DWRR classes not served while the strict classes are paused");
+    end
+
+    // Pause lifted: the strict classes take over again
+    rx_pause = '0;
+    run(20);
+    clear_stats();
+    run(2000);
+    expect_count("DWRR classes after the pause", pops[0] + pops[1] + pops[8] + pops[13], 0);
+    expect_count("strict class 5 after the pause", pops[5], 0);
+    foreach (backlog[i]) begin
+      feed[backlog[i]] = FEED_NONE;
+      feed[NUM_CLASSES+backlog[i]] = FEED_NONE;
+    end
+    wait_all_popped(5000);
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      expect_count($sformatf("packets left in queue %0d", q), lens[q].size(), 0);
+    end
+    $display("strict priority: ok");
+  endtask
+
+  // Guaranteed bytes per period plus the weighted share of the rest, backlogged queues.
+  // Each queue is expected to get guar x periods plus (total - all guarantees) x w / sum w.
+  task automatic test_guarantee(
+      input string name, input breakout_e m, input int unsigned p,
+      input int unsigned guar[NUM_CLASSES], input int unsigned weights[NUM_CLASSES],
+      input int unsigned len[NUM_CLASSES], input int unsigned period, input int unsigned periods);
+    real weight_sum;
+    real guar_sum;
+    real total;
+    start(m);
+    port.up = 8'(ports_of_mode(m));
+    weight_sum = 0.0;
+    guar_sum = 0.0;
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      if (weights[c] != 0) begin
+        feed[p*NUM_CLASSES+c] = FEED_BACKLOG;
+        feed_depth[p*NUM_CLASSES+c] = 12;
+        feed_len[p*NUM_CLASSES+c] = len[c];
+        cfg.dwrr_weight[p*NUM_CLASSES+c] = WEIGHT_W'(weights[c] - 1);
+        sched_cfg.guar_bytes[p*NUM_CLASSES+c] = GUAR_W'(guar[c]);
+        weight_sum += real'(weights[c]);
+        guar_sum += real'(guar[c]) * real'(periods);
+      end
+    end
+    sched_cfg.guar_period[p] = PERIOD_W'(period);
+    commit();
+    run(2 * period);
+
+    // The window starts with a period, by a commit of the same settings
+    commit();
+    clear_stats();
+    run(period * periods - 1);
+    total = 0.0;
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      total += real'(bytes[p*NUM_CLASSES+c]);
+    end
+    if (total <= guar_sum) begin
+      fail($sformatf("%s: %0.0f bytes sent, below the guarantees", name, total));
+    end
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      if (weights[c] != 0) begin
+        real want;
+        real got;
+        want = (real'(guar[c]) * real'(periods) + (total - guar_sum) * real'(weights[c]) / weight_sum)
+               / total;
+        got = real'(bytes[p*NUM_CLASSES+c]) / total;
+        $display("%s: class %0d share %0.4f, expected %0.4f (%0d guaranteed, %0d DWRR pops)", name,
+                 c, got, want, tier_pops[p*NUM_CLASSES+c][TIER_GUAR],
+                 tier_pops[p*NUM_CLASSES+c][TIER_DWRR]);
+        if (got > want + 0.02 || got < want - 0.02) begin
+          fail($sformatf("%s: class %0d share %0.4f, expected %0.4f", name, c, got, want));
+        end
+      end
+    end
+  endtask
+
+  // Bytes of a shaped queue or port in a window, against the bucket rate from the settings.
+  // The first window starts at the commit that fills the bucket and checks BURST plus
+  // RATE x T / 65536 within one maximum packet, the second the rate alone within 1%
+  // plus two packets.
+  task automatic check_rate(input string name, input int unsigned got, input int unsigned burst,
+                            input int unsigned rate, input int unsigned cycles,
+                            input int unsigned len, input logic with_burst);
+    real want;
+    real slack;
+    want = real'(rate) * real'(cycles) / RATE_UNIT;
+    if (with_burst) begin
+      want += real'(burst);
+      slack = real'(MAX_PKT_BYTES);
+    end else begin
+      slack = want * 0.01 + 2.0 * real'(len);
+    end
+    $display("%s: %0d bytes in %0d cycles, expected %0.1f, within %0.1f", name, got, cycles, want,
+             slack);
+    if (real'(got) > want + slack || real'(got) < want - slack) begin
+      fail($sformatf("%s: %0d bytes, expected %0.1f within %0.1f", name, got, want, slack));
+    end
+  endtask
+
+  function automatic int unsigned port_bytes(input int unsigned p);
+    int unsigned total;
+    total = 0;
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      total += bytes[p*NUM_CLASSES+c];
+    end
+    return total;
+  endfunction
+
+  // A shaped queue beside an unshaped one of its port, which takes the rest
+  task automatic test_queue_shaper(input int unsigned rate, input int unsigned burst,
+                                   input int unsigned len, input int unsigned first,
+                                   input int unsigned cycles);
+    string name;
+    name = $sformatf("queue shaper, RATE %0d, BURST %0d, %0d bytes", rate, burst, len);
+    start(MODE_2X100G);
+    port.up = 8'h03;
+    feed[3] = FEED_BACKLOG;
+    feed_depth[3] = 8;
+    feed_len[3] = len;
+    feed[4] = FEED_BACKLOG;
+    feed_depth[4] = 8;
+    run(100);
+    sched_cfg.q_rate[3]  = RATE_W'(rate);
+    sched_cfg.q_burst[3] = BURST_W'(burst);
+    commit();
+    clear_stats();
+    run(first);
+    check_rate({name, ", from the commit"}, bytes[3], burst, rate, first, len, 1'b1);
+    clear_stats();
+    run(cycles);
+    check_rate(name, bytes[3], burst, rate, cycles, len, 1'b0);
+    if (pops[4] < cycles / 4) begin
+      fail($sformatf("%s: unshaped queue of the port took only %0d slots", name, pops[4]));
+    end
+  endtask
+
+  // A shaped port with three backlogged queues of different lengths
+  task automatic test_port_shaper(input int unsigned rate, input int unsigned burst,
+                                  input int unsigned len, input int unsigned first,
+                                  input int unsigned cycles);
+    string name;
+    name =
+        $sformatf("port shaper, RATE %0d, BURST %0d, %0d to %0d bytes", rate, burst, len, 4 * len);
+    start(MODE_4X50G);
+    port.up = 8'h0f;
+    for (int unsigned c = 0; c < 3; c++) begin
+      feed[NUM_CLASSES+c*2] = FEED_BACKLOG;
+      feed_depth[NUM_CLASSES+c*2] = 8;
+      feed_len[NUM_CLASSES+c*2] = len << c;
+    end
+    feed[2*NUM_CLASSES] = FEED_BACKLOG;
+    feed_depth[2*NUM_CLASSES] = 8;
+    run(100);
+    sched_cfg.p_rate[1]  = RATE_W'(rate);
+    sched_cfg.p_burst[1] = BURST_W'(burst);
+    commit();
+    clear_stats();
+    run(first);
+    check_rate({name, ", from the commit"}, port_bytes(1), burst, rate, first, 4 * len, 1'b1);
+    clear_stats();
+    run(cycles);
+    check_rate(name, port_bytes(1), burst, rate, cycles, 4 * len, 1'b0);
+    // A DWRR round of the three queues is three quanta, and a queue that was not yet
+    // backlogged when its port stepped to a sub-round waits for the next round
+    if (port_bytes(
+            1
+        ) > 3 * 3 * MIN_QUANTUM_BYTES && (bytes[NUM_CLASSES] == 0 || bytes[NUM_CLASSES+2] == 0 ||
+                                          bytes[NUM_CLASSES+4] == 0)) begin
+      fail($sformatf(
+           "%s: a queue of the shaped port was never served (%0d, %0d, %0d bytes)",
+           name,
+           bytes[NUM_CLASSES],
+           bytes[NUM_CLASSES+2],
+           bytes[NUM_CLASSES+4]
+           ));
+    end
+    if (pops[2*NUM_CLASSES] < cycles / 4 * 90 / 100) begin
+      fail($sformatf("%s: unshaped port took only %0d slots", name, pops[2*NUM_CLASSES]));
+    end
+  endtask
+
+  // Aging pops: due bits driven at random on queues picked at line rate, so many are stale,
+  // then steady due bits on a paused queue, a shaped queue, a down port, and next to a flush
+  task automatic test_aging();
+    int unsigned line_picks;
+    start(MODE_2X100G);
+    port.up = 8'h01;
+    for (int unsigned c = 0; c < 4; c++) begin
+      feed[c] = FEED_BACKLOG;
+      feed_depth[c] = 4;
+    end
+    run(100);
+    clear_stats();
+    for (int unsigned i = 0; i < 8000; i++) begin
+      logic [NUM_QUEUES-1:0] due;
+      due = '0;
+      for (int unsigned c = 0; c < 4; c++) begin
+        due[c] = $urandom_range(99) < 40;
+      end
+      age.due = due;
+      @(negedge clk);
+    end
+    age.due = '0;
+    if (age_pops[0] + age_pops[1] + age_pops[2] + age_pops[3] < 200) begin
+      fail($sformatf(
+           "only %0d aging pops with stale due bits",
+           age_pops[0] + age_pops[1] + age_pops[2] + age_pops[3]
+           ));
+    end
+    $display("aging with stale due bits: %0d aging pops, %0d picks",
+             age_pops[0] + age_pops[1] + age_pops[2] + age_pops[3], pop_cycles);
+    for (int unsigned c = 0; c < 4; c++) begin
+      feed[c] = FEED_NONE;
+    end
+    wait_all_popped(2000);
+
+    // Paused queue with a due head: one aging pop in eight slots
+    clear_stats();
+    rx_pause[5] = 1'b1;
+    add_packets(5, 20, 256);
+    run(30);
+    age.due[5] = 1'b1;
+    run(8 * 2 * 20 + 8);
+    age.due[5] = 1'b0;
+    expect_count("aging pops of a paused queue", age_pops[5], 20);
+    expect_count("picks of a paused queue", pops[5] - age_pops[5], 0);
+    rx_pause[5] = 1'b0;
+
+    // Shaped queue whose bucket is negative
+    clear_stats();
+    sched_cfg.q_rate[6]  = RATE_W'(1);
+    sched_cfg.q_burst[6] = BURST_W'(1);
+    commit();
+    add_packets(6, 5, 2000);
+    run(60);
+    expect_count("picks of a queue shaped to a trickle", pops[6], 1);
+    age.due[6] = 1'b1;
+    run(8 * 2 * 4 + 8);
+    age.due[6] = 1'b0;
+    expect_count("aging pops of a shaped queue", age_pops[6], 4);
+
+    // Down port: every slot is open to aging, a lone queue every other slot
+    clear_stats();
+    add_packets(9, 10, 256);
+    run(30);
+    age.due[9] = 1'b1;
+    run(2 * 2 * 10 + 8);
+    age.due[9] = 1'b0;
+    expect_count("aging pops on a down port", age_pops[9], 10);
+
+    // Flush and aging share the one-in-eight spacing of an up port
+    clear_stats();
+    feed[0] = FEED_BACKLOG;
+    feed_depth[0] = 8;
+    rx_pause[2] = 1'b1;
+    rx_pause[3] = 1'b1;
+    add_packets(2, 10, 256);
+    add_packets(3, 10, 256);
+    run(30);
+    line_picks = pops[0];
+    egress.drain[2] = 1'b1;
+    age.due[3] = 1'b1;
+    run(8 * 2 * 20 + 16);
+    egress.drain[2] = 1'b0;
+    age.due[3] = 1'b0;
+    rx_pause = '0;
+    expect_count("maintenance pops beside aging", maint_pops[2], 10);
+    expect_count("aging pops beside a flush", age_pops[3], 10);
+    if (pops[0] - line_picks < 8 * 20 * 7 / 8 - 10) begin
+      fail($sformatf(
+           "line-rate queue took only %0d slots beside a flush and aging", pops[0] - line_picks));
+    end
+    feed[0] = FEED_NONE;
+    wait_all_popped(2000);
+    expect_all_popped();
+    $display("aging: ok");
+  endtask
+
   localparam int unsigned WEIGHTS_128_64[NUM_CLASSES] = '{128, 64, 0, 0, 0, 0, 0, 0};
   localparam int unsigned WEIGHTS_3_1[NUM_CLASSES] = '{0, 3, 0, 0, 0, 0, 1, 0};
   localparam int unsigned WEIGHTS_1_2_4_8[NUM_CLASSES] = '{1, 2, 4, 8, 0, 0, 0, 0};
   localparam int unsigned LENS_CELL[NUM_CLASSES] = '{256, 256, 256, 256, 256, 256, 256, 256};
   localparam int unsigned LENS_MIXED[NUM_CLASSES] = '{0, 1024, 0, 0, 0, 0, 300, 0};
+  localparam int unsigned GUAR_A[NUM_CLASSES] = '{153600, 0, 51200, 0, 0, 0, 0, 0};
+  localparam int unsigned WEIGHTS_A[NUM_CLASSES] = '{1, 3, 2, 0, 0, 0, 0, 0};
+  localparam int unsigned LENS_A[NUM_CLASSES] = '{512, 256, 1024, 0, 0, 0, 0, 0};
+  localparam int unsigned GUAR_B[NUM_CLASSES] = '{0, 0, 0, 96000, 0, 0, 0, 38400};
+  localparam int unsigned WEIGHTS_B[NUM_CLASSES] = '{0, 0, 0, 4, 0, 1, 0, 8};
+  localparam int unsigned LENS_B[NUM_CLASSES] = '{0, 0, 0, 1500, 0, 300, 0, 64};
 
   initial begin
     test_single();
@@ -964,6 +1338,18 @@ module tb_scheduler;
     test_shares("weights 3:1, 1024 and 300 bytes", MODE_4X50G, 2, WEIGHTS_3_1, LENS_MIXED, 60000);
     test_shares("weights 1:2:4:8", MODE_2X100G, 1, WEIGHTS_1_2_4_8, LENS_CELL, 30000);
     test_subround();
+    test_strict();
+    test_guarantee("guarantees 30% and 10%, weights 1:3:2", MODE_2X100G, 0, GUAR_A, WEIGHTS_A,
+                   LENS_A, 4000, 15);
+    test_guarantee("guarantees 25% and 10%, weights 4:1:8", MODE_4X50G, 2, GUAR_B, WEIGHTS_B,
+                   LENS_B, 6000, 12);
+    test_queue_shaper(213, 1, 1, 2000, 400000);
+    test_queue_shaper(2133, 64, 16, 2000, 400000);
+    test_queue_shaper(213333, 18432, 256, 4000, 100000);
+    test_queue_shaper(2133333, 40000, 1024, 4000, 50000);
+    test_port_shaper(4267, 64, 8, 2000, 300000);
+    test_port_shaper(426667, 18432, 256, 4000, 100000);
+    test_aging();
     $display("PASS tb_scheduler");
     $finish;
   end
