@@ -32,3 +32,5 @@ dv/check/ltm_sched_commit_check.sv
 dv/check/ltm_sched_commit_bind.sv
 dv/check/ltm_pfc_gen_check.sv
 dv/check/ltm_pfc_gen_bind.sv
+dv/check/ltm_aging_check.sv
+dv/check/ltm_aging_bind.sv

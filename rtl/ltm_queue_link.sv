@@ -246,8 +246,12 @@ module ltm_queue_link
     end
   end
 
-  // Head timestamps for aging are not connected yet
-  assign age.head_ts = '{default: '0};
-  assign age.head_ok = '0;
+  // Head stamps for aging. The head flops are never left waiting on the RAM: a pop
+  // promotes the second, and the next pop, two cycles on at the earliest, takes the
+  // refill straight into the head. So the head is current whenever the count is not zero.
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_age
+    assign age.head_ts[q] = head[q].desc.timestamp;
+    assign age.head_ok[q] = !count_zero[q];
+  end
 
 endmodule

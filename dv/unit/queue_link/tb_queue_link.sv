@@ -533,8 +533,25 @@ module tb_queue_link;
       fail($sformatf(
            "cell %0d links to %0d, expected %0d", exp_read_cell, cell_link.rd_next, exp_read_next));
     end
-    if (rst_n && cfg.stat_q_packets !== occ_t'(exp_stat)) begin
-      fail($sformatf("stat_q_packets %0d, expected %0d", cfg.stat_q_packets, exp_stat));
+    // The statistic register is reset too, so it reads zero while rst_n is low
+    if (cfg.stat_q_packets !== (rst_n ? occ_t'(exp_stat) : '0)) begin
+      fail($sformatf("stat_q_packets %0d, expected %0d", cfg.stat_q_packets,
+                     rst_n ? exp_stat : 0));
+    end
+  endfunction
+
+  // Head stamps for aging: every queue with packets in the table shows its head
+  function automatic void check_heads();
+    bit held;
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      held = avail[q] > 0;
+      if (age.head_ok[q] !== held) begin
+        fail($sformatf("head_ok of queue %0d is %b, expected %b", q, age.head_ok[q], held));
+      end else if (held && age.head_ts[q] !== fifo[q][0].desc.timestamp) begin
+        fail($sformatf(
+             "head_ts of queue %0d is %h, expected %h", q, age.head_ts[q], fifo[q][0].desc.timestamp
+             ));
+      end
     end
   endfunction
 
@@ -566,6 +583,9 @@ module tb_queue_link;
     @(negedge clk);
     cycle++;
     check_outputs();
+    if (rst_n) begin
+      check_heads();
+    end
     staged = exp_report;
     staged_queue = exp_report_queue;
     prev_link_valid = link.link_valid;
