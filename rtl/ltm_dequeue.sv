@@ -318,9 +318,12 @@ module ltm_dequeue
       end
     end
 
-    // Drain requests, head-of-queue aging joins here
+    // Drain requests
     assign egress.drain[q] = (flush_pending[q] || !port.up[q/NUM_CLASSES]) && drain_room;
   end
+
+  // Aging pops share the drain reserve, one maintenance pick per slot for both
+  assign egress.maint_room = drain_room;
 
   assign cfg.flush_done = ~flush_pending;
 

@@ -300,7 +300,7 @@ module ltm_scheduler
       popping = (s3_valid && s3_queue == q) || (s4_valid && s4_queue == q);
       avail[c] = has_packet[q] && !(s3_valid && s3_queue == q && one_packet[q]);
       s1_drain_vec[c] = avail[c] && egress.drain[q];
-      due[c] = avail[c] && age.due[q] && !popping && !s1_age_blocked;
+      due[c] = avail[c] && age.due[q] && !popping && !s1_age_blocked && egress.maint_room;
       s1_open[c] = avail[c] && open_q[q];
       regular[c] = s1_open[c] && !strict_q[q];
       s1_strict_vec[c] = s1_open[c] && strict_q[q];

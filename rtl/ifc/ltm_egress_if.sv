@@ -8,12 +8,14 @@ interface ltm_egress_if;
   logic [  COMMIT_W-1:0] committed[NUM_PORTS];
   // Queues whose packets go to the maintenance popper
   logic [NUM_QUEUES-1:0] drain;
+  // Maintenance work queue can take an aging pop
+  logic                  maint_room;
   // Queue has a pick or maintenance pop in flight
   logic [NUM_QUEUES-1:0] inflight;
 
-  modport deq(output committed, output drain, input inflight);
+  modport deq(output committed, output drain, output maint_room, input inflight);
 
-  modport sched(input committed, input drain, output inflight);
+  modport sched(input committed, input drain, input maint_room, output inflight);
 
   modport aging(input inflight);
 endinterface

@@ -542,6 +542,7 @@ module tb_scheduler;
     age.due = '0;
     port.up = '0;
     egress.drain = '0;
+    egress.maint_room = 1'b1;
     clear_stats();
     repeat (3) @(negedge clk);
     rst_n   = 1'b1;
