@@ -19,9 +19,6 @@ UNITS     := $(notdir $(wildcard dv/unit/*))
 TOP_TESTS := $(basename $(notdir $(wildcard dv/top/test_*.py)))
 
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) dv/lint_waivers.vlt
-# The replicator's interface is defined ahead of its unit, so
-# slang would flag it as an unused definition until the unit is instantiated
-SLANG_AHEAD := rtl/ifc/ltm_replica_if.sv
 # Settings and signals connected ahead of the units that read them
 SLANG_AHEAD += rtl/ltm_pkg.sv rtl/ifc/ltm_cfg_if.sv rtl/ifc/ltm_pfc_if.sv rtl/ifc/ltm_thresh_if.sv \
   rtl/ifc/ltm_sched_cfg_if.sv rtl/ifc/ltm_age_if.sv rtl/ltm_pfc_gen.sv rtl/ltm_aging.sv

@@ -34,3 +34,5 @@ dv/check/ltm_pfc_gen_check.sv
 dv/check/ltm_pfc_gen_bind.sv
 dv/check/ltm_aging_check.sv
 dv/check/ltm_aging_bind.sv
+dv/check/ltm_mc_replicator_check.sv
+dv/check/ltm_mc_replicator_bind.sv

@@ -22,6 +22,7 @@ module ltm_dequeue
            ltm_chain_if.sink                       chain,
            ltm_egress_if.deq                       egress,
            ltm_port_if.deq                         port,
+           ltm_replica_if.deq                      replica,
            ltm_cfg_if.deq                          cfg
 );
 
@@ -109,6 +110,10 @@ module ltm_dequeue
     done_tag.src_port  = queue.done_desc.src_port;
     done_tag.pri       = queue.done_desc.pri;
   end
+
+  // Ids of popped replica nodes go back to the replicator
+  assign replica.return_valid = queue.done_valid && queue.done_node[NODE_W-1];
+  assign replica.return_id = queue.done_node[replica.REPLICA_W-1:0];
 
   // Port walkers
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port

@@ -39,3 +39,4 @@ rtl/ltm_release_count.sv
 rtl/ltm_cell_link.sv
 rtl/ltm_sched_shaper.sv
 rtl/ltm_sched_guar.sv
+rtl/ltm_mc_replicator.sv

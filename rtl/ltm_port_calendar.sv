@@ -97,7 +97,7 @@ module ltm_port_calendar
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       idle_now[p] = port.adm_idle[p] && port.queues_empty[p] && port.sched_idle[p]
-                    && port.deq_idle[p] && outstanding[p] == '0;
+                    && port.deq_idle[p] && port.repl_idle[p] && outstanding[p] == '0;
     end
   end
 

@@ -67,7 +67,9 @@ module ltm_top
     output logic init_done
 );
 
+  ltm_link_if adm_link ();
   ltm_link_if link ();
+  ltm_replica_if replica ();
   ltm_queue_if queue ();
   ltm_cell_link_if cell_link ();
   ltm_release_if drop_rel ();
@@ -117,7 +119,7 @@ module ltm_top
       .enq_port_mask(enq_port_mask),
       .enq_ect      (enq_ect),
       .enq_discard  (enq_discard),
-      .link         (link.src),
+      .link         (adm_link.src),
       .drop_rel     (drop_rel.src),
       .chain        (chain.src),
       .discharge    (discharge.adm),
@@ -127,6 +129,24 @@ module ltm_top
       .pfc          (pfc.adm),
       .age          (age.adm),
       .cfg          (cfg.adm)
+  );
+
+  // Admission admits no multicast yet, so its appends are unicast and it
+  // reserves nothing
+  assign adm_link.app_mask = '0;
+  assign replica.reserve_valid = 1'b0;
+  assign replica.reserve_count = '0;
+  assign replica.cancel_valid = 1'b0;
+  assign replica.cancel_count = '0;
+
+  // Multicast replicator
+  ltm_mc_replicator u_mc_replicator (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .adm_link(adm_link.dst),
+      .link    (link.src),
+      .replica (replica.repl),
+      .port    (port.repl)
   );
 
   // Queue link manager
@@ -184,6 +204,7 @@ module ltm_top
       .chain    (chain.sink),
       .egress   (egress.deq),
       .port     (port.deq),
+      .replica  (replica.deq),
       .cfg      (cfg.deq)
   );
 

@@ -51,7 +51,11 @@ module ltm_ram_1rw #(
     logic [       ROW_W-1:0] read_row;
 
     assign wide_wdata = (COLS * M_WIDTH)'(wdata);
-    assign macro_addr = M_ADDR_W'(addr);
+    if (ADDR_W == M_ADDR_W) begin : g_addr_whole
+      assign macro_addr = addr;
+    end else begin : g_addr_cast
+      assign macro_addr = M_ADDR_W'(addr);
+    end
     if (ROWS > 1) begin : g_row
       assign row = ROW_W'(addr >> M_ADDR_W);
     end else begin : g_one_row

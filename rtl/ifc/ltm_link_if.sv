@@ -3,15 +3,21 @@ interface ltm_link_if;
   import ltm_pkg::*;
 
   // cell_link[link_cell] <= link_next, for every non-first cell of a packet
-  logic   link_valid;
-  cell_t  link_cell;
-  cell_t  link_next;
+  logic                   link_valid;
+  cell_t                  link_cell;
+  cell_t                  link_next;
 
   // Append of one packet (or replica) at the tail of a queue
-  logic   app_valid;
-  queue_t app_queue;
-  node_t  app_node;
-  desc_t  app_desc;
+  logic                   app_valid;
+  queue_t                 app_queue;
+  node_t                  app_node;
+  desc_t                  app_desc;
+
+  // Zero for an append to one queue. From admission, a multicast packet carries
+  // the ports of its kept replicas here (two or more), its class in the class
+  // bits of app_queue, app_desc.mcast set and app_desc.rcount_m1 = R - 1, and
+  // its app_node is not used.
+  logic   [NUM_PORTS-1:0] app_mask;
 
   modport src(
       output link_valid,
@@ -20,7 +26,8 @@ interface ltm_link_if;
       output app_valid,
       output app_queue,
       output app_node,
-      output app_desc
+      output app_desc,
+      output app_mask
   );
 
   modport dst(
@@ -30,6 +37,7 @@ interface ltm_link_if;
       input app_valid,
       input app_queue,
       input app_node,
-      input app_desc
+      input app_desc,
+      input app_mask
   );
 endinterface

@@ -10,8 +10,16 @@ interface ltm_port_if;
   logic [NUM_PORTS-1:0] queues_empty;
   logic [NUM_PORTS-1:0] sched_idle;
   logic [NUM_PORTS-1:0] deq_idle;
+  logic [NUM_PORTS-1:0] repl_idle;
 
-  modport cal(output up, input adm_idle, input queues_empty, input sched_idle, input deq_idle);
+  modport cal(
+      output up,
+      input adm_idle,
+      input queues_empty,
+      input sched_idle,
+      input deq_idle,
+      input repl_idle
+  );
 
   modport adm(input up, output adm_idle);
 
@@ -20,4 +28,6 @@ interface ltm_port_if;
   modport sched(input up, output sched_idle);
 
   modport deq(input up, output deq_idle);
+
+  modport repl(output repl_idle);
 endinterface

@@ -1,27 +1,39 @@
-// Replica ids between admission, the multicast replicator and the dequeue engine
+// Replica ids and side-FIFO slots between admission, the multicast replicator
+// and the dequeue engine
 interface ltm_replica_if;
   import ltm_pkg::*;
 
   localparam int unsigned REPLICA_W = $clog2(NUM_REPLICAS);
   localparam int unsigned REPLICA_COUNT_W = $clog2(NUM_PORTS + 1);
+  localparam int unsigned SIDE_DEPTH = 16;
+  localparam int unsigned SLOT_COUNT_W = $clog2(SIDE_DEPTH + 1);
 
-  // Ids free for admission to reserve
+  // Free ids not reserved, saturating at NUM_PORTS
   logic [REPLICA_COUNT_W-1:0] available;
 
-  // Reservation made by an admission decision, taken from the free ids
+  // Side-FIFO packet slots neither occupied nor reserved, 0 to SIDE_DEPTH
+  logic [   SLOT_COUNT_W-1:0] slots;
+
+  // Admission reserves R ids (2 to 8) and one slot in the cycle it admits a
+  // multicast packet, and only while R is at most available and slots is not
+  // zero. Both counts are registered and take in a reserve or cancel of cycle t
+  // from t + 1, so a decision needs no forwarding of the one before it.
   logic                       reserve_valid;
   logic [REPLICA_COUNT_W-1:0] reserve_count;
 
-  // Reservation of a packet that failed after its decision, handed back whole
+  // A packet that fails after its decision is never appended, so admission
+  // hands back its R ids and its slot in one cancel, in any later cycle. A
+  // reserve and a cancel may come in the same cycle.
   logic                       cancel_valid;
   logic [REPLICA_COUNT_W-1:0] cancel_count;
 
-  // Id of a popped or flushed replica node
+  // Id of a replica node popped by a pick or by maintenance
   logic                       return_valid;
   logic [      REPLICA_W-1:0] return_id;
 
   modport repl(
       output available,
+      output slots,
       input reserve_valid,
       input reserve_count,
       input cancel_valid,
@@ -32,6 +44,7 @@ interface ltm_replica_if;
 
   modport adm(
       input available,
+      input slots,
       output reserve_valid,
       output reserve_count,
       output cancel_valid,

@@ -58,6 +58,7 @@ module tb_port_calendar;
   logic        [NUM_PORTS-1:0] next_queues_empty;
   logic        [NUM_PORTS-1:0] next_sched_idle;
   logic        [NUM_PORTS-1:0] next_deq_idle;
+  logic        [NUM_PORTS-1:0] next_repl_idle;
 
   function automatic int unsigned ports_in_mode(input breakout_e m);
     case (m)
@@ -145,7 +146,7 @@ module tb_port_calendar;
     expect_up = cfg.port_enable & mode_mask(model_mode);
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       idle_now[p] = port.adm_idle[p] && port.queues_empty[p] && port.sched_idle[p]
-                    && port.deq_idle[p] && held[p] == 0;
+                    && port.deq_idle[p] && port.repl_idle[p] && held[p] == 0;
     end
     expect_drained = idle_now & idle_last;
     idle_last = idle_now;
@@ -220,6 +221,7 @@ module tb_port_calendar;
         next_queues_empty[p] = $urandom_range(99) < idle_percent;
         next_sched_idle[p] = $urandom_range(99) < idle_percent;
         next_deq_idle[p] = $urandom_range(99) < idle_percent;
+        next_repl_idle[p] = $urandom_range(99) < idle_percent;
       end
     end
   endtask
@@ -244,6 +246,7 @@ module tb_port_calendar;
     port.queues_empty <= next_queues_empty;
     port.sched_idle <= next_sched_idle;
     port.deq_idle <= next_deq_idle;
+    port.repl_idle <= next_repl_idle;
   end
 
   // Test steps
@@ -266,6 +269,7 @@ module tb_port_calendar;
     next_queues_empty = '0;
     next_sched_idle = '0;
     next_deq_idle = '0;
+    next_repl_idle = '0;
     clear_stats();
     repeat (3) @(negedge clk);
     rst_n = 1'b1;
@@ -380,6 +384,7 @@ module tb_port_calendar;
     next_queues_empty = '1;
     next_sched_idle = '1;
     next_deq_idle = '1;
+    next_repl_idle = '1;
     run(20);
     expect_count("drained cycles of port 2 with cells out", drained_cycles[2], 0);
     return_percent = 100;

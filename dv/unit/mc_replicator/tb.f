@@ -1,0 +1,1 @@
+dv/unit/mc_replicator/tb_mc_replicator.sv

@@ -1,0 +1,540 @@
+// Multicast replicator against a reference of the side FIFO, the ids and the reservations
+module tb_mc_replicator;
+  import ltm_pkg::*;
+
+  localparam int unsigned REPLICA_W = $clog2(NUM_REPLICAS);
+  localparam int unsigned REPLICA_COUNT_W = $clog2(NUM_PORTS + 1);
+  localparam int unsigned SIDE_DEPTH = 16;
+  localparam int unsigned SLOT_COUNT_W = $clog2(SIDE_DEPTH + 1);
+  localparam int unsigned RETURN_DELAY = 2;
+  localparam int unsigned STALL_LIMIT = 3;
+  localparam longint PHASE_LIMIT = 200000;
+
+  typedef struct {
+    logic [CLASS_W-1:0]   tc;
+    logic [NUM_PORTS-1:0] mask;
+    logic [NUM_PORTS-1:0] left;
+    desc_t                desc;
+    int unsigned          count;
+    longint               due;
+    bit                   cancel;
+  } packet_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  ltm_link_if adm_link ();
+  ltm_link_if link ();
+  ltm_replica_if replica ();
+  ltm_port_if port ();
+
+  ltm_mc_replicator u_dut (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .adm_link(adm_link.dst),
+      .link    (link.src),
+      .replica (replica.repl),
+      .port    (port.repl)
+  );
+
+  // Reference: packets reserved and not yet appended, packets in the side FIFO,
+  // ids handed out and the open reservations
+  packet_t decided[$];
+  packet_t side[$];
+  bit id_held[NUM_REPLICAS];
+  int unsigned held_ids[$];
+  longint held_ready[$];
+  int unsigned held_count;
+  int unsigned resv_ids;
+  int unsigned resv_slots;
+
+  // Registered outputs expected in the next cycle
+  int unsigned exp_open;
+  int unsigned exp_available;
+  int unsigned exp_slots;
+  logic [NUM_PORTS-1:0] exp_idle;
+
+  longint cycle = 0;
+  int unsigned errors = 0;
+  int unsigned stall_run = 0;
+
+  // Traffic settings, changed on the falling edge only
+  int unsigned uc_rate = 0;
+  int unsigned mc_rate = 0;
+  int unsigned ret_rate = 0;
+  int unsigned cancel_rate = 0;
+  int unsigned link_rate = 0;
+  int unsigned delay_max = 6;
+  bit exhaust = 1'b0;
+
+  // Cases seen, each must come up
+  longint unicasts = 0;
+  longint unicast_over_pending = 0;
+  longint replicas = 0;
+  longint packets = 0;
+  longint cancels = 0;
+  longint returns = 0;
+  longint stalls = 0;
+  longint drop_ids = 0;
+  longint drop_slots = 0;
+  int unsigned cov_count[NUM_PORTS+1];
+  int unsigned cov_avail_zero = 0;
+  int unsigned cov_avail_part = 0;
+  int unsigned cov_slots_zero = 0;
+  int unsigned cov_side_full = 0;
+  int unsigned cov_reserve_cancel = 0;
+  int unsigned cov_push_cancel = 0;
+  int unsigned cov_reset_busy = 0;
+  int unsigned max_side = 0;
+
+  function automatic void fail(input string what);
+    errors++;
+    $error("tb_mc_replicator: cycle %0d: %s", cycle, what);
+  endfunction
+
+  function automatic void model_clear();
+    decided.delete();
+    side.delete();
+    held_ids.delete();
+    held_ready.delete();
+    foreach (id_held[i]) id_held[i] = 1'b0;
+    held_count = 0;
+    resv_ids = 0;
+    resv_slots = 0;
+    exp_open = NUM_REPLICAS;
+    exp_available = NUM_PORTS;
+    exp_slots = SIDE_DEPTH;
+    exp_idle = '1;
+    stall_run = 0;
+  endfunction
+
+  function automatic desc_t random_desc(input bit mcast, input int unsigned count);
+    desc_t desc;
+    desc.head       = cell_t'($urandom_range(NUM_CELLS - 1, 0));
+    desc.len        = LEN_W'($urandom_range(MAX_PKT_BYTES, 1));
+    desc.src_port   = port_t'($urandom);
+    desc.pri        = PRI_W'($urandom);
+    desc.mcast      = mcast;
+    desc.rcount_m1  = mcast ? RCOUNT_W'(count - 1) : RCOUNT_W'(0);
+    desc.resv_cells = PKT_CELLS_W'($urandom_range(MAX_PKT_CELLS, 0));
+    desc.ce         = 1'($urandom);
+    desc.timestamp  = TS_W'($urandom);
+    return desc;
+  endfunction
+
+  function automatic logic [NUM_PORTS-1:0] random_mask(input int unsigned count);
+    logic [NUM_PORTS-1:0] mask;
+    mask = '0;
+    while ($countones(
+        mask
+    ) < count) begin
+      mask[$urandom_range(NUM_PORTS-1, 0)] = 1'b1;
+    end
+    return mask;
+  endfunction
+
+  // Registered outputs against the values predicted one cycle earlier
+  function automatic void check_registered();
+    if (replica.available !== REPLICA_COUNT_W'(exp_available)) begin
+      fail($sformatf("available %0d, expected %0d", replica.available, exp_available));
+    end
+    if (replica.slots !== SLOT_COUNT_W'(exp_slots)) begin
+      fail($sformatf("slots %0d, expected %0d", replica.slots, exp_slots));
+    end
+    if (port.repl_idle !== exp_idle) begin
+      fail($sformatf("repl_idle %b, expected %b", port.repl_idle, exp_idle));
+    end
+    if (exp_available == 0) cov_avail_zero++;
+    if (exp_available > 0 && exp_available < NUM_PORTS) cov_avail_part++;
+    if (exp_slots == 0) cov_slots_zero++;
+  endfunction
+
+  // Link path of this cycle: pass-through, one replica or nothing
+  function automatic void check_link();
+    logic [NUM_PORTS-1:0] busy;
+    logic in_unicast;
+    logic in_mcast;
+
+    in_unicast = adm_link.app_valid && adm_link.app_mask == '0;
+    in_mcast = adm_link.app_valid && adm_link.app_mask != '0;
+
+    busy = in_mcast ? adm_link.app_mask : '0;
+    foreach (side[i]) busy |= side[i].left;
+    exp_idle = ~busy;
+
+    if (link.link_valid !== adm_link.link_valid) begin
+      fail("link write not passed through");
+    end else if (adm_link.link_valid &&
+                 (link.link_cell !== adm_link.link_cell || link.link_next !== adm_link.link_next)) begin
+      fail("link write fields changed");
+    end
+
+    if (in_unicast) begin
+      unicasts++;
+      if (side.size() != 0) unicast_over_pending++;
+      if (link.app_valid !== 1'b1 || link.app_queue !== adm_link.app_queue ||
+          link.app_node !== adm_link.app_node || link.app_desc !== adm_link.app_desc) begin
+        fail("unicast append not passed through in its cycle");
+      end
+      stall_run = 0;
+    end else if (link.app_valid === 1'b1) begin
+      stall_run = 0;
+      if (side.size() == 0) begin
+        fail("replica appended with no packet waiting");
+      end else begin
+        port_t port_expect;
+        logic [REPLICA_W-1:0] id;
+        port_expect = '0;
+        for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+          if (side[0].left[p]) port_expect = port_t'(p);
+        end
+        id = link.app_node[REPLICA_W-1:0];
+        if (link.app_queue !== {port_expect, side[0].tc}) begin
+          fail($sformatf(
+               "replica to queue %0d, expected %0d", link.app_queue, {port_expect, side[0].tc}));
+        end
+        if (link.app_desc !== side[0].desc) begin
+          fail("replica descriptor differs from its packet's");
+        end
+        if (link.app_node[NODE_W-1] !== 1'b1 || link.app_node[CELL_W-1:REPLICA_W] !== '0) begin
+          fail($sformatf("replica node %h is not a replica id", link.app_node));
+        end else if (id_held[id]) begin
+          fail($sformatf("replica id %0d handed out twice", id));
+        end
+        id_held[id] = 1'b1;
+        held_ids.push_back(int'(id));
+        held_ready.push_back(cycle + RETURN_DELAY);
+        held_count++;
+        resv_ids--;
+        replicas++;
+        side[0].left[port_expect] = 1'b0;
+        if (side[0].left == '0) begin
+          void'(side.pop_front());
+        end
+      end
+    end else if (link.app_valid !== 1'b0) begin
+      fail("app_valid unknown");
+    end else if (side.size() != 0) begin
+      stalls++;
+      stall_run++;
+      if (stall_run > STALL_LIMIT) begin
+        fail($sformatf("no replica appended for %0d spare cycles", stall_run));
+      end
+    end
+
+    if (link.app_valid === 1'b1 && link.app_mask !== '0) begin
+      fail("append toward the queue link manager with a port mask");
+    end
+
+    if (in_mcast) begin
+      packet_t packet;
+      packet.tc = adm_link.app_queue[CLASS_W-1:0];
+      packet.mask = adm_link.app_mask;
+      packet.left = adm_link.app_mask;
+      packet.desc = adm_link.app_desc;
+      packet.count = $countones(adm_link.app_mask);
+      side.push_back(packet);
+      resv_slots--;
+      packets++;
+      if (side.size() > max_side) max_side = side.size();
+      if (side.size() == SIDE_DEPTH) cov_side_full++;
+    end
+  endfunction
+
+  // Reservations, cancels and returns of this cycle
+  function automatic void take_events();
+    if (replica.reserve_valid) begin
+      resv_ids += replica.reserve_count;
+      resv_slots++;
+    end
+    if (replica.cancel_valid) begin
+      resv_ids -= replica.cancel_count;
+      resv_slots--;
+      cancels++;
+      if (replica.reserve_valid) cov_reserve_cancel++;
+      if (adm_link.app_valid && adm_link.app_mask != '0) cov_push_cancel++;
+    end
+    if (replica.return_valid) begin
+      if (!id_held[replica.return_id]) fail("testbench returned an id it does not hold");
+      id_held[replica.return_id] = 1'b0;
+      held_count--;
+      returns++;
+    end
+    exp_open = NUM_REPLICAS - held_count - resv_ids;
+    exp_available = (exp_open > NUM_PORTS) ? NUM_PORTS : exp_open;
+    exp_slots = SIDE_DEPTH - side.size() - resv_slots;
+  endfunction
+
+  // Inputs of the next cycle, as admission and the dequeue engine would drive them
+  task automatic stimulate();
+    logic app_valid;
+    queue_t app_queue;
+    node_t app_node;
+    desc_t app_desc;
+    logic [NUM_PORTS-1:0] app_mask;
+    logic reserve_valid;
+    int unsigned reserve_count;
+    logic cancel_valid;
+    int unsigned cancel_count;
+    logic return_valid;
+    int unsigned return_id;
+
+    app_valid = 1'b0;
+    app_queue = '0;
+    app_node = '0;
+    app_desc = '0;
+    app_mask = '0;
+    reserve_valid = 1'b0;
+    reserve_count = 0;
+    cancel_valid = 1'b0;
+    cancel_count = 0;
+    return_valid = 1'b0;
+    return_id = 0;
+
+    // Decision, reserving only what the registered counts allow
+    if ($urandom_range(99) < mc_rate) begin
+      packet_t packet;
+      int unsigned count;
+      count = $urandom_range(NUM_PORTS, 2);
+      // While running the ids out, never leave exactly one, which no packet can take
+      if (exhaust && exp_open >= count && exp_open - count == 1) begin
+        count = (count > 2) ? count - 1 : count + 1;
+      end
+      if (exp_slots == 0) begin
+        drop_slots++;
+      end else if (count > exp_available) begin
+        drop_ids++;
+      end else begin
+        packet.count = count;
+        packet.mask = random_mask(count);
+        packet.left = packet.mask;
+        packet.tc = CLASS_W'($urandom);
+        packet.desc = random_desc(1'b1, count);
+        packet.due = cycle + 1 + longint'($urandom_range(delay_max, 1));
+        packet.cancel = $urandom_range(99) < cancel_rate;
+        decided.push_back(packet);
+        reserve_valid = 1'b1;
+        reserve_count = count;
+        cov_count[count]++;
+      end
+    end
+
+    // Due packets in decision order, a cancel and an append in one cycle at most
+    if (decided.size() != 0 && decided[0].due <= cycle + 1 && decided[0].cancel) begin
+      cancel_valid = 1'b1;
+      cancel_count = decided[0].count;
+      void'(decided.pop_front());
+    end
+    if (decided.size() != 0 && decided[0].due <= cycle + 1 && !decided[0].cancel) begin
+      app_valid = 1'b1;
+      app_queue = {port_t'($urandom), decided[0].tc};
+      app_node  = node_t'($urandom);
+      app_desc  = decided[0].desc;
+      app_mask  = decided[0].mask;
+      void'(decided.pop_front());
+    end
+
+    if (!app_valid && $urandom_range(99) < uc_rate) begin
+      app_valid = 1'b1;
+      app_queue = queue_t'($urandom);
+      app_desc  = random_desc(1'b0, 1);
+      app_node  = {1'b0, app_desc.head};
+    end
+
+    // Ids back in random order, each some cycles after its append
+    if (held_ids.size() != 0 && $urandom_range(99) < ret_rate) begin
+      int unsigned index;
+      index = $urandom_range(held_ids.size() - 1, 0);
+      if (held_ready[index] <= cycle) begin
+        return_valid = 1'b1;
+        return_id = held_ids[index];
+        held_ids.delete(index);
+        held_ready.delete(index);
+      end
+    end
+
+    adm_link.link_valid <= $urandom_range(99) < link_rate;
+    adm_link.link_cell <= cell_t'($urandom);
+    adm_link.link_next <= cell_t'($urandom);
+    adm_link.app_valid <= app_valid;
+    adm_link.app_queue <= app_queue;
+    adm_link.app_node <= app_node;
+    adm_link.app_desc <= app_desc;
+    adm_link.app_mask <= app_mask;
+    replica.reserve_valid <= reserve_valid;
+    replica.reserve_count <= REPLICA_COUNT_W'(reserve_count);
+    replica.cancel_valid <= cancel_valid;
+    replica.cancel_count <= REPLICA_COUNT_W'(cancel_count);
+    replica.return_valid <= return_valid;
+    replica.return_id <= REPLICA_W'(return_id);
+  endtask
+
+  task automatic drive_idle();
+    adm_link.link_valid <= 1'b0;
+    adm_link.link_cell <= '0;
+    adm_link.link_next <= '0;
+    adm_link.app_valid <= 1'b0;
+    adm_link.app_queue <= '0;
+    adm_link.app_node <= '0;
+    adm_link.app_desc <= '0;
+    adm_link.app_mask <= '0;
+    replica.reserve_valid <= 1'b0;
+    replica.reserve_count <= '0;
+    replica.cancel_valid <= 1'b0;
+    replica.cancel_count <= '0;
+    replica.return_valid <= 1'b0;
+    replica.return_id <= '0;
+  endtask
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      if (side.size() != 0) cov_reset_busy++;
+      model_clear();
+      drive_idle();
+    end else begin
+      check_registered();
+      check_link();
+      take_events();
+      stimulate();
+    end
+    cycle++;
+  end
+
+  // Test steps
+  task automatic traffic(input int unsigned uc, input int unsigned mc, input int unsigned ret,
+                         input int unsigned cancel);
+    @(negedge clk);
+    uc_rate = uc;
+    mc_rate = mc;
+    ret_rate = ret;
+    cancel_rate = cancel;
+    link_rate = 50;
+  endtask
+
+  task automatic run(input int unsigned cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic pulse_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    repeat (3) @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  task automatic wait_for(input string what, ref int unsigned seen);
+    longint start;
+    start = cycle;
+    while (seen == 0) begin
+      @(negedge clk);
+      if (cycle - start > PHASE_LIMIT) begin
+        fail($sformatf("%s never seen", what));
+        return;
+      end
+    end
+  endtask
+
+  task automatic drain();
+    longint start;
+    traffic(0, 0, 100, 0);
+    start = cycle;
+    while (decided.size() != 0 || side.size() != 0 || held_count != 0 || held_ids.size() != 0) begin
+      @(negedge clk);
+      if (cycle - start > PHASE_LIMIT) begin
+        fail("drain did not finish");
+        return;
+      end
+    end
+    run(4);
+  endtask
+
+  function automatic void check_empty(input string when);
+    if (replica.available !== REPLICA_COUNT_W'(NUM_PORTS) ||
+        replica.slots !== SLOT_COUNT_W'(SIDE_DEPTH) || port.repl_idle !== '1) begin
+      fail($sformatf(
+           "%s: available %0d, slots %0d, idle %b",
+           when,
+           replica.available,
+           replica.slots,
+           port.repl_idle
+           ));
+    end
+    if (u_dut.id_free_count !== ($bits(u_dut.id_free_count))'(NUM_REPLICAS)) begin
+      fail($sformatf("%s: %0d ids free of %0d", when, u_dut.id_free_count, NUM_REPLICAS));
+    end
+  endfunction
+
+  initial begin
+    int unsigned waited;
+
+    pulse_reset();
+    run(4);
+
+    // Unicast alone, then mixed traffic with cancels
+    traffic(60, 0, 0, 0);
+    run(2000);
+    traffic(50, 25, 60, 10);
+    run(20000);
+    traffic(20, 40, 80, 5);
+    run(10000);
+
+    // Unicast in nearly every cycle, so the side FIFO fills and admission drops
+    traffic(97, 60, 80, 0);
+    wait_for("full side FIFO", cov_side_full);
+    run(3000);
+
+    // No returns until the ids run out, then back to returns
+    traffic(10, 100, 0, 5);
+    exhaust = 1'b1;
+    wait_for("zero available ids", cov_avail_zero);
+    run(500);
+    exhaust = 1'b0;
+    traffic(40, 60, 90, 5);
+    run(5000);
+    drain();
+    check_empty("after drain");
+
+    // Reset in mid-replication, with the side FIFO holding packets
+    traffic(80, 80, 50, 5);
+    run(2000);
+    waited = 0;
+    while (side.size() < 4 && waited < PHASE_LIMIT) begin
+      @(negedge clk);
+      waited++;
+    end
+    traffic(0, 0, 0, 0);
+    pulse_reset();
+    run(2);
+    check_empty("after reset");
+    traffic(30, 40, 70, 10);
+    run(10000);
+    drain();
+    check_empty("at the end");
+
+    for (int unsigned count = 2; count <= NUM_PORTS; count++) begin
+      if (cov_count[count] == 0) fail($sformatf("no packet of %0d replicas", count));
+    end
+    if (cov_avail_part == 0) fail("available never between 1 and 7");
+    if (cov_slots_zero == 0) fail("slots never zero");
+    if (cov_reserve_cancel == 0) fail("no reserve and cancel in one cycle");
+    if (cov_push_cancel == 0) fail("no append and cancel in one cycle");
+    if (cov_reset_busy == 0) fail("no reset with packets in the side FIFO");
+    if (unicast_over_pending == 0) fail("no unicast while replicas waited");
+    if (drop_ids == 0 || drop_slots == 0) fail("no drop for lack of ids or slots");
+
+    $display("tb_mc_replicator: %0d cycles, %0d unicast (%0d ahead of waiting replicas)", cycle,
+             unicasts, unicast_over_pending);
+    $display("tb_mc_replicator: %0d packets, %0d replicas, %0d cancels, %0d returns", packets,
+             replicas, cancels, returns);
+    $display("tb_mc_replicator: drops for ids %0d, for slots %0d, side FIFO up to %0d, %0d stalls",
+             drop_ids, drop_slots, max_side, stalls);
+    if (errors != 0) begin
+      $fatal(1, "tb_mc_replicator: FAIL, %0d mismatches", errors);
+    end
+    $display("tb_mc_replicator: PASS");
+    $finish;
+  end
+
+endmodule
