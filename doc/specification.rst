@@ -55,8 +55,8 @@ Units
      - ``ltm_admission``
      - enqueue stream checks, decisions, both occupancy views
    * - Egress scheduler
-     - ``ltm_scheduler``
-     - per-queue backlog and picks in flight, DWRR deficits, maintenance pops
+     - ``ltm_scheduler``, ``ltm_sched_dwrr``, ``ltm_sched_guar``, ``ltm_sched_shaper``
+     - per-queue backlog and picks in flight, strict and guaranteed tiers, DWRR deficits, token buckets, maintenance and aging pops
    * - Port calendar and egress credits
      - ``ltm_port_calendar``
      - slot sequence, outstanding credits, port state, drained status
@@ -68,10 +68,13 @@ Units
      - APB registers, error status, event counters, interrupt
    * - PFC generator
      - ``ltm_pfc_gen``
-     - not built yet
+     - XOFF state per priority group, group scan, pause vectors, refresh timers
+   * - Head-of-queue aging
+     - ``ltm_aging``
+     - timestamp tick, judges of queue heads, aged-queue flags
    * - Multicast replicator
      - ``ltm_mc_replicator``
-     - not built yet
+     - unicast pass-through, side FIFO of multicast packets, replica ids (admission of multicast not built yet)
 
 The units talk through SystemVerilog interfaces (``rtl/ifc``), each with a modport per unit that uses it. ``ltm_top`` has flat ports and holds nothing but the instances and the interfaces.
 
@@ -114,6 +117,10 @@ RAMs
      - queue link
      - one read, one write
      - 20,480 x 76
+   * - Replica ids
+     - replicator
+     - single port
+     - 1,024 x 48
 
 Every RAM sits behind ``ltm_ram_1rw`` or ``ltm_ram_1r1w``. Arrays of up to 4,096 bits are flops. Larger ones are tiled from the platform's macros, the single-port ones from the single-port macros with the fewest wasted bits and the two-port ones from the 128 x 64 register file. Narrow two-port arrays are packed several entries to a macro word and written through the macro's bit mask, so the 14-bit cell link takes 32 macros instead of 128. Reads take one cycle. A read and a write of the same entry in one cycle return undefined data, and the simulation models return X, so every user forwards and a missing forward fails the tests.
 
@@ -149,6 +156,10 @@ The DWRR tier gives each queue its weight (1 to 128) times a programmed quantum 
 
 A few rules settle what the plan left open. A sub-round ends when no eligible queue of the port has a positive deficit, and only queues without credit get the next quantum, so a deficit never exceeds one quantum. A queue that empties loses a positive deficit but keeps a negative one. When every eligible queue is out of credit, the port steps straight to the next sub-round that any eligible queue takes part in, and in the cycle it waits for the new quanta it still picks an eligible queue round robin and charges it, so no slot is wasted. A queue being drained by maintenance pops is never picked by DWRR. Lengths are charged when the popped descriptor comes back, tagged with the tier of the pick (DR-11), so a queue can overrun its deficit by up to two packets, and the minimum quantum of 18,432 bytes keeps that error under 2% over 50 rounds.
 
+Stage 1 forms one candidate vector per tier for the slot's port from registered per-queue flags (shaper sign, guarantee credit, DWRR credit), and stage 2 takes the first tier that has a candidate: a maintenance or aging pop when the port's one-in-eight spacing allows, then the highest strict class, then the guaranteed queues round robin, then DWRR. The four selections run side by side and the registered tier flags only steer the last multiplexer, which keeps the adders of the buckets and credits off the pick path. Each guaranteed queue has a credit that is set to its guarantee plus any overdraft at the start of its port's round period, and a guaranteed pick can overrun it by about three packets, which the next period pays back.
+
+The token buckets hold bytes with 16 fraction bits. They are refilled round robin, one queue bucket per cycle with 64 x ``RATE`` and one port bucket per cycle with 8 x ``RATE``, each capped at ``BURST``, so the long-run rate is exact and a bucket trails an ideal one by less than one refill (2,083 bytes for a 100 Gb/s queue). Refills and charges share one adder per bucket array, and when both hit one bucket in a cycle the cap is applied before the charge. The refill of a bucket and the restart of the round periods happen one cycle after a commit.
+
 A pick is allowed only while the port's committed cells (descriptor FIFO, the walker's remaining cells and the picks in flight) are fewer than the pick-to-emission latency counted in the port's slots (DR-12). A pop comes two cycles after its slot, the popped descriptor one cycle later, and its first cell can leave two cycles after that, so the limit is 4 cells in 2x100G, 3 in 4x50G and 2 in 8x25G. That is just enough to keep a port busy with single-cell packets. After a pause arrives, the frame in progress and one more leave, or with frames smaller than the limit up to the limit in cells, since packets already committed to the port's FIFO cannot be held back without blocking the port's other classes behind them. ``rx_pause`` is registered once before the pick stage.
 
 Accounting
@@ -161,6 +172,13 @@ The buffer is partitioned by software. The queue minimums, both shared pools, al
    sum(queue minimums) + egress shared pool + ingress shared pool + sum(headroom) + in flight <= NUM_CELLS
 
 The in-flight term covers the pointers held by the ingress side, the prefetch FIFO (16), every port's descriptor FIFO and walker, and every port's credit depth. When the inequality holds, the allocation port never runs dry before admission would drop.
+
+Priority flow control
+~~~~~~~~~~~~~~~~~~~~~
+
+The PFC generator keeps one XOFF bit per priority group. Admission reports every admitted packet's group with its counts after the charge, and the generator scans one group per cycle, which admission answers from its counter registers. Both are registered, and the rule of the interface document is applied in the next cycle together with each port's pause vector, so an XOFF shows on ``pfc_xoff`` and ``pfc_send`` two cycles after the packet's decision, five after its first beat was accepted, and an XON by the scan within 65 cycles. The ``pfc_xoff`` register also holds the vector of the port's last frame, so a frame goes out whenever the vector changes, and a 24-bit counter per port, restarted by every frame, sends the refresh once it reaches ``PFC_REFRESH`` while the vector is not zero.
+
+.. include:: headroom.rst
 
 Special cases
 -------------
@@ -176,6 +194,11 @@ Queue flush and port down
 Flushes, port down and the partial chains of failed packets share one maintenance popper and one maintenance walker in the dequeue engine. The popper is part of the scheduler's pipeline: in a slot of the queue's own port it pops in place of a pick, at most once in eight slots of a port that is up and in every slot of a port that is down, so pop spacing still follows the calendar and a line-rate queue on the same port keeps its rate (DR-4). The walker has its own cell-link read, used in cycles the port walkers leave free, with one cycle in eight guaranteed, and it frees cells on the internal release port in cycles the drops leave free, again with one in eight guaranteed.
 
 Port down is a state (DR-7). While a port is disabled its queues are drained by maintenance pops, its descriptor FIFO and the rest of a half-sent packet go to the walker, new packets for it are dropped at admission and anything that reaches it later is freed too. Credits are left alone (DR-9): the egress side returns one credit for each entry it discards. The calendar reports the port drained once its queues, descriptor FIFO, walker, picks in flight and admitted packets in the enqueue path are all empty and its outstanding credits are zero. Until then the registers refuse to re-enable it or to change the breakout mode.
+
+Aging
+~~~~~
+
+``ltm_aging`` keeps the 16-bit timestamp, which advances every ``AGE_TICK`` cycles, and judges queue heads from the stamps that the queue link manager exports from its head flops. The head flops are never left waiting on the RAM, because a pop promotes the second descriptor and the next pop of the queue, two cycles later at the earliest, takes the refill straight into the head, so a queue's stamp is current whenever it holds a packet. The unit judges one queue per cycle in turn plus the queue whose pop has just returned, so a run of aged packets leaves at the scheduler's pace. A queue whose head is older than its class limit is marked due only while no pop of it is requested or in flight. It loses the mark at its next pop request or at a commit, and the scheduler pops it through the maintenance path with tier ``TIER_AGE`` only while no pop of the queue is in its pipeline, so a due mark that refers to a head already picked is never used (DR-3). Aging pops share the maintenance walker's work queue with flushes and wait for the same room. With a tick of at least 64 cycles and a limit of at most 32,767 ticks, an aged head is seen long before its 16-bit age wraps.
 
 Reset and initialisation
 ~~~~~~~~~~~~~~~~~~~~~~~~
