@@ -1,8 +1,9 @@
 // Configuration and status registers behind the APB4 slave.
-// We decode every transfer in its setup phase and register the read data, the
-// error and the write target there, so the access phase runs from flops. A
-// statistics read loads the queue or group select in its setup phase and
-// returns the owner's registered value after one wait state.
+// We decode every transfer in its setup phase and register its error, its write target and
+// one read word per register group, so the access cycle only ORs three words onto prdata.
+// A statistics read loads the queue or group select in its setup phase and returns the
+// owner's registered value after one wait state. The shadowed settings sit in
+// ltm_csr_adm_set and ltm_csr_sched_set, and a COMMIT write copies both to their live sets.
 module ltm_csr
   import ltm_pkg::*;
 (
@@ -26,11 +27,12 @@ module ltm_csr
            ltm_cfg_if.csr                    cfg
 );
 
-  localparam int unsigned INT_W = 11;
-  localparam int unsigned NUM_COUNTERS = ADM_EV_W + 2;
+  localparam int unsigned INT_W = 12;
+  localparam int unsigned NUM_COUNTERS = ADM_EV_W + 3;
   localparam int unsigned COUNTER_W = $clog2(NUM_COUNTERS);
   localparam int unsigned INDEX_W = 6;
-  localparam int unsigned WDATA_W = QUANTUM_W;
+  // Widest written field, the 24-bit rates, periods and byte counts
+  localparam int unsigned WDATA_W = 24;
   localparam logic [CREDIT_W-1:0] CREDIT_RESET = CREDIT_W'(16);
   localparam int unsigned MAX_WEIGHT = 2 ** WEIGHT_W;
 
@@ -39,6 +41,7 @@ module ltm_csr
   localparam logic [7:0] PAGE_COUNTER = 8'h01;
   localparam logic [7:0] PAGE_PORT = 8'h02;
   localparam logic [7:0] PAGE_WEIGHT = 8'h04;
+  localparam logic [7:0] PAGE_POOL = 8'h20;
 
   // Statistics windows, paddr[15:10]
   localparam logic [5:0] WINDOW_Q_STAT = 6'b000100;
@@ -56,6 +59,7 @@ module ltm_csr
   localparam logic [5:0] WORD_FREE_CELLS = 6'h09;
   localparam logic [5:0] WORD_INT_STATUS = 6'h0c;
   localparam logic [5:0] WORD_INT_ENABLE = 6'h0d;
+  localparam logic [5:0] WORD_COMMIT = 6'h00;
 
   // Statistics fields, paddr[3:2]
   localparam logic [1:0] FIELD_Q_PACKETS = 2'd0;
@@ -83,7 +87,8 @@ module ltm_csr
     REG_CREDIT_DEPTH,
     REG_WEIGHT,
     REG_Q_STAT,
-    REG_G_STAT
+    REG_G_STAT,
+    REG_COMMIT
   } reg_e;
 
   // Register state
@@ -152,6 +157,8 @@ module ltm_csr
         if (paddr[7:2] < INDEX_W'(NUM_PORTS)) kind = REG_CREDIT_DEPTH;
       end else if (paddr[15:8] == PAGE_WEIGHT) begin
         kind = REG_WEIGHT;
+      end else if (paddr[15:8] == PAGE_POOL) begin
+        if (paddr[7:2] == WORD_COMMIT) kind = REG_COMMIT;
       end else if (paddr[15:10] == WINDOW_Q_STAT) begin
         if (stat_field != FIELD_UNUSED) kind = REG_Q_STAT;
       end else if (paddr[15:10] == WINDOW_G_STAT) begin
@@ -192,7 +199,7 @@ module ltm_csr
       REG_COUNTER: read_value = counter_value;
       REG_CREDIT_DEPTH: read_value = APB_DATA_W'(credit_value);
       REG_WEIGHT: read_value = APB_DATA_W'({1'b0, weight_m1_value} + 1'b1);
-      REG_NONE, REG_FLUSH, REG_Q_STAT, REG_G_STAT: read_value = '0;
+      REG_NONE, REG_FLUSH, REG_Q_STAT, REG_G_STAT, REG_COMMIT: read_value = '0;
       default: read_value = '0;
     endcase
   end
@@ -223,6 +230,7 @@ module ltm_csr
       REG_FLUSH: write_ok = pwdata[APB_DATA_W-1:QUEUE_W] == '0;
       REG_INT_STATUS: write_ok = 1'b1;
       REG_INT_ENABLE: write_ok = 1'b1;
+      REG_COMMIT: write_ok = 1'b1;
       REG_CREDIT_DEPTH: begin
         write_ok = pwdata[APB_DATA_W-1:CREDIT_W] == '0 && pwdata[CREDIT_W-1:0] != '0;
       end
@@ -237,7 +245,19 @@ module ltm_csr
     endcase
   end
 
-  assign access_error = kind == REG_NONE || (pwrite && (!write_ok || pstrb != '1));
+  // Shadowed settings and their statuses answer for their own pages
+  logic                  adm_hit;
+  logic                  adm_write_ok;
+  logic [APB_DATA_W-1:0] adm_read_q;
+  logic                  sched_hit;
+  logic                  sched_write_ok;
+  logic [APB_DATA_W-1:0] sched_read_q;
+  logic                  mapped;
+  logic                  any_write_ok;
+
+  assign mapped = kind != REG_NONE || adm_hit || sched_hit;
+  assign any_write_ok = write_ok || adm_write_ok || sched_write_ok;
+  assign access_error = !mapped || (pwrite && (!any_write_ok || pstrb != '1));
 
   // Transfer control
   always_ff @(posedge clk) begin
@@ -250,7 +270,7 @@ module ltm_csr
     end else if (setup) begin
       pready_q    <= pwrite || !is_stat;
       pslverr_q   <= access_error;
-      prdata_q    <= (pwrite || access_error) ? '0 : read_value;
+      prdata_q    <= pwrite ? '0 : read_value;
       write_q     <= pwrite && !access_error;
       stat_read_q <= !pwrite && is_stat;
     end else if (psel && penable && !pready_q) begin
@@ -307,7 +327,7 @@ module ltm_csr
           REG_CREDIT_DEPTH: credit_depth_q[index_q[PORT_W-1:0]] <= wdata_q[CREDIT_W-1:0];
           REG_WEIGHT: weight_m1_q[index_q] <= WEIGHT_W'(wdata_q[WEIGHT_W:0] - 1'b1);
           REG_NONE, REG_PORT_DRAINED, REG_FLUSH_DONE_LO, REG_FLUSH_DONE_HI, REG_STATUS,
-              REG_FREE_CELLS, REG_INT_STATUS, REG_COUNTER, REG_Q_STAT, REG_G_STAT:
+              REG_FREE_CELLS, REG_INT_STATUS, REG_COUNTER, REG_Q_STAT, REG_G_STAT, REG_COMMIT:
           ;
           default: ;
         endcase
@@ -327,6 +347,7 @@ module ltm_csr
       .rel_early   (cfg.rel_early),
       .credit_early(cfg.credit_early),
       .credit_over (cfg.credit_over),
+      .age_event   (cfg.age_event),
       .init_done   (cfg.init_done),
       .pool_empty  (cfg.pool_empty),
       .clear_valid (apply && kind_q == REG_INT_STATUS),
@@ -369,7 +390,7 @@ module ltm_csr
   // Outputs
   assign pready = pready_q;
   assign pslverr = pslverr_q;
-  assign prdata = stat_read_q ? APB_DATA_W'(stat_value) : prdata_q;
+  assign prdata = stat_read_q ? APB_DATA_W'(stat_value) : prdata_q | adm_read_q | sched_read_q;
 
   assign cfg.mode = mode_q;
   assign cfg.port_enable = port_enable_q;
@@ -381,34 +402,46 @@ module ltm_csr
   assign cfg.stat_queue = stat_queue_q;
   assign cfg.stat_group = stat_group_q;
 
-  // Threshold, PFC, scheduler tier, shaper and aging registers are not built yet, so the
-  // live sets hold their reset values
-  assign thresh.egress_pool = occ_t'(NUM_CELLS);
-  assign thresh.ingress_pool = occ_t'(NUM_CELLS);
-  assign thresh.q_min = '{default: '0};
-  assign thresh.q_alpha = '{default: ALPHA_NONE};
-  assign thresh.ecn_kmin = '{default: '0};
-  assign thresh.ecn_kmax = '{default: '0};
-  assign thresh.ecn_pmax = '{default: '0};
-  assign thresh.ecn_slope = '{default: '0};
-  assign thresh.ecn_enable = '0;
-  assign thresh.ecn_drop = '0;
-  assign thresh.g_alpha = '{default: ALPHA_NONE};
-  assign thresh.g_headroom = '{default: '0};
-  assign thresh.g_hyst = '{default: '0};
-  assign thresh.lossless = '{default: '0};
-  assign thresh.pfc_quanta = '{default: '1};
-  assign thresh.pfc_refresh = '{default: REFRESH_W'(65536)};
-  assign thresh.commit = 1'b0;
-  assign sched_cfg.strict = '{default: '0};
-  assign sched_cfg.guar_bytes = '{default: '0};
-  assign sched_cfg.guar_period = '{default: PERIOD_W'(65536)};
-  assign sched_cfg.q_rate = '{default: '0};
-  assign sched_cfg.q_burst = '{default: BURST_W'(MAX_PKT_BYTES * 2)};
-  assign sched_cfg.p_rate = '{default: '0};
-  assign sched_cfg.p_burst = '{default: BURST_W'(MAX_PKT_BYTES * 2)};
-  assign sched_cfg.age_tick = AGE_TICK_W'(384);
-  assign sched_cfg.age_limit = '{default: '0};
-  assign sched_cfg.commit = 1'b0;
+  // Shadowed settings, a COMMIT write with bit 0 set applies both sets at once
+  logic commit_write;
+
+  assign commit_write = apply && kind_q == REG_COMMIT && wdata_q[0];
+
+  ltm_csr_adm_set #(
+      .WDATA_W(WDATA_W)
+  ) u_adm_set (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .setup    (setup),
+      .pwrite   (pwrite),
+      .paddr    (paddr),
+      .pwdata   (pwdata),
+      .hit      (adm_hit),
+      .write_ok (adm_write_ok),
+      .read_data(adm_read_q),
+      .apply    (apply),
+      .wdata    (wdata_q),
+      .commit   (commit_write),
+      .pfc_xoff (cfg.pfc_xoff),
+      .thresh   (thresh)
+  );
+
+  ltm_csr_sched_set #(
+      .WDATA_W(WDATA_W)
+  ) u_sched_set (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .setup    (setup),
+      .pwrite   (pwrite),
+      .paddr    (paddr),
+      .pwdata   (pwdata),
+      .hit      (sched_hit),
+      .write_ok (sched_write_ok),
+      .read_data(sched_read_q),
+      .apply    (apply),
+      .wdata    (wdata_q),
+      .commit   (commit_write),
+      .sched_cfg(sched_cfg)
+  );
 
 endmodule

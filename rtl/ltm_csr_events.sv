@@ -2,8 +2,8 @@
 module ltm_csr_events
   import ltm_pkg::*;
 #(
-    parameter int unsigned NUM_COUNTERS = ADM_EV_W + 2,
-    parameter int unsigned INT_W = 11,
+    parameter int unsigned NUM_COUNTERS = ADM_EV_W + 3,
+    parameter int unsigned INT_W = 12,
     parameter int unsigned COUNT_W = 32
 ) (
     input  logic                 clk,
@@ -12,6 +12,7 @@ module ltm_csr_events
     input  logic                 rel_early,
     input  logic [NUM_PORTS-1:0] credit_early,
     input  logic [NUM_PORTS-1:0] credit_over,
+    input  logic                 age_event,
     input  logic                 init_done,
     input  logic                 pool_empty,
     input  logic                 clear_valid,
@@ -21,10 +22,12 @@ module ltm_csr_events
 );
 
   // Counters 0 to 9 follow the first admission events, the later events come after the two
-  // pulse counters so the register offsets of the first twelve stay put
+  // pulse counters so the register offsets of the first twelve stay put, and aged packets
+  // are counted last
   localparam int unsigned FIRST_EVENTS = 10;
   localparam int unsigned CNT_REL_EARLY = FIRST_EVENTS;
   localparam int unsigned CNT_CREDIT_EARLY = FIRST_EVENTS + 1;
+  localparam int unsigned CNT_AGED = ADM_EV_W + 2;
   localparam int unsigned INCR_W = $clog2(NUM_PORTS + 1);
 
   // Status bit positions
@@ -39,6 +42,7 @@ module ltm_csr_events
   localparam int unsigned INT_CREDIT_OVER = 8;
   localparam int unsigned INT_REL_EARLY = 9;
   localparam int unsigned INT_CREDIT_EARLY = 10;
+  localparam int unsigned INT_LOSSLESS_DROP = 11;
 
   function automatic logic [INCR_W-1:0] ones(input logic [NUM_PORTS-1:0] bits);
     logic [INCR_W-1:0] total;
@@ -54,6 +58,7 @@ module ltm_csr_events
   logic                 rel_early_q;
   logic [NUM_PORTS-1:0] credit_early_q;
   logic                 credit_over_q;
+  logic                 age_event_q;
   logic                 exhausted_q;
 
   always_ff @(posedge clk) begin
@@ -62,12 +67,14 @@ module ltm_csr_events
       rel_early_q    <= 1'b0;
       credit_early_q <= '0;
       credit_over_q  <= 1'b0;
+      age_event_q    <= 1'b0;
       exhausted_q    <= 1'b0;
     end else begin
       adm_event_q    <= adm_event;
       rel_early_q    <= rel_early;
       credit_early_q <= credit_early;
       credit_over_q  <= |credit_over;
+      age_event_q    <= age_event;
       exhausted_q    <= init_done && pool_empty;
     end
   end
@@ -81,6 +88,7 @@ module ltm_csr_events
     end
     increment[CNT_REL_EARLY]    = INCR_W'(rel_early_q);
     increment[CNT_CREDIT_EARLY] = ones(credit_early_q);
+    increment[CNT_AGED]         = INCR_W'(age_event_q);
   end
 
   // Saturating counters
@@ -117,6 +125,7 @@ module ltm_csr_events
     set_bits[INT_CREDIT_OVER]    = credit_over_q;
     set_bits[INT_REL_EARLY]      = rel_early_q;
     set_bits[INT_CREDIT_EARLY]   = |credit_early_q;
+    set_bits[INT_LOSSLESS_DROP]  = adm_event_q[EV_LOSSLESS];
   end
 
   assign clear_bits = clear_valid ? clear_mask : '0;

@@ -40,3 +40,6 @@ rtl/ltm_cell_link.sv
 rtl/ltm_sched_shaper.sv
 rtl/ltm_sched_guar.sv
 rtl/ltm_mc_replicator.sv
+rtl/ltm_csr_setting.sv
+rtl/ltm_csr_adm_set.sv
+rtl/ltm_csr_sched_set.sv

@@ -48,7 +48,8 @@
 #define LTM_INT_CREDIT_OVER       (1u << 8)
 #define LTM_INT_REL_EARLY         (1u << 9)
 #define LTM_INT_CREDIT_EARLY      (1u << 10)
-#define LTM_INT_MASK              0x7ffu
+#define LTM_INT_LOSSLESS_DROP     (1u << 11)
+#define LTM_INT_MASK              0xfffu
 
 /* Event counters, 32 bits, saturating */
 #define LTM_CNT(i)                (0x0100u + 4u * (i))
@@ -64,18 +65,69 @@
 #define LTM_CNT_THRESHOLD         0x0124u
 #define LTM_CNT_REL_EARLY         0x0128u
 #define LTM_CNT_CREDIT_EARLY      0x012cu
-#define LTM_NUM_CNT               12u
+#define LTM_CNT_LOSSLESS_DROP     0x0130u
+#define LTM_CNT_ECN_MARK          0x0134u
+#define LTM_CNT_ECN_DROP          0x0138u
+#define LTM_CNT_AGED              0x013cu
+#define LTM_NUM_CNT               16u
 
 /* Port settings */
 #define LTM_CREDIT_DEPTH(p)       (0x0200u + 4u * (p))
 #define LTM_CREDIT_DEPTH_MASK     0xffu
 #define LTM_CREDIT_DEPTH_RESET    16u
 
+/* Port shapers (shadowed), rate in 2^-16 bytes per cycle, 0 leaves the port unshaped */
+#define LTM_P_SHAPE_RATE(p)       (0x0300u + 8u * (p))
+#define LTM_P_SHAPE_BURST(p)      (0x0304u + 8u * (p))
+#define LTM_SHAPE_RATE_MASK       0xffffffu
+#define LTM_SHAPE_RATE_FRAC_BITS  16
+#define LTM_SHAPE_BURST_MASK      0xfffffu
+#define LTM_SHAPE_BURST_MIN       1u
+#define LTM_SHAPE_BURST_RESET     18432u
+
 /* Queue DWRR weights, the field holds the weight itself */
 #define LTM_DWRR_WEIGHT(q)        (0x0400u + 4u * (q))
 #define LTM_DWRR_WEIGHT_MASK      0xffu
 #define LTM_DWRR_WEIGHT_MIN       1u
 #define LTM_DWRR_WEIGHT_MAX       128u
+
+/* Scheduler tiers and aging (shadowed) */
+#define LTM_STRICT_CLASSES(p)     (0x0500u + 4u * (p))
+#define LTM_STRICT_CLASSES_MASK   0xffu
+#define LTM_CLASS_BIT(c)          (1u << (c))
+#define LTM_GUAR_PERIOD(p)        (0x0520u + 4u * (p))
+#define LTM_GUAR_PERIOD_MASK      0xffffffu
+#define LTM_GUAR_PERIOD_MIN       1u
+#define LTM_GUAR_PERIOD_RESET     65536u
+#define LTM_GUAR_BYTES(q)         (0x0600u + 4u * (q))
+#define LTM_GUAR_BYTES_MASK       0xffffffu
+#define LTM_AGE_TICK              0x0700u
+#define LTM_AGE_TICK_MASK         0xffffu
+#define LTM_AGE_TICK_MIN          64u
+#define LTM_AGE_TICK_RESET        384u
+#define LTM_AGE_LIMIT(c)          (0x0720u + 4u * (c))
+#define LTM_AGE_LIMIT_MASK        0x7fffu
+
+/* Queue shapers (shadowed), same fields as the port shapers */
+#define LTM_Q_SHAPE_RATE(q)       (0x0800u + 8u * (q))
+#define LTM_Q_SHAPE_BURST(q)      (0x0804u + 8u * (q))
+
+/* PFC settings (shadowed) and XOFF state, group = port * 8 + priority */
+#define LTM_LOSSLESS(p)           (0x0c00u + 4u * (p))
+#define LTM_LOSSLESS_MASK         0xffu
+#define LTM_LOSSLESS_MAX_PRIS     4u
+#define LTM_PRI_BIT(i)            (1u << (i))
+#define LTM_PFC_QUANTA(p)         (0x0c20u + 4u * (p))
+#define LTM_PFC_QUANTA_MASK       0xffffu
+#define LTM_PFC_QUANTA_RESET      0xffffu
+#define LTM_PFC_REFRESH(p)        (0x0c40u + 4u * (p))
+#define LTM_PFC_REFRESH_MASK      0xffffffu
+#define LTM_PFC_REFRESH_MIN       1u
+#define LTM_PFC_REFRESH_RESET     65536u
+#define LTM_PFC_XOFF_LO           0x0c60u
+#define LTM_PFC_XOFF_HI           0x0c64u
+#define LTM_PFC_XOFF(g)           (LTM_PFC_XOFF_LO + 4u * ((g) >> 5))
+#define LTM_PFC_XOFF_BIT(g)       (1u << ((g) & 31u))
 
 /* Queue statistics, queue = port * 8 + class */
 #define LTM_Q_STAT(q)             (0x1000u + 16u * (q))
@@ -90,8 +142,42 @@
 #define LTM_G_HEADROOM_CELLS(g)   (LTM_G_STAT(g) + 0x8u)
 #define LTM_STAT_MASK             0x7fffu
 
+/* Commit of every shadowed setting */
+#define LTM_COMMIT                0x2000u
+#define LTM_COMMIT_APPLY          (1u << 0)
+
+/* Shared pools and their use, in cells (use masks are 0xfffu in the reduced build) */
+#define LTM_EGRESS_POOL           0x2004u
+#define LTM_INGRESS_POOL          0x2008u
+#define LTM_EGRESS_USED           0x200cu
+#define LTM_INGRESS_USED          0x2010u
+#define LTM_CELLS_MASK            0x7fffu
+
+/* Admission thresholds (shadowed), limits in cells up to the cell count */
+#define LTM_Q_MIN(q)              (0x2100u + 4u * (q))
+#define LTM_Q_ALPHA(q)            (0x2200u + 4u * (q))
+#define LTM_G_ALPHA(g)            (0x2300u + 4u * (g))
+#define LTM_G_HEADROOM(g)         (0x2400u + 4u * (g))
+#define LTM_G_XON_HYST(g)         (0x2500u + 4u * (g))
+#define LTM_ALPHA_MASK            0xfu
+#define LTM_ALPHA_MAX             10u
+#define LTM_ALPHA_NONE            15u
+
+/* ECN ramps (shadowed), probabilities in 1/65536 */
+#define LTM_ECN_SLOT(q)           (0x2600u + 16u * (q))
+#define LTM_ECN_KMIN(q)           (LTM_ECN_SLOT(q) + 0x0u)
+#define LTM_ECN_KMAX(q)           (LTM_ECN_SLOT(q) + 0x4u)
+#define LTM_ECN_PMAX(q)           (LTM_ECN_SLOT(q) + 0x8u)
+#define LTM_ECN_SLOPE(q)          (LTM_ECN_SLOT(q) + 0xcu)
+#define LTM_ECN_PROB_MASK         0xffffu
+#define LTM_ECN_CTRL(q)           (0x2a00u + 4u * (q))
+#define LTM_ECN_CTRL_ENABLE       (1u << 0)
+#define LTM_ECN_CTRL_DROP         (1u << 1)
+#define LTM_ECN_CTRL_MASK         0x3u
+
 #define LTM_NUM_PORTS             8u
 #define LTM_NUM_QUEUES            64u
 #define LTM_NUM_GROUPS            64u
+#define LTM_NUM_CLASSES           8u
 
 #endif

@@ -2,7 +2,7 @@
 module ltm_csr_check
   import ltm_pkg::*;
 #(
-    parameter int unsigned INT_W = 11
+    parameter int unsigned INT_W = 12
 ) (
     input logic                         clk,
     input logic                         rst_n,
@@ -25,7 +25,40 @@ module ltm_csr_check
     input logic      [       INT_W-1:0] int_enable,
     input logic      [       INT_W-1:0] int_status,
     input logic                         flush_valid,
-    input logic      [   NUM_PORTS-1:0] drained
+    input logic      [   NUM_PORTS-1:0] drained,
+    input logic                         apply,
+    input logic                         commit_write,
+
+    // Live admission and PFC settings
+    input occ_t                    egress_pool,
+    input occ_t                    ingress_pool,
+    input occ_t                    q_min        [NUM_QUEUES],
+    input alpha_t                  q_alpha      [NUM_QUEUES],
+    input occ_t                    ecn_kmin     [NUM_QUEUES],
+    input occ_t                    ecn_kmax     [NUM_QUEUES],
+    input prob_t                   ecn_pmax     [NUM_QUEUES],
+    input prob_t                   ecn_slope    [NUM_QUEUES],
+    input logic   [NUM_QUEUES-1:0] ecn_enable,
+    input logic   [NUM_QUEUES-1:0] ecn_drop,
+    input alpha_t                  g_alpha      [NUM_GROUPS],
+    input occ_t                    g_headroom   [NUM_GROUPS],
+    input occ_t                    g_hyst       [NUM_GROUPS],
+    input logic   [  NUM_PRIS-1:0] lossless     [ NUM_PORTS],
+    input logic   [  QUANTA_W-1:0] pfc_quanta   [ NUM_PORTS],
+    input logic   [ REFRESH_W-1:0] pfc_refresh  [ NUM_PORTS],
+    input logic                    thresh_commit,
+
+    // Live scheduler, shaper and aging settings
+    input logic   [NUM_CLASSES-1:0] strict      [  NUM_PORTS],
+    input logic   [     GUAR_W-1:0] guar_bytes  [ NUM_QUEUES],
+    input logic   [   PERIOD_W-1:0] guar_period [  NUM_PORTS],
+    input rate_t                    q_rate      [ NUM_QUEUES],
+    input burst_t                   q_burst     [ NUM_QUEUES],
+    input rate_t                    p_rate      [  NUM_PORTS],
+    input burst_t                   p_burst     [  NUM_PORTS],
+    input logic   [ AGE_TICK_W-1:0] age_tick,
+    input logic   [AGE_LIMIT_W-1:0] age_limit   [NUM_CLASSES],
+    input logic                     sched_commit
 );
   localparam int unsigned MODE_W = unsigned'($bits(breakout_e));
 
@@ -55,6 +88,46 @@ module ltm_csr_check
   end
 
   assign settings = {mode, port_enable, quantum, int_enable, depths, weights};
+
+  // Live sets, packed per queue, group, port and class
+  localparam int unsigned ADM_QUEUE_W = 3 * OCC_W + ALPHA_W + 2 * PROB_W + 2;
+  localparam int unsigned ADM_GROUP_W = ALPHA_W + 2 * OCC_W;
+  localparam int unsigned ADM_PORT_W = NUM_PRIS + QUANTA_W + REFRESH_W;
+  localparam int unsigned SCHED_QUEUE_W = GUAR_W + RATE_W + BURST_W;
+  localparam int unsigned SCHED_PORT_W = NUM_CLASSES + PERIOD_W + RATE_W + BURST_W;
+
+  logic [NUM_QUEUES-1:0][ADM_QUEUE_W-1:0] adm_queue_live;
+  logic [NUM_GROUPS-1:0][ADM_GROUP_W-1:0] adm_group_live;
+  logic [NUM_PORTS-1:0][ADM_PORT_W-1:0] adm_port_live;
+  logic [NUM_QUEUES-1:0][SCHED_QUEUE_W-1:0] sched_queue_live;
+  logic [NUM_PORTS-1:0][SCHED_PORT_W-1:0] sched_port_live;
+  logic [NUM_CLASSES-1:0][AGE_LIMIT_W-1:0] age_limit_live;
+
+  always_comb begin
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      adm_queue_live[q] = {
+        q_min[q],
+        q_alpha[q],
+        ecn_kmin[q],
+        ecn_kmax[q],
+        ecn_pmax[q],
+        ecn_slope[q],
+        ecn_enable[q],
+        ecn_drop[q]
+      };
+      sched_queue_live[q] = {guar_bytes[q], q_rate[q], q_burst[q]};
+    end
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      adm_group_live[g] = {g_alpha[g], g_headroom[g], g_hyst[g]};
+    end
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      adm_port_live[p]   = {lossless[p], pfc_quanta[p], pfc_refresh[p]};
+      sched_port_live[p] = {strict[p], guar_period[p], p_rate[p], p_burst[p]};
+    end
+    for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
+      age_limit_live[c] = age_limit[c];
+    end
+  end
 
   // Ports inside the old or the new mode across a mode change
   breakout_e                 last_mode;
@@ -100,9 +173,32 @@ module ltm_csr_check
   a_irq_follows :
   assert property (1'b1 |=> irq == $past(|(int_status & int_enable)));
 
-  // A refused write changes nothing
+  // A refused write changes nothing, and a write reaches the shadow sets only through apply
   a_refused_keeps :
-  assert property (refused |=> $stable(settings) && !flush_valid);
+  assert property (refused |=> $stable(settings) && !flush_valid && !thresh_commit);
+  a_refused_not_applied :
+  assert property (refused |-> !apply);
+  a_apply_in_access :
+  assert property (apply |-> done && pwrite && !pslverr);
+
+  // Live sets change only in the commit cycle, which follows a COMMIT write and lasts one cycle
+  a_commit_from_write :
+  assert property (commit_write |-> apply);
+  a_commit_follows :
+  assert property (1'b1 |=> thresh_commit == $past(commit_write));
+  a_commit_together :
+  assert property (thresh_commit == sched_commit);
+  a_commit_pulse :
+  assert property (thresh_commit |=> !thresh_commit);
+  // A reset also moves the live sets, back to their reset values
+  a_adm_live_on_commit :
+  assert property (!thresh_commit && $past(rst_n) |-> $stable(
+      {egress_pool, ingress_pool, adm_queue_live, adm_group_live, adm_port_live}
+  ));
+  a_sched_live_on_commit :
+  assert property (!sched_commit && $past(rst_n) |-> $stable(
+      {sched_queue_live, sched_port_live, age_tick, age_limit_live}
+  ));
 
   // Mode changes and port enables need drained ports, sampled in the setup phase
   a_mode_drained :

@@ -1,0 +1,609 @@
+// Register block against the testbench's own table of shadowed settings and live statuses
+module tb_csr;
+  import ltm_pkg::*;
+
+  logic                    clk = 1'b0;
+  logic                    rst_n = 1'b0;
+  logic                    psel;
+  logic                    penable;
+  logic                    pwrite;
+  logic [  APB_ADDR_W-1:0] paddr;
+  logic [  APB_DATA_W-1:0] pwdata;
+  logic [APB_DATA_W/8-1:0] pstrb;
+  logic [             2:0] pprot;
+  logic [  APB_DATA_W-1:0] prdata;
+  logic                    pready;
+  logic                    pslverr;
+  logic                    irq;
+
+  always #1 clk = ~clk;
+
+  ltm_thresh_if thresh ();
+  ltm_sched_cfg_if sched_cfg ();
+  ltm_cfg_if cfg ();
+
+  ltm_csr u_dut (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .psel     (psel),
+      .penable  (penable),
+      .pwrite   (pwrite),
+      .paddr    (paddr),
+      .pwdata   (pwdata),
+      .pstrb    (pstrb),
+      .pprot    (pprot),
+      .prdata   (prdata),
+      .pready   (pready),
+      .pslverr  (pslverr),
+      .irq      (irq),
+      .thresh   (thresh.csr),
+      .sched_cfg(sched_cfg.csr),
+      .cfg      (cfg.csr)
+  );
+
+  // Shadowed settings as the register map gives them
+  typedef enum int unsigned {
+    RULE_RANGE,
+    RULE_ALPHA,
+    RULE_MASK,
+    RULE_LOSSLESS
+  } rule_e;
+
+  typedef enum int unsigned {
+    S_EGRESS_POOL,
+    S_INGRESS_POOL,
+    S_Q_MIN,
+    S_Q_ALPHA,
+    S_G_ALPHA,
+    S_G_HEADROOM,
+    S_G_XON_HYST,
+    S_ECN_KMIN,
+    S_ECN_KMAX,
+    S_ECN_PMAX,
+    S_ECN_SLOPE,
+    S_ECN_CTRL,
+    S_LOSSLESS,
+    S_PFC_QUANTA,
+    S_PFC_REFRESH,
+    S_STRICT_CLASSES,
+    S_GUAR_PERIOD,
+    S_GUAR_BYTES,
+    S_AGE_TICK,
+    S_AGE_LIMIT,
+    S_P_SHAPE_RATE,
+    S_P_SHAPE_BURST,
+    S_Q_SHAPE_RATE,
+    S_Q_SHAPE_BURST,
+    NUM_SETTINGS
+  } setting_e;
+
+  typedef struct {
+    string       name;
+    int unsigned base;
+    int unsigned stride;
+    int unsigned count;
+    rule_e       rule;
+    longint      low;
+    longint      high;
+    int unsigned mask_bits;
+    int unsigned reset;
+  } setting_t;
+
+  localparam int unsigned COMMIT = 32'h2000;
+  localparam int unsigned EGRESS_USED = 32'h200c;
+  localparam int unsigned INGRESS_USED = 32'h2010;
+  localparam int unsigned PFC_XOFF_LO = 32'h0c60;
+  localparam int unsigned PFC_XOFF_HI = 32'h0c64;
+  localparam int unsigned INT_STATUS = 32'h0030;
+  localparam int unsigned INT_ENABLE = 32'h0034;
+  localparam int unsigned COUNTER_BASE = 32'h0100;
+  localparam int unsigned CELLS = NUM_CELLS;
+  localparam int unsigned MAX_24 = 24'hffffff;
+  localparam int unsigned MAX_20 = 20'hfffff;
+
+  setting_t    table_of    [NUM_SETTINGS];
+  int unsigned shadow_model[NUM_SETTINGS] [NUM_QUEUES];
+  int unsigned live_model  [NUM_SETTINGS] [NUM_QUEUES];
+  int unsigned cycle;
+  int unsigned checks;
+
+  task automatic fail(input string text);
+    $fatal(1, "FAIL cycle %0d: %s", cycle, text);
+  endtask
+
+  function automatic setting_t entry(input string name, input int unsigned base,
+                                     input int unsigned stride, input int unsigned count,
+                                     input rule_e rule, input longint low, input longint high,
+                                     input int unsigned mask_bits, input int unsigned reset);
+    setting_t value;
+    value.name = name;
+    value.base = base;
+    value.stride = stride;
+    value.count = count;
+    value.rule = rule;
+    value.low = low;
+    value.high = high;
+    value.mask_bits = mask_bits;
+    value.reset = reset;
+    return value;
+  endfunction
+
+  task automatic build_table();
+    table_of[S_EGRESS_POOL] = entry("EGRESS_POOL", 'h2004, 0, 1, RULE_RANGE, 0, CELLS, 0, CELLS);
+    table_of[S_INGRESS_POOL] = entry("INGRESS_POOL", 'h2008, 0, 1, RULE_RANGE, 0, CELLS, 0, CELLS);
+    table_of[S_Q_MIN] = entry("Q_MIN", 'h2100, 4, 64, RULE_RANGE, 0, CELLS, 0, 0);
+    table_of[S_Q_ALPHA] = entry("Q_ALPHA", 'h2200, 4, 64, RULE_ALPHA, 0, 15, 0, 15);
+    table_of[S_G_ALPHA] = entry("G_ALPHA", 'h2300, 4, 64, RULE_ALPHA, 0, 15, 0, 15);
+    table_of[S_G_HEADROOM] = entry("G_HEADROOM", 'h2400, 4, 64, RULE_RANGE, 0, CELLS, 0, 0);
+    table_of[S_G_XON_HYST] = entry("G_XON_HYST", 'h2500, 4, 64, RULE_RANGE, 0, CELLS, 0, 0);
+    table_of[S_ECN_KMIN] = entry("ECN_KMIN", 'h2600, 16, 64, RULE_RANGE, 0, CELLS, 0, 0);
+    table_of[S_ECN_KMAX] = entry("ECN_KMAX", 'h2604, 16, 64, RULE_RANGE, 0, CELLS, 0, 0);
+    table_of[S_ECN_PMAX] = entry("ECN_PMAX", 'h2608, 16, 64, RULE_RANGE, 0, 65535, 0, 0);
+    table_of[S_ECN_SLOPE] = entry("ECN_SLOPE", 'h260c, 16, 64, RULE_RANGE, 0, 65535, 0, 0);
+    table_of[S_ECN_CTRL] = entry("ECN_CTRL", 'h2a00, 4, 64, RULE_MASK, 0, 0, 2, 0);
+    table_of[S_LOSSLESS] = entry("LOSSLESS", 'h0c00, 4, 8, RULE_LOSSLESS, 0, 0, 8, 0);
+    table_of[S_PFC_QUANTA] = entry("PFC_QUANTA", 'h0c20, 4, 8, RULE_RANGE, 0, 65535, 0, 'hffff);
+    table_of[S_PFC_REFRESH] = entry("PFC_REFRESH", 'h0c40, 4, 8, RULE_RANGE, 1, MAX_24, 0, 65536);
+    table_of[S_STRICT_CLASSES] = entry("STRICT_CLASSES", 'h0500, 4, 8, RULE_MASK, 0, 0, 8, 0);
+    table_of[S_GUAR_PERIOD] = entry("GUAR_PERIOD", 'h0520, 4, 8, RULE_RANGE, 1, MAX_24, 0, 65536);
+    table_of[S_GUAR_BYTES] = entry("GUAR_BYTES", 'h0600, 4, 64, RULE_RANGE, 0, MAX_24, 0, 0);
+    table_of[S_AGE_TICK] = entry("AGE_TICK", 'h0700, 0, 1, RULE_RANGE, 64, 65535, 0, 384);
+    table_of[S_AGE_LIMIT] = entry("AGE_LIMIT", 'h0720, 4, 8, RULE_RANGE, 0, 32767, 0, 0);
+    table_of[S_P_SHAPE_RATE] = entry("P_SHAPE_RATE", 'h0300, 8, 8, RULE_RANGE, 0, MAX_24, 0, 0);
+    table_of[S_P_SHAPE_BURST] =
+        entry("P_SHAPE_BURST", 'h0304, 8, 8, RULE_RANGE, 1, MAX_20, 0, 18432);
+    table_of[S_Q_SHAPE_RATE] = entry("Q_SHAPE_RATE", 'h0800, 8, 64, RULE_RANGE, 0, MAX_24, 0, 0);
+    table_of[S_Q_SHAPE_BURST] =
+        entry("Q_SHAPE_BURST", 'h0804, 8, 64, RULE_RANGE, 1, MAX_20, 0, 18432);
+  endtask
+
+  function automatic int unsigned address_of(input setting_e id, input int unsigned index);
+    return table_of[id].base + table_of[id].stride * index;
+  endfunction
+
+  function automatic int unsigned ones(input int unsigned value);
+    int unsigned total;
+    total = 0;
+    for (int unsigned i = 0; i < 32; i++) total += (value >> i) & 1;
+    return total;
+  endfunction
+
+  // Whether the map accepts a value, and what reads back after it
+  function automatic bit accepts(input setting_e id, input int unsigned value);
+    case (table_of[id].rule)
+      RULE_RANGE:
+      return longint'(value) >= table_of[id].low && longint'(value) <= table_of[id].high;
+      RULE_ALPHA: return value <= 10 || value == 15;
+      RULE_MASK: return 1'b1;
+      RULE_LOSSLESS: return ones(value & 'hff) <= 4;
+      default: return 1'b0;
+    endcase
+  endfunction
+
+  function automatic int unsigned stored(input setting_e id, input int unsigned value);
+    if (table_of[id].rule == RULE_MASK || table_of[id].rule == RULE_LOSSLESS) begin
+      return value & ((1 << table_of[id].mask_bits) - 1);
+    end
+    return value;
+  endfunction
+
+  // Live value of one setting at the block's outputs
+  function automatic int unsigned live_of(input setting_e id, input int unsigned i);
+    case (id)
+      S_EGRESS_POOL: return 32'(thresh.egress_pool);
+      S_INGRESS_POOL: return 32'(thresh.ingress_pool);
+      S_Q_MIN: return 32'(thresh.q_min[i]);
+      S_Q_ALPHA: return 32'(thresh.q_alpha[i]);
+      S_G_ALPHA: return 32'(thresh.g_alpha[i]);
+      S_G_HEADROOM: return 32'(thresh.g_headroom[i]);
+      S_G_XON_HYST: return 32'(thresh.g_hyst[i]);
+      S_ECN_KMIN: return 32'(thresh.ecn_kmin[i]);
+      S_ECN_KMAX: return 32'(thresh.ecn_kmax[i]);
+      S_ECN_PMAX: return 32'(thresh.ecn_pmax[i]);
+      S_ECN_SLOPE: return 32'(thresh.ecn_slope[i]);
+      S_ECN_CTRL: return {30'b0, thresh.ecn_drop[i], thresh.ecn_enable[i]};
+      S_LOSSLESS: return 32'(thresh.lossless[i]);
+      S_PFC_QUANTA: return 32'(thresh.pfc_quanta[i]);
+      S_PFC_REFRESH: return 32'(thresh.pfc_refresh[i]);
+      S_STRICT_CLASSES: return 32'(sched_cfg.strict[i]);
+      S_GUAR_PERIOD: return 32'(sched_cfg.guar_period[i]);
+      S_GUAR_BYTES: return 32'(sched_cfg.guar_bytes[i]);
+      S_AGE_TICK: return 32'(sched_cfg.age_tick);
+      S_AGE_LIMIT: return 32'(sched_cfg.age_limit[i]);
+      S_P_SHAPE_RATE: return 32'(sched_cfg.p_rate[i]);
+      S_P_SHAPE_BURST: return 32'(sched_cfg.p_burst[i]);
+      S_Q_SHAPE_RATE: return 32'(sched_cfg.q_rate[i]);
+      S_Q_SHAPE_BURST: return 32'(sched_cfg.q_burst[i]);
+      default: return 0;
+    endcase
+  endfunction
+
+  // APB requester, driven on the falling edge. A call made right after another starts its
+  // setup phase in the cycle after the previous access, so calls run back to back.
+  task automatic apb(input bit write, input int unsigned addr, input int unsigned data,
+                     input logic [3:0] strb, output int unsigned rdata, output bit error,
+                     input int unsigned waits = 0);
+    int unsigned seen;
+    psel = 1'b1;
+    penable = 1'b0;
+    pwrite = write;
+    paddr = APB_ADDR_W'(addr);
+    pwdata = data;
+    pstrb = strb;
+    pprot = 3'($urandom);
+    @(negedge clk);
+    penable = 1'b1;
+    seen = 0;
+    forever begin
+      @(posedge clk);
+      if (pready) break;
+      seen++;
+      if (seen > 2) fail($sformatf("0x%04x: pready never came", addr));
+    end
+    if (seen != waits) fail($sformatf("0x%04x: %0d wait states, expected %0d", addr, seen, waits));
+    rdata = prdata;
+    error = pslverr;
+    checks++;
+    @(negedge clk);
+    psel = 1'b0;
+    penable = 1'b0;
+  endtask
+
+  task automatic idle(input int unsigned cycles);
+    repeat (cycles) @(negedge clk);
+  endtask
+
+  task automatic write_expect(input int unsigned addr, input int unsigned data, input bit refused,
+                              input logic [3:0] strb = 4'hf);
+    int unsigned rdata;
+    bit error;
+    apb(1'b1, addr, data, strb, rdata, error);
+    if (error != refused) begin
+      fail($sformatf("write 0x%08x to 0x%04x: pslverr %0d, expected %0d", data, addr, error, refused
+           ));
+    end
+  endtask
+
+  task automatic read_expect(input int unsigned addr, input int unsigned expected,
+                             input bit refused = 1'b0);
+    int unsigned rdata;
+    bit error;
+    apb(1'b0, addr, 0, 4'h0, rdata, error);
+    if (error != refused) fail($sformatf("read of 0x%04x: pslverr %0d", addr, error));
+    if (!refused && rdata != expected) begin
+      fail($sformatf("read of 0x%04x: 0x%08x, expected 0x%08x", addr, rdata, expected));
+    end
+  endtask
+
+  task automatic check_setting(input setting_e id, input int unsigned i);
+    read_expect(address_of(id, i), shadow_model[id][i]);
+  endtask
+
+  task automatic check_live();
+    for (int s = 0; s < NUM_SETTINGS; s++) begin
+      for (int unsigned i = 0; i < table_of[s].count; i++) begin
+        if (live_of(setting_e'(s), i) != live_model[s][i]) begin
+          fail($sformatf(
+               "live %s[%0d] is 0x%0x, expected 0x%0x",
+               table_of[s].name,
+               i,
+               live_of(
+                   setting_e'(s), i
+               ),
+               live_model[s][i]
+               ));
+        end
+      end
+    end
+  endtask
+
+  // Writes one setting and follows the model, then reads it back
+  task automatic write_setting(input setting_e id, input int unsigned i, input int unsigned value,
+                               input bit read_back = 1'b1);
+    bit refused;
+    refused = !accepts(id, value);
+    write_expect(address_of(id, i), value, refused);
+    if (!refused) shadow_model[id][i] = stored(id, value);
+    if (read_back) check_setting(id, i);
+  endtask
+
+  function automatic int unsigned legal_value(input setting_e id);
+    int unsigned value;
+    case (table_of[id].rule)
+      RULE_RANGE: begin
+        value = int'(table_of[id].low) + $urandom_range(int'(table_of[id].high - table_of[id].low));
+      end
+      RULE_ALPHA: value = ($urandom_range(11) == 11) ? 15 : $urandom_range(10);
+      RULE_MASK: value = $urandom;
+      RULE_LOSSLESS: begin
+        do value = $urandom; while (!accepts(id, value));
+      end
+      default: value = 0;
+    endcase
+    return value;
+  endfunction
+
+  // Commit, with the pulse and the copy seen in the cycle after the write's access cycle
+  task automatic commit(input int unsigned data);
+    bit applies;
+    int unsigned rdata;
+    bit error;
+    applies = data[0];
+    fork
+      apb(1'b1, COMMIT, data, 4'hf, rdata, error);
+      begin
+        // Live set still old at the edge that ends the access cycle, new after it
+        @(posedge clk);
+        if (thresh.commit || sched_cfg.commit) fail("commit pulse in the setup phase");
+        @(posedge clk);
+        if (thresh.commit || sched_cfg.commit) fail("commit pulse in the access cycle");
+        check_live();
+        @(negedge clk);
+        if (thresh.commit != applies || sched_cfg.commit != applies) begin
+          fail($sformatf("COMMIT <= 0x%0x: pulse %0d %0d", data, thresh.commit, sched_cfg.commit));
+        end
+        if (applies) live_model = shadow_model;
+        check_live();
+        @(negedge clk);
+        if (thresh.commit || sched_cfg.commit) fail("commit pulse longer than one cycle");
+      end
+    join
+    if (error) fail($sformatf("COMMIT <= 0x%0x refused", data));
+  endtask
+
+  // Live statuses and event inputs, changed on the falling edge
+  task automatic quiet_inputs();
+    cfg.init_done = 1'b1;
+    cfg.free_count = '0;
+    cfg.pool_empty = 1'b0;
+    cfg.rel_early = 1'b0;
+    cfg.drained = '1;
+    cfg.credit_over = '0;
+    cfg.credit_early = '0;
+    cfg.flush_done = '1;
+    cfg.adm_event = '0;
+    cfg.stat_q_resv = '0;
+    cfg.stat_q_shared = '0;
+    cfg.stat_g_resv = '0;
+    cfg.stat_g_shared = '0;
+    cfg.stat_g_headroom = '0;
+    cfg.stat_q_packets = '0;
+    cfg.age_event = 1'b0;
+    cfg.pfc_xoff = '0;
+    thresh.egress_used = '0;
+    thresh.ingress_used = '0;
+  endtask
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // Tests
+  task automatic test_reset_values();
+    for (int s = 0; s < NUM_SETTINGS; s++) begin
+      for (int unsigned i = 0; i < table_of[s].count; i++) begin
+        shadow_model[s][i] = table_of[s].reset;
+        live_model[s][i]   = table_of[s].reset;
+        check_setting(setting_e'(s), i);
+      end
+    end
+    check_live();
+    if (thresh.commit || sched_cfg.commit) fail("commit pulse after reset");
+    read_expect(COMMIT, 0);
+  endtask
+
+  task automatic test_ranges();
+    int unsigned values[$];
+    int unsigned i;
+    for (int s = 0; s < NUM_SETTINGS; s++) begin
+      values = {0, 1, 32'hffffffff, 32'h80000000, $urandom};
+      case (table_of[s].rule)
+        RULE_RANGE: begin
+          values.push_back(int'(table_of[s].high));
+          values.push_back(int'(table_of[s].high) + 1);
+          values.push_back(int'(table_of[s].low));
+          if (table_of[s].low > 0) values.push_back(int'(table_of[s].low) - 1);
+          values.push_back(int'(table_of[s].high) | (1 << 24));
+        end
+        RULE_ALPHA: values = {values, 9, 10, 11, 14, 15, 16, 31, 32'h1000000f};
+        RULE_MASK: values = {values, 32'h1ff, 32'hfffffffe, 32'h2};
+        RULE_LOSSLESS:
+        values = {values, 32'h0f, 32'hf0, 32'h1f, 32'hf8, 32'hff, 32'h100, 32'hffffff0f, 32'h155};
+        default: ;
+      endcase
+      foreach (values[v]) begin
+        i = $urandom_range(table_of[s].count - 1);
+        write_setting(setting_e'(s), i, values[v]);
+      end
+      // Every entry decoded on its own
+      i = $urandom_range(table_of[s].count - 1);
+      write_expect(address_of(setting_e'(s), i), legal_value(setting_e'(s)), 1'b1, 4'b0111);
+      check_setting(setting_e'(s), i);
+    end
+    check_live();
+  endtask
+
+  task automatic test_lossless();
+    // Five priorities refused, four accepted, bits above the field ignored
+    write_setting(S_LOSSLESS, 3, 32'h0f);
+    write_setting(S_LOSSLESS, 3, 32'h1f);
+    write_setting(S_LOSSLESS, 3, 32'h3e);
+    write_setting(S_LOSSLESS, 3, 32'hfff0);
+    write_setting(S_LOSSLESS, 3, 32'hff00_0081);
+    if (shadow_model[S_LOSSLESS][3] != 32'h81) fail("LOSSLESS model out of step");
+  endtask
+
+  task automatic test_fill_and_commit();
+    int unsigned order[$];
+    setting_e id;
+    for (int s = 0; s < NUM_SETTINGS; s++) begin
+      for (int unsigned i = 0; i < table_of[s].count; i++) order.push_back(s * 64 + i);
+    end
+    order.shuffle();
+    foreach (order[k]) begin
+      id = setting_e'(order[k] / 64);
+      write_setting(id, order[k] % 64, legal_value(id), 1'b0);
+    end
+    for (int s = 0; s < NUM_SETTINGS; s++) begin
+      for (int unsigned i = 0; i < table_of[s].count; i++) check_setting(setting_e'(s), i);
+    end
+    check_live();
+    commit(0);
+    commit(32'hfffffffe);
+    check_live();
+    commit(1);
+    check_live();
+    // Shadow keeps its values after the commit, a second commit changes nothing
+    for (int s = 0; s < NUM_SETTINGS; s++) check_setting(setting_e'(s), 0);
+    commit(32'hffffffff);
+  endtask
+
+  task automatic test_unmapped();
+    int unsigned addresses[$];
+    addresses = {
+      'h0340,
+      'h03fc,
+      'h0540,
+      'h05fc,
+      'h0704,
+      'h071c,
+      'h0740,
+      'h07fc,
+      'h0a00,
+      'h0bfc,
+      'h0c68,
+      'h0c6c,
+      'h0c7c,
+      'h0c80,
+      'h0ffc,
+      'h2014,
+      'h20fc,
+      'h2b00,
+      'h2ffc,
+      'h2c00,
+      'h0c02,
+      'h2101,
+      'h2603,
+      'h1800,
+      'h1ffc,
+      'h3000,
+      'h3ffc,
+      'h4000
+    };
+    foreach (addresses[a]) begin
+      read_expect(addresses[a], 0, 1'b1);
+      write_expect(addresses[a], 1, 1'b1);
+    end
+    // Read-only statuses refuse writes
+    write_expect(EGRESS_USED, 0, 1'b1);
+    write_expect(INGRESS_USED, 0, 1'b1);
+    write_expect(PFC_XOFF_LO, 0, 1'b1);
+    write_expect(PFC_XOFF_HI, 0, 1'b1);
+    write_expect(COMMIT, 1, 1'b1, 4'b1110);
+    check_live();
+  endtask
+
+  task automatic test_statuses();
+    logic [NUM_GROUPS-1:0] xoff;
+    for (int round = 0; round < 8; round++) begin
+      xoff = {$urandom, $urandom};
+      cfg.pfc_xoff = xoff;
+      thresh.egress_used = occ_t'($urandom_range(CELLS));
+      thresh.ingress_used = occ_t'($urandom_range(CELLS));
+      read_expect(EGRESS_USED, 32'(thresh.egress_used));
+      read_expect(INGRESS_USED, 32'(thresh.ingress_used));
+      read_expect(PFC_XOFF_LO, xoff[31:0]);
+      read_expect(PFC_XOFF_HI, xoff[63:32]);
+    end
+    cfg.pfc_xoff = '0;
+  endtask
+
+  // Counters 12 to 15 and status bit 11
+  task automatic test_events();
+    int unsigned lossless;
+    int unsigned marks;
+    int unsigned ecn_drops;
+    int unsigned aged;
+    int unsigned rdata;
+    bit error;
+    lossless = 0;
+    marks = 0;
+    ecn_drops = 0;
+    aged = 0;
+    write_expect(INT_ENABLE, 32'hffffffff, 1'b0);
+    read_expect(INT_ENABLE, 32'hfff);
+    write_expect(INT_STATUS, 32'hfff, 1'b0);
+    idle(4);
+    read_expect(INT_STATUS, 0);
+    if (irq) fail("irq with no status bit set");
+    for (int n = 0; n < 200; n++) begin
+      cfg.adm_event = '0;
+      cfg.adm_event[EV_LOSSLESS] = $urandom_range(3) == 0;
+      cfg.adm_event[EV_ECN_MARK] = $urandom_range(1);
+      cfg.adm_event[EV_ECN_DROP] = $urandom_range(2) == 0;
+      cfg.age_event = $urandom_range(1);
+      lossless += cfg.adm_event[EV_LOSSLESS];
+      marks += cfg.adm_event[EV_ECN_MARK];
+      ecn_drops += cfg.adm_event[EV_ECN_DROP];
+      aged += cfg.age_event;
+      @(negedge clk);
+    end
+    cfg.adm_event = '0;
+    cfg.age_event = 1'b0;
+    idle(3);
+    read_expect(COUNTER_BASE + 4 * 12, lossless);
+    read_expect(COUNTER_BASE + 4 * 13, marks);
+    read_expect(COUNTER_BASE + 4 * 14, ecn_drops);
+    read_expect(COUNTER_BASE + 4 * 15, aged);
+    read_expect(COUNTER_BASE + 4 * 9, 0);
+    read_expect(COUNTER_BASE + 4 * 10, 0);
+    read_expect(COUNTER_BASE + 4 * 16, 0, 1'b1);
+    if (lossless == 0) fail("no lossless drop driven");
+    read_expect(INT_STATUS, 32'h800);
+    if (!irq) fail("irq low with LOSSLESS_DROP set and enabled");
+    apb(1'b1, INT_STATUS, 32'h7ff, 4'hf, rdata, error);
+    read_expect(INT_STATUS, 32'h800);
+    apb(1'b1, INT_STATUS, 32'hfffff800, 4'hf, rdata, error);
+    read_expect(INT_STATUS, 0);
+    idle(2);
+    if (irq) fail("irq high after LOSSLESS_DROP was cleared");
+    write_expect(INT_ENABLE, 0, 1'b0);
+  endtask
+
+  initial begin
+    psel = 1'b0;
+    penable = 1'b0;
+    pwrite = 1'b0;
+    paddr = '0;
+    pwdata = '0;
+    pstrb = '0;
+    pprot = '0;
+    cycle = 0;
+    checks = 0;
+    quiet_inputs();
+    build_table();
+    repeat (4) @(negedge clk);
+    rst_n = 1'b1;
+    @(negedge clk);
+
+    test_reset_values();
+    test_ranges();
+    test_lossless();
+    test_unmapped();
+    test_statuses();
+    test_fill_and_commit();
+    test_ranges();
+    commit(1);
+    test_events();
+    check_live();
+
+    // Reset returns shadow and live sets to their reset values
+    rst_n = 1'b0;
+    idle(2);
+    rst_n = 1'b1;
+    @(negedge clk);
+    test_reset_values();
+
+    $display("PASS tb_csr, %0d transfers, NUM_CELLS %0d", checks, NUM_CELLS);
+    $finish;
+  end
+
+endmodule
