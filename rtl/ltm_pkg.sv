@@ -65,6 +65,9 @@ package ltm_pkg;
   localparam int unsigned AGE_LIMIT_W = 15;
   localparam int unsigned MIN_AGE_TICK = 64;
 
+  // Pause-storm watchdog
+  localparam int unsigned WD_TIME_W = 24;
+
   // APB
   localparam int unsigned APB_ADDR_W = 16;
   localparam int unsigned APB_DATA_W = 32;
@@ -138,6 +141,13 @@ package ltm_pkg;
   } adm_event_e;
 
   localparam int unsigned ADM_EV_W = 13;
+
+  // Drop causes of the per-queue counters
+  typedef enum logic [1:0] {
+    DROP_THRESHOLD = 2'd0,
+    DROP_LOSSLESS  = 2'd1,
+    DROP_OTHER     = 2'd2
+  } drop_cause_e;
 
   function automatic logic [PKT_CELLS_W-1:0] cells_of_len(input logic [LEN_W-1:0] len);
     logic [LEN_W-1:0] rounded;

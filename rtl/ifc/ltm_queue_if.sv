@@ -67,6 +67,17 @@ interface ltm_queue_if;
       input empty
   );
 
+  modport mon(
+      input pop_valid,
+      input pop_queue,
+      input pop_tier,
+      input done_valid,
+      input done_queue,
+      input done_desc,
+      input done_tier,
+      input empty
+  );
+
   modport adm(
       input done_valid,
       input done_queue,
