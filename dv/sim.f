@@ -36,3 +36,7 @@ dv/check/ltm_aging_check.sv
 dv/check/ltm_aging_bind.sv
 dv/check/ltm_mc_replicator_check.sv
 dv/check/ltm_mc_replicator_bind.sv
+dv/check/ltm_csr_counters_check.sv
+dv/check/ltm_csr_counters_bind.sv
+dv/check/ltm_watchdog_check.sv
+dv/check/ltm_watchdog_bind.sv

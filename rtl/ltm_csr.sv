@@ -1,40 +1,48 @@
 // Configuration and status registers behind the APB4 slave.
 // We decode every transfer in its setup phase and register its error, its write target and
-// one read word per register group, so the access cycle only ORs three words onto prdata.
+// one read word per register group, so the access cycle only ORs those words onto prdata.
 // A statistics read loads the queue or group select in its setup phase and returns the
-// owner's registered value after one wait state. The shadowed settings sit in
-// ltm_csr_adm_set and ltm_csr_sched_set, and a COMMIT write copies both to their live sets.
+// owner's registered value after one wait state, and a per-queue counter read of a low word
+// takes three. The shadowed settings sit in ltm_csr_adm_set, ltm_csr_sched_set and
+// ltm_csr_wd_set, and a COMMIT write copies all three to their live sets.
 module ltm_csr
   import ltm_pkg::*;
 (
-    input  logic                             clk,
-    input  logic                             rst_n,
-    input  logic                             psel,
-    input  logic                             penable,
-    input  logic                             pwrite,
-    input  logic          [  APB_ADDR_W-1:0] paddr,
-    input  logic          [  APB_DATA_W-1:0] pwdata,
-    input  logic          [APB_DATA_W/8-1:0] pstrb,
+    input  logic                                   clk,
+    input  logic                                   rst_n,
+    input  logic                                   psel,
+    input  logic                                   penable,
+    input  logic                                   pwrite,
+    input  logic                [  APB_ADDR_W-1:0] paddr,
+    input  logic                [  APB_DATA_W-1:0] pwdata,
+    input  logic                [APB_DATA_W/8-1:0] pstrb,
     // Every protection level is granted, so pprot is not looked at
     (* maybe_unused *)
-    input  logic          [             2:0] pprot,
-    output logic          [  APB_DATA_W-1:0] prdata,
-    output logic                             pready,
-    output logic                             pslverr,
-    output logic                             irq,
-           ltm_thresh_if.csr                 thresh,
-           ltm_sched_cfg_if.csr              sched_cfg,
-           ltm_cfg_if.csr                    cfg
+    input  logic                [             2:0] pprot,
+    output logic                [  APB_DATA_W-1:0] prdata,
+    output logic                                   pready,
+    output logic                                   pslverr,
+    output logic                                   irq,
+           ltm_thresh_if.csr                       thresh,
+           ltm_sched_cfg_if.csr                    sched_cfg,
+           ltm_cfg_if.csr                          cfg,
+           ltm_qevent_if.csr                       qevent,
+           ltm_queue_if.mon                        queue,
+           ltm_wd_if.csr                           wd
 );
 
-  localparam int unsigned INT_W = 12;
-  localparam int unsigned NUM_COUNTERS = ADM_EV_W + 3;
+  localparam int unsigned INT_W = 13;
+  localparam int unsigned NUM_COUNTERS = 17;
   localparam int unsigned COUNTER_W = $clog2(NUM_COUNTERS);
   localparam int unsigned INDEX_W = 6;
   // Widest written field, the 24-bit rates, periods and byte counts
   localparam int unsigned WDATA_W = 24;
   localparam logic [CREDIT_W-1:0] CREDIT_RESET = CREDIT_W'(16);
   localparam int unsigned MAX_WEIGHT = 2 ** WEIGHT_W;
+  localparam int unsigned WAIT_W = 2;
+  localparam logic [WAIT_W-1:0] STAT_WAITS = WAIT_W'(1);
+  localparam logic [WAIT_W-1:0] COUNTER_WAITS = WAIT_W'(3);
+  localparam logic [WAIT_W-1:0] LAST_WAIT = WAIT_W'(1);
 
   // Address pages, paddr[15:8]
   localparam logic [7:0] PAGE_GLOBAL = 8'h00;
@@ -110,6 +118,7 @@ module ltm_csr
   logic                       setup;
   logic                       apply;
   logic                       pready_q;
+  logic      [    WAIT_W-1:0] waits_left;
   logic                       pslverr_q;
   logic      [APB_DATA_W-1:0] prdata_q;
   logic                       write_q;
@@ -252,12 +261,32 @@ module ltm_csr
   logic                  sched_hit;
   logic                  sched_write_ok;
   logic [APB_DATA_W-1:0] sched_read_q;
+  logic                  wd_hit;
+  logic                  wd_write_ok;
+  logic [APB_DATA_W-1:0] wd_read_q;
+  logic                  counter_hit;
+  logic                  counter_slow;
+  logic [APB_DATA_W-1:0] counter_read_q;
   logic                  mapped;
   logic                  any_write_ok;
+  logic [    WAIT_W-1:0] waits;
 
-  assign mapped = kind != REG_NONE || adm_hit || sched_hit;
-  assign any_write_ok = write_ok || adm_write_ok || sched_write_ok;
+  assign mapped = kind != REG_NONE || adm_hit || sched_hit || wd_hit || counter_hit;
+  assign any_write_ok = write_ok || adm_write_ok || sched_write_ok || wd_write_ok;
   assign access_error = !mapped || (pwrite && (!any_write_ok || pstrb != '1));
+
+  // Wait states of a read
+  always_comb begin
+    if (pwrite) begin
+      waits = '0;
+    end else if (is_stat) begin
+      waits = STAT_WAITS;
+    end else if (counter_slow) begin
+      waits = COUNTER_WAITS;
+    end else begin
+      waits = '0;
+    end
+  end
 
   // Transfer control
   always_ff @(posedge clk) begin
@@ -267,14 +296,17 @@ module ltm_csr
       prdata_q    <= '0;
       write_q     <= 1'b0;
       stat_read_q <= 1'b0;
+      waits_left  <= '0;
     end else if (setup) begin
-      pready_q    <= pwrite || !is_stat;
+      pready_q    <= waits == '0;
       pslverr_q   <= access_error;
       prdata_q    <= pwrite ? '0 : read_value;
       write_q     <= pwrite && !access_error;
       stat_read_q <= !pwrite && is_stat;
+      waits_left  <= waits;
     end else if (psel && penable && !pready_q) begin
-      pready_q <= 1'b1;
+      pready_q   <= waits_left == LAST_WAIT;
+      waits_left <= waits_left - 1'b1;
     end else begin
       pready_q  <= 1'b0;
       pslverr_q <= 1'b0;
@@ -348,6 +380,7 @@ module ltm_csr
       .credit_early(cfg.credit_early),
       .credit_over (cfg.credit_over),
       .age_event   (cfg.age_event),
+      .storm_event (wd.storm_event),
       .init_done   (cfg.init_done),
       .pool_empty  (cfg.pool_empty),
       .clear_valid (apply && kind_q == REG_INT_STATUS),
@@ -390,7 +423,8 @@ module ltm_csr
   // Outputs
   assign pready = pready_q;
   assign pslverr = pslverr_q;
-  assign prdata = stat_read_q ? APB_DATA_W'(stat_value) : prdata_q | adm_read_q | sched_read_q;
+  assign prdata = stat_read_q ? APB_DATA_W'(stat_value)
+      : prdata_q | adm_read_q | sched_read_q | wd_read_q | counter_read_q;
 
   assign cfg.mode = mode_q;
   assign cfg.port_enable = port_enable_q;
@@ -402,7 +436,7 @@ module ltm_csr
   assign cfg.stat_queue = stat_queue_q;
   assign cfg.stat_group = stat_group_q;
 
-  // Shadowed settings, a COMMIT write with bit 0 set applies both sets at once
+  // Shadowed settings, a COMMIT write with bit 0 set applies every set at once
   logic commit_write;
 
   assign commit_write = apply && kind_q == REG_COMMIT && wdata_q[0];
@@ -442,6 +476,39 @@ module ltm_csr
       .wdata    (wdata_q),
       .commit   (commit_write),
       .sched_cfg(sched_cfg)
+  );
+
+  ltm_csr_wd_set #(
+      .WDATA_W(WDATA_W)
+  ) u_wd_set (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .setup      (setup),
+      .pwrite     (pwrite),
+      .paddr      (paddr),
+      .wdata_above(pwdata[APB_DATA_W-1:WD_TIME_W]),
+      .hit        (wd_hit),
+      .write_ok   (wd_write_ok),
+      .read_data  (wd_read_q),
+      .apply      (apply),
+      .wdata      (wdata_q),
+      .commit     (commit_write),
+      .wd         (wd)
+  );
+
+  // Per-queue counters
+  ltm_csr_counters u_counters (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .setup    (setup),
+      .pwrite   (pwrite),
+      .paddr    (paddr),
+      .hit      (counter_hit),
+      .slow_read(counter_slow),
+      .read_data(counter_read_q),
+      .qevent   (qevent),
+      .queue    (queue),
+      .storm    (wd.storm)
   );
 
 endmodule

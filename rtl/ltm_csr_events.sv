@@ -2,8 +2,8 @@
 module ltm_csr_events
   import ltm_pkg::*;
 #(
-    parameter int unsigned NUM_COUNTERS = ADM_EV_W + 3,
-    parameter int unsigned INT_W = 12,
+    parameter int unsigned NUM_COUNTERS = 17,
+    parameter int unsigned INT_W = 13,
     parameter int unsigned COUNT_W = 32
 ) (
     input  logic                 clk,
@@ -13,6 +13,7 @@ module ltm_csr_events
     input  logic [NUM_PORTS-1:0] credit_early,
     input  logic [NUM_PORTS-1:0] credit_over,
     input  logic                 age_event,
+    input  logic                 storm_event,
     input  logic                 init_done,
     input  logic                 pool_empty,
     input  logic                 clear_valid,
@@ -22,13 +23,20 @@ module ltm_csr_events
 );
 
   // Counters 0 to 9 follow the first admission events, the later events come after the two
-  // pulse counters so the register offsets of the first twelve stay put, and aged packets
-  // are counted last
+  // pulse counters so the register offsets of the first twelve stay put, then aged packets
+  // and the watchdog's drops
   localparam int unsigned FIRST_EVENTS = 10;
   localparam int unsigned CNT_REL_EARLY = FIRST_EVENTS;
   localparam int unsigned CNT_CREDIT_EARLY = FIRST_EVENTS + 1;
-  localparam int unsigned CNT_AGED = ADM_EV_W + 2;
+  localparam int unsigned CNT_LOSSLESS_DROP = 12;
+  localparam int unsigned CNT_ECN_MARK = 13;
+  localparam int unsigned CNT_ECN_DROP = 14;
+  localparam int unsigned CNT_AGED = 15;
+  localparam int unsigned CNT_WD_DROP = 16;
   localparam int unsigned INCR_W = $clog2(NUM_PORTS + 1);
+
+  // Admission event of the watchdog's drops, counted once admission reports it
+  localparam int unsigned EVENT_WD_DROP = 13;
 
   // Status bit positions
   localparam int unsigned INT_POOL_EXHAUSTED = 0;
@@ -43,6 +51,7 @@ module ltm_csr_events
   localparam int unsigned INT_REL_EARLY = 9;
   localparam int unsigned INT_CREDIT_EARLY = 10;
   localparam int unsigned INT_LOSSLESS_DROP = 11;
+  localparam int unsigned INT_STORM = 12;
 
   function automatic logic [INCR_W-1:0] ones(input logic [NUM_PORTS-1:0] bits);
     logic [INCR_W-1:0] total;
@@ -59,6 +68,7 @@ module ltm_csr_events
   logic [NUM_PORTS-1:0] credit_early_q;
   logic                 credit_over_q;
   logic                 age_event_q;
+  logic                 storm_event_q;
   logic                 exhausted_q;
 
   always_ff @(posedge clk) begin
@@ -68,6 +78,7 @@ module ltm_csr_events
       credit_early_q <= '0;
       credit_over_q  <= 1'b0;
       age_event_q    <= 1'b0;
+      storm_event_q  <= 1'b0;
       exhausted_q    <= 1'b0;
     end else begin
       adm_event_q    <= adm_event;
@@ -75,6 +86,7 @@ module ltm_csr_events
       credit_early_q <= credit_early;
       credit_over_q  <= |credit_over;
       age_event_q    <= age_event;
+      storm_event_q  <= storm_event;
       exhausted_q    <= init_done && pool_empty;
     end
   end
@@ -82,13 +94,25 @@ module ltm_csr_events
   // Increment per counter
   logic [INCR_W-1:0] increment[NUM_COUNTERS];
 
+  logic              wd_drop;
+
+  if (ADM_EV_W > EVENT_WD_DROP) begin : g_wd_drop
+    assign wd_drop = adm_event_q[EVENT_WD_DROP];
+  end else begin : g_no_wd_drop
+    assign wd_drop = 1'b0;
+  end
+
   always_comb begin
-    for (int unsigned e = 0; e < ADM_EV_W; e++) begin
-      increment[(e < FIRST_EVENTS) ? e : e + 2] = INCR_W'(adm_event_q[e]);
+    for (int unsigned e = 0; e < FIRST_EVENTS; e++) begin
+      increment[e] = INCR_W'(adm_event_q[e]);
     end
-    increment[CNT_REL_EARLY]    = INCR_W'(rel_early_q);
-    increment[CNT_CREDIT_EARLY] = ones(credit_early_q);
-    increment[CNT_AGED]         = INCR_W'(age_event_q);
+    increment[CNT_REL_EARLY]     = INCR_W'(rel_early_q);
+    increment[CNT_CREDIT_EARLY]  = ones(credit_early_q);
+    increment[CNT_LOSSLESS_DROP] = INCR_W'(adm_event_q[EV_LOSSLESS]);
+    increment[CNT_ECN_MARK]      = INCR_W'(adm_event_q[EV_ECN_MARK]);
+    increment[CNT_ECN_DROP]      = INCR_W'(adm_event_q[EV_ECN_DROP]);
+    increment[CNT_AGED]          = INCR_W'(age_event_q);
+    increment[CNT_WD_DROP]       = INCR_W'(wd_drop);
   end
 
   // Saturating counters
@@ -126,6 +150,7 @@ module ltm_csr_events
     set_bits[INT_REL_EARLY]      = rel_early_q;
     set_bits[INT_CREDIT_EARLY]   = |credit_early_q;
     set_bits[INT_LOSSLESS_DROP]  = adm_event_q[EV_LOSSLESS];
+    set_bits[INT_STORM]          = storm_event_q;
   end
 
   assign clear_bits = clear_valid ? clear_mask : '0;

@@ -23,6 +23,7 @@ module ltm_dequeue
            ltm_egress_if.deq                       egress,
            ltm_port_if.deq                         port,
            ltm_replica_if.deq                      replica,
+           ltm_wd_if.deq                           wd,
            ltm_cfg_if.deq                          cfg
 );
 
@@ -323,8 +324,9 @@ module ltm_dequeue
       end
     end
 
-    // Drain requests
-    assign egress.drain[q] = (flush_pending[q] || !port.up[q/NUM_CLASSES]) && drain_room;
+    // Drain requests, a queue in a pause storm is drained like a flushed one
+    assign egress.drain[q] = (flush_pending[q] || !port.up[q/NUM_CLASSES] || wd.storm[q])
+        && drain_room;
   end
 
   // Aging pops share the drain reserve, one maintenance pick per slot for both

@@ -14,6 +14,8 @@ rtl/ifc/ltm_pfc_if.sv
 rtl/ifc/ltm_thresh_if.sv
 rtl/ifc/ltm_sched_cfg_if.sv
 rtl/ifc/ltm_age_if.sv
+rtl/ifc/ltm_qevent_if.sv
+rtl/ifc/ltm_wd_if.sv
 rtl/common/ltm_ram_1rw.sv
 rtl/common/ltm_ram_1r1w.sv
 rtl/common/ltm_fifo.sv
@@ -43,3 +45,6 @@ rtl/ltm_mc_replicator.sv
 rtl/ltm_csr_setting.sv
 rtl/ltm_csr_adm_set.sv
 rtl/ltm_csr_sched_set.sv
+rtl/ltm_csr_counters.sv
+rtl/ltm_csr_wd_set.sv
+rtl/ltm_watchdog.sv

@@ -137,10 +137,11 @@ package ltm_pkg;
     EV_THRESHOLD  = 9,
     EV_LOSSLESS   = 10,
     EV_ECN_MARK   = 11,
-    EV_ECN_DROP   = 12
+    EV_ECN_DROP   = 12,
+    EV_WD_DROP    = 13
   } adm_event_e;
 
-  localparam int unsigned ADM_EV_W = 13;
+  localparam int unsigned ADM_EV_W = 14;
 
   // Drop causes of the per-queue counters
   typedef enum logic [1:0] {

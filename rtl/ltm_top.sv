@@ -84,6 +84,8 @@ module ltm_top
   ltm_sched_cfg_if sched_cfg ();
   ltm_pfc_if pfc ();
   ltm_age_if age ();
+  ltm_qevent_if qevent ();
+  ltm_wd_if wd ();
 
   // Cell pointer manager
   ltm_cell_pool u_cell_pool (
@@ -138,6 +140,19 @@ module ltm_top
   assign replica.reserve_count = '0;
   assign replica.cancel_valid = 1'b0;
   assign replica.cancel_count = '0;
+
+  // Admission reports no per-queue counter events yet
+  assign qevent.dec_valid = 1'b0;
+  assign qevent.dec_class = '0;
+  assign qevent.dec_kept = '0;
+  assign qevent.dec_dropped = '0;
+  assign qevent.dec_cause = DROP_THRESHOLD;
+  assign qevent.dec_len = '0;
+  assign qevent.dec_ce = 1'b0;
+  assign qevent.fail_valid = 1'b0;
+  assign qevent.fail_class = '0;
+  assign qevent.fail_ports = '0;
+  assign qevent.fail_len = '0;
 
   // Multicast replicator
   ltm_mc_replicator u_mc_replicator (
@@ -205,6 +220,7 @@ module ltm_top
       .egress   (egress.deq),
       .port     (port.deq),
       .replica  (replica.deq),
+      .wd       (wd.deq),
       .cfg      (cfg.deq)
   );
 
@@ -225,7 +241,10 @@ module ltm_top
       .irq      (irq),
       .thresh   (thresh.csr),
       .sched_cfg(sched_cfg.csr),
-      .cfg      (cfg.csr)
+      .cfg      (cfg.csr),
+      .qevent   (qevent.csr),
+      .queue    (queue.mon),
+      .wd       (wd.csr)
   );
 
   // PFC generator
@@ -249,6 +268,16 @@ module ltm_top
       .queue    (queue.aging),
       .egress   (egress.aging),
       .cfg      (cfg.aging)
+  );
+
+  // Pause-storm watchdog
+  ltm_watchdog u_watchdog (
+      .clk     (clk),
+      .rst_n   (rst_n),
+      .rx_pause(rx_pause),
+      .queue   (queue.mon),
+      .thresh  (thresh.wd),
+      .wd      (wd.wd)
   );
 
 endmodule

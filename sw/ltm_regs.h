@@ -49,7 +49,8 @@
 #define LTM_INT_REL_EARLY         (1u << 9)
 #define LTM_INT_CREDIT_EARLY      (1u << 10)
 #define LTM_INT_LOSSLESS_DROP     (1u << 11)
-#define LTM_INT_MASK              0xfffu
+#define LTM_INT_STORM             (1u << 12)
+#define LTM_INT_MASK              0x1fffu
 
 /* Event counters, 32 bits, saturating */
 #define LTM_CNT(i)                (0x0100u + 4u * (i))
@@ -69,7 +70,8 @@
 #define LTM_CNT_ECN_MARK          0x0134u
 #define LTM_CNT_ECN_DROP          0x0138u
 #define LTM_CNT_AGED              0x013cu
-#define LTM_NUM_CNT               16u
+#define LTM_CNT_WD_DROP           0x0140u
+#define LTM_NUM_CNT               17u
 
 /* Port settings */
 #define LTM_CREDIT_DEPTH(p)       (0x0200u + 4u * (p))
@@ -142,6 +144,15 @@
 #define LTM_G_HEADROOM_CELLS(g)   (LTM_G_STAT(g) + 0x8u)
 #define LTM_STAT_MASK             0x7fffu
 
+/* Pause-storm watchdog, times in cycles (shadowed), storm bit = port * 8 + class */
+#define LTM_WD_TIMEOUT            0x1800u
+#define LTM_WD_STATUS_LO          0x1804u
+#define LTM_WD_STATUS_HI          0x1808u
+#define LTM_WD_RESTORE            0x180cu
+#define LTM_WD_TIME_MASK          0xffffffu
+#define LTM_WD_STATUS(q)          (LTM_WD_STATUS_LO + 4u * ((q) >> 5))
+#define LTM_WD_STATUS_BIT(q)      (1u << ((q) & 31u))
+
 /* Commit of every shadowed setting */
 #define LTM_COMMIT                0x2000u
 #define LTM_COMMIT_APPLY          (1u << 0)
@@ -174,6 +185,21 @@
 #define LTM_ECN_CTRL_ENABLE       (1u << 0)
 #define LTM_ECN_CTRL_DROP         (1u << 1)
 #define LTM_ECN_CTRL_MASK         0x3u
+
+/* Per-queue counters of 48 bits. A low-word read latches the high half, which the next
+   read of any high word returns. */
+#define LTM_QCNT_SLOT(q)          (0x3000u + 64u * (q))
+#define LTM_Q_ENQ_PKTS(q)         (LTM_QCNT_SLOT(q) + 0x00u)
+#define LTM_Q_ENQ_BYTES(q)        (LTM_QCNT_SLOT(q) + 0x08u)
+#define LTM_Q_MARK_PKTS(q)        (LTM_QCNT_SLOT(q) + 0x10u)
+#define LTM_Q_DROP_BYTES(q)       (LTM_QCNT_SLOT(q) + 0x18u)
+#define LTM_Q_DROP_THRESHOLD(q)   (LTM_QCNT_SLOT(q) + 0x20u)
+#define LTM_Q_DROP_LOSSLESS(q)    (LTM_QCNT_SLOT(q) + 0x28u)
+#define LTM_Q_DROP_OTHER(q)       (LTM_QCNT_SLOT(q) + 0x30u)
+#define LTM_QCNT_LO               0x0u
+#define LTM_QCNT_HI               0x4u
+#define LTM_QCNT_HI_MASK          0xffffu
+#define LTM_QCNT_BITS             48
 
 #define LTM_NUM_PORTS             8u
 #define LTM_NUM_QUEUES            64u

@@ -89,6 +89,28 @@ module ltm_csr_check
 
   assign settings = {mode, port_enable, quantum, int_enable, depths, weights};
 
+  // Wait states by address, one for a statistics read and three for the low word of a
+  // per-queue counter
+  logic [1:0] waits_expected;
+  logic [1:0] waits_seen;
+
+  logic       stat_read;
+  logic       counter_low_read;
+
+  assign stat_read = !pwrite && paddr[1:0] == 2'b00 && paddr[15:11] == 5'b00010
+      && paddr[3:2] != 2'd3;
+  assign counter_low_read = !pwrite && paddr[1:0] == 2'b00 && paddr[15:12] == 4'h3
+      && paddr[5:3] != 3'd7 && !paddr[2];
+
+  always_ff @(posedge clk) begin
+    if (setup) begin
+      waits_expected <= stat_read ? 2'd1 : counter_low_read ? 2'd3 : 2'd0;
+      waits_seen <= '0;
+    end else if (waiting) begin
+      waits_seen <= waits_seen + 1'b1;
+    end
+  end
+
   // Live sets, packed per queue, group, port and class
   localparam int unsigned ADM_QUEUE_W = 3 * OCC_W + ALPHA_W + 2 * PROB_W + 2;
   localparam int unsigned ADM_GROUP_W = ALPHA_W + 2 * OCC_W;
@@ -146,8 +168,10 @@ module ltm_csr_check
   assert property (pready |-> psel && penable);
   a_error_with_ready :
   assert property (pslverr |-> pready);
-  a_one_wait_state :
-  assert property (waiting |=> pready);
+  a_wait_bound :
+  assert property (waiting |-> waits_seen < waits_expected);
+  a_wait_states :
+  assert property (done |-> waits_seen == waits_expected);
   a_outputs_known :
   assert property (!$isunknown({pready, pslverr, irq}));
   a_read_data_known :

@@ -155,11 +155,11 @@ module ltm_top_check
   a_apb_controls_known :
   assert property (!$isunknown(psel) && (!psel || !$isunknown({penable, pwrite, paddr})));
 
-  // APB, the completer side: one wait state at most
+  // APB, the completer side: three wait states at most, for a counter's low word
   a_apb_ready_known :
   assert property (apb_access |-> !$isunknown(pready));
-  a_apb_one_wait_state :
-  assert property (apb_access && !pready |=> pready);
+  a_apb_wait_bound :
+  assert property (apb_access && !pready |-> ##[1:3] pready);
   a_apb_error_known :
   assert property (apb_done |-> !$isunknown(pslverr));
   a_apb_read_known :

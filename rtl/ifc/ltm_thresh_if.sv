@@ -75,4 +75,6 @@ interface ltm_thresh_if;
   );
 
   modport pfc(input g_hyst, input lossless, input pfc_quanta, input pfc_refresh, input commit);
+
+  modport wd(input lossless);
 endinterface

@@ -1,4 +1,5 @@
-// Register block against the testbench's own table of shadowed settings and live statuses
+// Register block against the testbench's own table of shadowed settings and live statuses,
+// and its per-queue counters against a model fed from the same event pins
 module tb_csr;
   import ltm_pkg::*;
 
@@ -21,6 +22,9 @@ module tb_csr;
   ltm_thresh_if thresh ();
   ltm_sched_cfg_if sched_cfg ();
   ltm_cfg_if cfg ();
+  ltm_qevent_if qevent ();
+  ltm_queue_if queue ();
+  ltm_wd_if wd ();
 
   ltm_csr u_dut (
       .clk      (clk),
@@ -38,7 +42,10 @@ module tb_csr;
       .irq      (irq),
       .thresh   (thresh.csr),
       .sched_cfg(sched_cfg.csr),
-      .cfg      (cfg.csr)
+      .cfg      (cfg.csr),
+      .qevent   (qevent.csr),
+      .queue    (queue.mon),
+      .wd       (wd.csr)
   );
 
   // Shadowed settings as the register map gives them
@@ -74,6 +81,8 @@ module tb_csr;
     S_P_SHAPE_BURST,
     S_Q_SHAPE_RATE,
     S_Q_SHAPE_BURST,
+    S_WD_TIMEOUT,
+    S_WD_RESTORE,
     NUM_SETTINGS
   } setting_e;
 
@@ -97,6 +106,9 @@ module tb_csr;
   localparam int unsigned INT_STATUS = 32'h0030;
   localparam int unsigned INT_ENABLE = 32'h0034;
   localparam int unsigned COUNTER_BASE = 32'h0100;
+  localparam int unsigned WD_STATUS_LO = 32'h1804;
+  localparam int unsigned WD_STATUS_HI = 32'h1808;
+  localparam int unsigned Q_COUNTERS = 32'h3000;
   localparam int unsigned CELLS = NUM_CELLS;
   localparam int unsigned MAX_24 = 24'hffffff;
   localparam int unsigned MAX_20 = 20'hfffff;
@@ -155,6 +167,8 @@ module tb_csr;
     table_of[S_Q_SHAPE_RATE] = entry("Q_SHAPE_RATE", 'h0800, 8, 64, RULE_RANGE, 0, MAX_24, 0, 0);
     table_of[S_Q_SHAPE_BURST] =
         entry("Q_SHAPE_BURST", 'h0804, 8, 64, RULE_RANGE, 1, MAX_20, 0, 18432);
+    table_of[S_WD_TIMEOUT] = entry("WD_TIMEOUT", 'h1800, 0, 1, RULE_RANGE, 0, MAX_24, 0, 0);
+    table_of[S_WD_RESTORE] = entry("WD_RESTORE", 'h180c, 0, 1, RULE_RANGE, 0, MAX_24, 0, 0);
   endtask
 
   function automatic int unsigned address_of(input setting_e id, input int unsigned index);
@@ -214,16 +228,27 @@ module tb_csr;
       S_P_SHAPE_BURST: return 32'(sched_cfg.p_burst[i]);
       S_Q_SHAPE_RATE: return 32'(sched_cfg.q_rate[i]);
       S_Q_SHAPE_BURST: return 32'(sched_cfg.q_burst[i]);
+      S_WD_TIMEOUT: return 32'(wd.timeout);
+      S_WD_RESTORE: return 32'(wd.restore);
       default: return 0;
     endcase
+  endfunction
+
+  // Wait states of a transfer: one for statistics, three for the low word of a counter
+  function automatic int unsigned waits_of(input bit write, input int unsigned addr);
+    if (write) return 0;
+    if (addr >= 'h1000 && addr < 'h1800 && (addr & 'hf) < 'hc) return 1;
+    if (addr >= Q_COUNTERS && addr < 'h4000 && (addr & 'h3f) < 'h38 && (addr & 'h7) == 0) return 3;
+    return 0;
   endfunction
 
   // APB requester, driven on the falling edge. A call made right after another starts its
   // setup phase in the cycle after the previous access, so calls run back to back.
   task automatic apb(input bit write, input int unsigned addr, input int unsigned data,
-                     input logic [3:0] strb, output int unsigned rdata, output bit error,
-                     input int unsigned waits = 0);
+                     input logic [3:0] strb, output int unsigned rdata, output bit error);
     int unsigned seen;
+    int unsigned waits;
+    waits = waits_of(write, addr);
     psel = 1'b1;
     penable = 1'b0;
     pwrite = write;
@@ -238,7 +263,7 @@ module tb_csr;
       @(posedge clk);
       if (pready) break;
       seen++;
-      if (seen > 2) fail($sformatf("0x%04x: pready never came", addr));
+      if (seen > 3) fail($sformatf("0x%04x: pready never came", addr));
     end
     if (seen != waits) fail($sformatf("0x%04x: %0d wait states, expected %0d", addr, seen, waits));
     rdata = prdata;
@@ -334,18 +359,19 @@ module tb_csr;
       begin
         // Live set still old at the edge that ends the access cycle, new after it
         @(posedge clk);
-        if (thresh.commit || sched_cfg.commit) fail("commit pulse in the setup phase");
+        if (thresh.commit || sched_cfg.commit || wd.commit) fail("commit pulse in the setup phase");
         @(posedge clk);
-        if (thresh.commit || sched_cfg.commit) fail("commit pulse in the access cycle");
+        if (thresh.commit || sched_cfg.commit || wd.commit) fail("commit pulse in the access cycle");
         check_live();
         @(negedge clk);
-        if (thresh.commit != applies || sched_cfg.commit != applies) begin
-          fail($sformatf("COMMIT <= 0x%0x: pulse %0d %0d", data, thresh.commit, sched_cfg.commit));
+        if (thresh.commit != applies || sched_cfg.commit != applies || wd.commit != applies) begin
+          fail($sformatf("COMMIT <= 0x%0x: pulse %0d %0d %0d", data, thresh.commit,
+                         sched_cfg.commit, wd.commit));
         end
         if (applies) live_model = shadow_model;
         check_live();
         @(negedge clk);
-        if (thresh.commit || sched_cfg.commit) fail("commit pulse longer than one cycle");
+        if (thresh.commit || sched_cfg.commit || wd.commit) fail("commit pulse longer than one cycle");
       end
     join
     if (error) fail($sformatf("COMMIT <= 0x%0x refused", data));
@@ -372,6 +398,9 @@ module tb_csr;
     cfg.pfc_xoff = '0;
     thresh.egress_used = '0;
     thresh.ingress_used = '0;
+    wd.storm = '0;
+    wd.storm_event = 1'b0;
+    quiet_events();
   endtask
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -386,7 +415,7 @@ module tb_csr;
       end
     end
     check_live();
-    if (thresh.commit || sched_cfg.commit) fail("commit pulse after reset");
+    if (thresh.commit || sched_cfg.commit || wd.commit) fail("commit pulse after reset");
     read_expect(COMMIT, 0);
   endtask
 
@@ -482,10 +511,17 @@ module tb_csr;
       'h0c02,
       'h2101,
       'h2603,
-      'h1800,
+      'h1810,
+      'h18fc,
+      'h1900,
       'h1ffc,
-      'h3000,
+      'h1802,
+      'h3038,
+      'h303c,
+      'h3ff8,
       'h3ffc,
+      'h3001,
+      'h3006,
       'h4000
     };
     foreach (addresses[a]) begin
@@ -497,15 +533,25 @@ module tb_csr;
     write_expect(INGRESS_USED, 0, 1'b1);
     write_expect(PFC_XOFF_LO, 0, 1'b1);
     write_expect(PFC_XOFF_HI, 0, 1'b1);
+    write_expect(WD_STATUS_LO, 0, 1'b1);
+    write_expect(WD_STATUS_HI, 0, 1'b1);
     write_expect(COMMIT, 1, 1'b1, 4'b1110);
+    // Counter slots refuse writes
+    write_expect(Q_COUNTERS, 0, 1'b1);
+    write_expect(Q_COUNTERS + 64 * 63 + 'h34, 0, 1'b1);
     check_live();
   endtask
 
   task automatic test_statuses();
     logic [NUM_GROUPS-1:0] xoff;
+    logic [NUM_QUEUES-1:0] storm;
     for (int round = 0; round < 8; round++) begin
       xoff = {$urandom, $urandom};
       cfg.pfc_xoff = xoff;
+      storm = {$urandom, $urandom};
+      wd.storm = storm;
+      read_expect(WD_STATUS_LO, storm[31:0]);
+      read_expect(WD_STATUS_HI, storm[63:32]);
       thresh.egress_used = occ_t'($urandom_range(CELLS));
       thresh.ingress_used = occ_t'($urandom_range(CELLS));
       read_expect(EGRESS_USED, 32'(thresh.egress_used));
@@ -514,9 +560,10 @@ module tb_csr;
       read_expect(PFC_XOFF_HI, xoff[63:32]);
     end
     cfg.pfc_xoff = '0;
+    wd.storm = '0;
   endtask
 
-  // Counters 12 to 15 and status bit 11
+  // Counters 12 to 16 and status bits 11 and 12
   task automatic test_events();
     int unsigned lossless;
     int unsigned marks;
@@ -529,8 +576,8 @@ module tb_csr;
     ecn_drops = 0;
     aged = 0;
     write_expect(INT_ENABLE, 32'hffffffff, 1'b0);
-    read_expect(INT_ENABLE, 32'hfff);
-    write_expect(INT_STATUS, 32'hfff, 1'b0);
+    read_expect(INT_ENABLE, 32'h1fff);
+    write_expect(INT_STATUS, 32'h1fff, 1'b0);
     idle(4);
     read_expect(INT_STATUS, 0);
     if (irq) fail("irq with no status bit set");
@@ -555,7 +602,9 @@ module tb_csr;
     read_expect(COUNTER_BASE + 4 * 15, aged);
     read_expect(COUNTER_BASE + 4 * 9, 0);
     read_expect(COUNTER_BASE + 4 * 10, 0);
-    read_expect(COUNTER_BASE + 4 * 16, 0, 1'b1);
+    // CNT_WD_DROP counts nothing until admission reports the event
+    read_expect(COUNTER_BASE + 4 * 16, 0);
+    read_expect(COUNTER_BASE + 4 * 17, 0, 1'b1);
     if (lossless == 0) fail("no lossless drop driven");
     read_expect(INT_STATUS, 32'h800);
     if (!irq) fail("irq low with LOSSLESS_DROP set and enabled");
@@ -565,7 +614,344 @@ module tb_csr;
     read_expect(INT_STATUS, 0);
     idle(2);
     if (irq) fail("irq high after LOSSLESS_DROP was cleared");
+    // STORM follows the watchdog's entry pulse, seen two cycles later
+    wd.storm_event = 1'b1;
+    @(negedge clk);
+    wd.storm_event = 1'b0;
+    idle(1);
+    read_expect(INT_STATUS, 32'h1000);
+    idle(1);
+    if (!irq) fail("irq low with STORM set and enabled");
+    apb(1'b1, INT_STATUS, 32'h1000, 4'hf, rdata, error);
+    read_expect(INT_STATUS, 0);
     write_expect(INT_ENABLE, 0, 1'b0);
+  endtask
+
+  // Per-queue counters
+  localparam int unsigned NUM_KINDS = 7;
+  localparam int unsigned K_ENQ_PKTS = 0;
+  localparam int unsigned K_ENQ_BYTES = 1;
+  localparam int unsigned K_MARK_PKTS = 2;
+  localparam int unsigned K_DROP_BYTES = 3;
+  localparam int unsigned K_DROP_THRESHOLD = 4;
+  localparam int unsigned K_DROP_LOSSLESS = 5;
+  localparam int unsigned K_DROP_OTHER = 6;
+  localparam longint unsigned WRAP = 64'h0000_ffff_ffff_ffff;
+  localparam int unsigned MAX_LEN = (1 << LEN_W) - 1;
+
+  longint unsigned                  counter_model  [NUM_QUEUES] [NUM_KINDS];
+  longint unsigned                  held_model;
+  int unsigned                      expected_read;
+  logic            [NUM_QUEUES-1:0] storm_seen_1;
+  logic            [NUM_QUEUES-1:0] storm_seen_2;
+  bit                               storm_pop_model;
+  bit                               traffic_on;
+  int unsigned                      traffic_mode;
+  int unsigned                      hot_queue;
+  int unsigned                      counter_reads;
+  int unsigned                      eight_queue_decisions;
+  int unsigned                      storm_removals;
+
+  function automatic void count(input int unsigned q, input int unsigned kind,
+                                input longint unsigned amount);
+    counter_model[q][kind] = (counter_model[q][kind] + amount) & WRAP;
+  endfunction
+
+  // Events as the pins show them, counted at the edge that samples them, and the value a
+  // counter read returns, taken at the edge that ends its setup phase
+  always @(posedge clk) begin
+    int unsigned q;
+    if (!rst_n) begin
+      for (int unsigned i = 0; i < NUM_QUEUES; i++) begin
+        for (int unsigned k = 0; k < NUM_KINDS; k++) counter_model[i][k] = 0;
+      end
+      held_model = 0;
+      storm_seen_1 = '0;
+      storm_seen_2 = '0;
+      storm_pop_model = 1'b0;
+    end else begin
+      if (qevent.dec_valid) begin
+        for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+          q = p * NUM_CLASSES + qevent.dec_class;
+          if (qevent.dec_kept[p]) begin
+            count(q, K_ENQ_PKTS, 1);
+            count(q, K_ENQ_BYTES, qevent.dec_len);
+            count(q, K_MARK_PKTS, qevent.dec_ce);
+          end
+          if (qevent.dec_dropped[p]) begin
+            count(q, K_DROP_BYTES, qevent.dec_len);
+            case (qevent.dec_cause)
+              DROP_THRESHOLD: count(q, K_DROP_THRESHOLD, 1);
+              DROP_LOSSLESS: count(q, K_DROP_LOSSLESS, 1);
+              default: count(q, K_DROP_OTHER, 1);
+            endcase
+          end
+        end
+      end
+      if (qevent.fail_valid) begin
+        for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+          if (qevent.fail_ports[p]) begin
+            q = p * NUM_CLASSES + qevent.fail_class;
+            count(q, K_DROP_BYTES, qevent.fail_len);
+            count(q, K_DROP_OTHER, 1);
+          end
+        end
+      end
+      // Aged heads, and maintenance pops of a queue in storm when the drain was sampled,
+      // two cycles ahead of the pop
+      if (queue.done_valid && (queue.done_tier == TIER_AGE
+                               || (queue.done_tier == TIER_MAINT && storm_pop_model))) begin
+        count(queue.done_queue, K_DROP_BYTES, queue.done_desc.len);
+        count(queue.done_queue, K_DROP_OTHER, 1);
+        if (queue.done_tier == TIER_MAINT) storm_removals++;
+      end
+      storm_pop_model = queue.pop_valid && queue.pop_tier == TIER_MAINT
+          && storm_seen_2[queue.pop_queue];
+      storm_seen_2 = storm_seen_1;
+      storm_seen_1 = wd.storm;
+
+      if (psel && !penable && !pwrite && paddr >= Q_COUNTERS && paddr < 'h4000) begin
+        q = (paddr >> 6) & 'h3f;
+        if (!paddr[2]) begin
+          expected_read = 32'(counter_model[q][(paddr>>3)&7]);
+          held_model = counter_model[q][(paddr>>3)&7] >> 32;
+        end else begin
+          expected_read = 32'(held_model);
+        end
+      end
+    end
+  end
+
+  task automatic quiet_events();
+    qevent.dec_valid = 1'b0;
+    qevent.dec_class = '0;
+    qevent.dec_kept = '0;
+    qevent.dec_dropped = '0;
+    qevent.dec_cause = DROP_THRESHOLD;
+    qevent.dec_len = '0;
+    qevent.dec_ce = 1'b0;
+    qevent.fail_valid = 1'b0;
+    qevent.fail_class = '0;
+    qevent.fail_ports = '0;
+    qevent.fail_len = '0;
+    queue.pop_valid = 1'b0;
+    queue.pop_queue = '0;
+    queue.pop_tier = TIER_DWRR;
+    queue.done_valid = 1'b0;
+    queue.done_queue = '0;
+    queue.done_desc = '0;
+    queue.done_tier = TIER_DWRR;
+    queue.app_valid = 1'b0;
+    queue.app_queue = '0;
+    queue.empty = '1;
+  endtask
+
+  function automatic logic [LEN_W-1:0] random_len();
+    case ($urandom_range(3))
+      0: return LEN_W'(MAX_LEN);
+      1: return LEN_W'($urandom_range(MAX_LEN, 1));
+      default: return LEN_W'($urandom_range(256, 1));
+    endcase
+  endfunction
+
+  // Event pins, driven on every falling edge while traffic is on. Mode 0 is random, mode 1
+  // puts every event on one queue with the longest length, mode 2 sends decisions to eight
+  // queues at once.
+  task automatic drive_events();
+    tier_e tiers[4];
+    tiers = '{TIER_MAINT, TIER_AGE, TIER_DWRR, TIER_STRICT};
+    forever begin
+      @(negedge clk);
+      // A pop comes back exactly one cycle later
+      queue.done_valid = queue.pop_valid;
+      queue.done_queue = queue.pop_queue;
+      queue.done_tier = queue.pop_tier;
+      queue.done_desc = '0;
+      queue.done_desc.len = random_len();
+      if (!traffic_on) begin
+        qevent.dec_valid = 1'b0;
+        qevent.fail_valid = 1'b0;
+        queue.pop_valid = 1'b0;
+        continue;
+      end
+      if ($urandom_range(63) == 0) wd.storm[$urandom_range(NUM_QUEUES-1)] ^= 1'b1;
+      case (traffic_mode)
+        1: begin
+          qevent.dec_valid = 1'b1;
+          qevent.dec_class = CLASS_W'(hot_queue % NUM_CLASSES);
+          qevent.dec_kept = '0;
+          qevent.dec_dropped = '0;
+          qevent.dec_kept[hot_queue/NUM_CLASSES] = $urandom_range(1);
+          qevent.dec_dropped[hot_queue/NUM_CLASSES] = !qevent.dec_kept[hot_queue/NUM_CLASSES];
+          qevent.dec_cause = drop_cause_e'($urandom_range(3));
+          qevent.dec_len = LEN_W'(MAX_LEN);
+          qevent.dec_ce = 1'b1;
+          qevent.fail_valid = 1'b1;
+          qevent.fail_class = CLASS_W'(hot_queue % NUM_CLASSES);
+          qevent.fail_ports = '0;
+          qevent.fail_ports[hot_queue/NUM_CLASSES] = 1'b1;
+          qevent.fail_len = LEN_W'(MAX_LEN);
+          queue.pop_valid = 1'b1;
+          queue.pop_queue = queue_t'(hot_queue);
+          queue.pop_tier = TIER_AGE;
+          queue.done_desc.len = LEN_W'(MAX_LEN);
+        end
+        2: begin
+          qevent.dec_valid = 1'b1;
+          qevent.dec_class = CLASS_W'($urandom);
+          qevent.dec_kept = '1;
+          qevent.dec_dropped = '0;
+          if ($urandom_range(1)) begin
+            qevent.dec_kept = 8'($urandom);
+            qevent.dec_dropped = ~qevent.dec_kept;
+          end
+          qevent.dec_cause = drop_cause_e'($urandom_range(2));
+          qevent.dec_len = random_len();
+          qevent.dec_ce = $urandom_range(1);
+          qevent.fail_valid = $urandom_range(1);
+          qevent.fail_class = CLASS_W'($urandom);
+          qevent.fail_ports = '1;
+          qevent.fail_len = random_len();
+          queue.pop_valid = 1'b0;
+          eight_queue_decisions++;
+        end
+        default: begin
+          qevent.dec_valid = $urandom_range(1);
+          qevent.dec_class = CLASS_W'($urandom);
+          qevent.dec_kept = ($urandom_range(3) == 0) ? 8'($urandom) : 8'(1 << $urandom_range(7));
+          qevent.dec_dropped = ($urandom_range(1) == 0) ? ~qevent.dec_kept & 8'($urandom) : '0;
+          qevent.dec_cause = drop_cause_e'($urandom_range(3));
+          qevent.dec_len = random_len();
+          qevent.dec_ce = $urandom_range(1);
+          qevent.fail_valid = $urandom_range(3) == 0;
+          qevent.fail_class = CLASS_W'($urandom);
+          qevent.fail_ports = 8'(1 << $urandom_range(7));
+          qevent.fail_len = random_len();
+          queue.pop_valid = $urandom_range(1);
+          queue.pop_queue = queue_t'($urandom);
+          queue.pop_tier = tiers[$urandom_range(3)];
+        end
+      endcase
+    end
+  endtask
+
+  function automatic int unsigned counter_address(input int unsigned q, input int unsigned kind);
+    return Q_COUNTERS + 64 * q + 8 * kind;
+  endfunction
+
+  // Low word, then high word, each against the model's value at its setup edge
+  task automatic read_counter(input int unsigned q, input int unsigned kind);
+    int unsigned rdata;
+    bit error;
+    apb(1'b0, counter_address(q, kind), 0, 4'h0, rdata, error);
+    if (error || rdata != expected_read) begin
+      fail($sformatf("queue %0d counter %0d low: 0x%08x pslverr %0d, expected 0x%08x", q, kind,
+                     rdata, error, expected_read));
+    end
+    // Any high word returns the half latched by the last low-word read
+    apb(1'b0, counter_address($urandom_range(NUM_QUEUES - 1), $urandom_range(NUM_KINDS - 1)) + 4,
+        0, 4'h0, rdata, error);
+    if (error || rdata != expected_read) begin
+      fail($sformatf("queue %0d counter %0d high: 0x%08x pslverr %0d, expected 0x%08x", q, kind,
+                     rdata, error, expected_read));
+    end
+    counter_reads++;
+  endtask
+
+  task automatic read_all_counters();
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      for (int unsigned k = 0; k < NUM_KINDS; k++) read_counter(q, k);
+    end
+  endtask
+
+  // Loads a counter row straight into the RAM macros, between two folds of its queue and
+  // with no read in flight
+  task automatic preset_row(input int unsigned q, input longint unsigned values[NUM_KINDS]);
+    logic [NUM_KINDS*48-1:0] row;
+    for (int unsigned k = 0; k < NUM_KINDS; k++) row[k*48+:48] = values[k][47:0];
+    while (u_dut.u_counters.pass_queue != queue_t'(q + 8)) @(negedge clk);
+    u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[0].u_macro.mem[q] = row[0+:64];
+    u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[1].u_macro.mem[q] = row[64+:64];
+    u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[2].u_macro.mem[q] = row[128+:64];
+    u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[3].u_macro.mem[q] = row[192+:64];
+    u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[4].u_macro.mem[q] = row[256+:64];
+    u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[5].u_macro.mem[q] =
+        64'(row[NUM_KINDS*48-1:320]);
+    // The bound checker keeps its own counters, and takes the preset too
+    for (int unsigned k = 0; k < NUM_KINDS; k++) begin
+      counter_model[q][k] = values[k] & WRAP;
+      u_dut.u_counters.u_counters_check.total[q][k] = values[k] & WRAP;
+    end
+  endtask
+
+  task automatic test_counters();
+    longint unsigned values[NUM_KINDS];
+    counter_reads = 0;
+    eight_queue_decisions = 0;
+    storm_removals = 0;
+    traffic_on = 1'b0;
+    traffic_mode = 0;
+    hot_queue = 0;
+
+    // Zero after reset, then counted from the pins
+    read_counter(0, 0);
+    read_counter(63, 6);
+    fork
+      drive_events();
+    join_none
+
+    // Random events, with reads racing them
+    traffic_on = 1'b1;
+    repeat (600) read_counter($urandom_range(NUM_QUEUES - 1), $urandom_range(NUM_KINDS - 1));
+    traffic_on = 1'b0;
+    idle(4);
+    read_all_counters();
+
+    // Decisions to eight queues every cycle
+    traffic_mode = 2;
+    traffic_on = 1'b1;
+    repeat (300) read_counter($urandom_range(NUM_QUEUES - 1), $urandom_range(NUM_KINDS - 1));
+    traffic_on = 1'b0;
+    idle(4);
+    read_all_counters();
+
+    // Every event on one queue with the longest length, read back to back so the pass is
+    // held as often as the bus allows
+    traffic_mode = 1;
+    for (int unsigned n = 0; n < 4; n++) begin
+      hot_queue = $urandom_range(NUM_QUEUES - 1);
+      traffic_on = 1'b1;
+      repeat (200) read_counter($urandom_range(NUM_QUEUES - 1), $urandom_range(NUM_KINDS - 1));
+      repeat (50) read_counter(hot_queue, $urandom_range(NUM_KINDS - 1));
+      traffic_on = 1'b0;
+      idle(4);
+      for (int unsigned k = 0; k < NUM_KINDS; k++) read_counter(hot_queue, k);
+    end
+
+    // Carry into the high word and the wrap at 2^48, from preset rows
+    traffic_mode = 0;
+    for (int unsigned n = 0; n < 6; n++) begin
+      hot_queue = $urandom_range(NUM_QUEUES - 1);
+      for (int unsigned k = 0; k < NUM_KINDS; k++) begin
+        values[k] = (n % 2 == 0) ? WRAP - $urandom_range(20000) :
+            64'h0000_0000_ffff_ffff - $urandom_range(20000) + (longint'($urandom_range(3)) << 32);
+      end
+      preset_row(hot_queue, values);
+      for (int unsigned k = 0; k < NUM_KINDS; k++) read_counter(hot_queue, k);
+      traffic_mode = 1;
+      traffic_on = 1'b1;
+      idle(40);
+      repeat (10) read_counter(hot_queue, $urandom_range(NUM_KINDS - 1));
+      traffic_on = 1'b0;
+      traffic_mode = 0;
+      idle(4);
+      for (int unsigned k = 0; k < NUM_KINDS; k++) read_counter(hot_queue, k);
+    end
+    read_all_counters();
+
+    $display("%0d counter reads, %0d eight-queue decisions, %0d storm removals", counter_reads,
+             eight_queue_decisions, storm_removals);
+    if (eight_queue_decisions < 100 || storm_removals == 0) fail("counter traffic missed a case");
   endtask
 
   initial begin
@@ -594,6 +980,7 @@ module tb_csr;
     commit(1);
     test_events();
     check_live();
+    test_counters();
 
     // Reset returns shadow and live sets to their reset values
     rst_n = 1'b0;

@@ -1,0 +1,1 @@
+dv/unit/watchdog/tb_watchdog.sv
