@@ -8,7 +8,8 @@ Transfers
 
 A transfer is decoded in its setup phase. Every access completes in its first
 access cycle with no wait state, except a read of the queue or group
-statistics, which takes exactly one wait state. A statistics read loads the
+statistics, which takes exactly one wait state, and a read of the low word of
+a per-queue counter, which takes exactly three. A statistics read loads the
 queue or group number into the statistics select in its setup phase, the
 owning unit registers the selected entry in the first access cycle, and the
 value is returned in the second.
@@ -23,8 +24,8 @@ t+2                               access, ``pready`` high
 
 The block answers with ``pslverr`` in these cases:
 
-- the address is unmapped, which includes every reserved range below and a
-  non-zero ``paddr[1:0]``
+- the address is unmapped, which includes 0x4000 and above and a non-zero
+  ``paddr[1:0]``
 - a write to a read-only register
 - a write whose ``pstrb`` is not ``4'b1111``
 - a write refused by the rules of its register (value out of range, or a port
@@ -61,11 +62,10 @@ Range              Contents                                     State
 0x0C00 - 0x0FFF    PFC settings (shadowed) and XOFF state       in use
 0x1000 - 0x13FF    Queue statistics                             in use
 0x1400 - 0x17FF    Group statistics                             in use
-0x1800 - 0x1FFF    Pause-storm watchdog                         reserved
+0x1800 - 0x1FFF    Pause-storm watchdog (shadowed) and status   in use
 0x2000 - 0x2FFF    Commit, pools and admission thresholds       in use
                    (shadowed)
-0x3000 - 0x3FFF    Per-queue enqueue, drop and mark counters    reserved
-                   and watermarks
+0x3000 - 0x3FFF    Per-queue enqueue, drop and mark counters    in use
 0x4000 - 0xFFFF    Unassigned                                   unmapped
 =================  ===========================================  ==========
 
@@ -170,6 +170,7 @@ Bit  Name             Set by
 9    REL_EARLY        A release ignored because it came before ``init_done``
 10   CREDIT_EARLY     A credit ignored because it came before ``init_done``
 11   LOSSLESS_DROP    A lossless packet dropped because its headroom was full
+12   STORM            A lossless class of a port entered a pause storm
 ===  ===============  ===========================================================
 
 Bits 1 to 7 follow the admission event of the same name, and their packets are
@@ -200,6 +201,8 @@ Index  Offset  Name                Counts
 13     0x0134  CNT_ECN_MARK        Packets admitted with an ECN mark
 14     0x0138  CNT_ECN_DROP        Packets dropped on an ECN ramp
 15     0x013C  CNT_AGED            Aged packets removed from their queues
+16     0x0140  CNT_WD_DROP         Packets dropped because their queue is in a
+                                   pause storm
 =====  ======  ==================  ==============================================
 
 Counters 0 to 9 and 12 to 14 count the admission events of those names, and
@@ -366,17 +369,84 @@ Offset                       Name           Access  Reset       Description
 
 A rate takes 0 (unshaped) to 16,777,215 and a bucket size 1 to 1,048,575.
 
-Reserved ranges
-~~~~~~~~~~~~~~~
+Per-queue counters
+~~~~~~~~~~~~~~~~~~
 
-Every access to a reserved range is answered with ``pslverr``. The ranges are
-kept for these features:
+Each queue q has seven 48-bit counters in a 64-byte slot at 0x3000 + 64 x q.
+Offsets +0x38 and +0x3C of each slot are unmapped.
 
-=================  ===========================================================
-Range              Planned contents
-=================  ===========================================================
-0x1800 - 0x1FFF    Pause-storm watchdog timeout and restore time per lossless
-                   class, watchdog status and its interrupt
-0x3000 - 0x3FFF    Per-queue enqueue, drop and mark counters (48 bits, read as
-                   two words with the high half latched) and watermarks
-=================  ===========================================================
+======  ==================  ===================================================
+Offset  Name                Counts
+======  ==================  ===================================================
++0x00   Q_ENQ_PKTS          Packets admitted to the queue
++0x08   Q_ENQ_BYTES         Their bytes (``enq_len``)
++0x10   Q_MARK_PKTS         Admitted packets with an ECN mark
++0x18   Q_DROP_BYTES        Bytes of every packet counted in the three below
++0x20   Q_DROP_THRESHOLD    Packets dropped by a threshold, an ECN drop or a
+                            lack of multicast resources
++0x28   Q_DROP_LOSSLESS     Lossless packets dropped with full headroom
++0x30   Q_DROP_OTHER        Packets dropped for a stream error, ``enq_discard``,
+                            a port that is down, aging or a pause storm
+======  ==================  ===================================================
+
+A multicast replica counts in each of its queues. A drop is counted on the
+queue the packet was addressed to, so a packet with an empty mask or without a
+first beat is counted only by the event counters. A packet that fails after its
+decision counts as admitted at its decision and as dropped (other) when it
+fails. An aged packet counts as dropped (other) at its removal, and so does a
+packet popped by maintenance while its queue is in a pause storm. Packets
+removed by ``QUEUE_FLUSH`` are not counted.
+
+A counter is read as two words, the low word at its offset and the high word at
+offset + 4. A read of a low word takes exactly three wait states and latches the
+high half in one holding register of the block, and the next read of any high
+word, which takes none, returns the latched half. A counter counts up to
+2^48 - 1 and wraps to zero, is cleared by reset only, and refuses writes.
+
+A counter read returns every event whose report reached the counters by the
+edge that ends its setup phase. That includes every packet whose first beat was
+accepted in cycle t when the read's setup phase is in cycle t + 4 or later and
+admission does not stall. Events land in small per-queue delta registers, and a
+round-robin pass folds one queue per cycle into the counter RAM, so a multicast
+packet that updates eight queues in one cycle loses nothing (DR-5). A read takes
+its queue's fold slot and adds the pending delta.
+
+Until admission reports its decisions to the counters, only aged packets and
+packets removed in a pause storm are counted.
+
+Pause-storm watchdog
+~~~~~~~~~~~~~~~~~~~~
+
+=======  ============  ======  ======  ============================================
+Offset   Name          Access  Reset   Description
+=======  ============  ======  ======  ============================================
+0x1800   WD_TIMEOUT    RW      0       Cycles a paused lossless queue may hold
+                                       packets without a pop, 0 turns the watchdog
+                                       off
+0x1804   WD_STATUS_LO  RO      live    Storm, bit q for queue q (0-31)
+0x1808   WD_STATUS_HI  RO      live    Storm, bit q-32 for queue q (32-63)
+0x180C   WD_RESTORE    RW      0       Cycles without pause that end a storm
+=======  ============  ======  ======  ============================================
+
+``WD_TIMEOUT`` and ``WD_RESTORE`` take 0 to 16,777,215 and are shadowed like the
+thresholds. The watchdog uses a committed value from the cycle after the commit
+pulse. A timer already at or above a lowered timeout fires in that cycle, and a
+timeout of 0 ends every storm two cycles after the commit.
+
+Each lossless class c of port p (c set in the live ``LOSSLESS[p]``) has a timer.
+It counts the cycles in a row in which ``rx_pause`` bit p x 8 + c was high in the
+cycle before, queue p x 8 + c holds a packet and the queue is not popped. In the
+cycle after the ``WD_TIMEOUT``-th such cycle the queue is in a storm: its
+``WD_STATUS`` bit is set and ``INT_STATUS.STORM`` is set by the rule for events.
+With ``rx_pause`` high from cycle t and the queue holding packets that are not
+popped, the bit is set from cycle t + ``WD_TIMEOUT`` + 1. In a storm the queue is
+drained by maintenance pops like a flushed queue, and its new packets are
+dropped at admission (``CNT_WD_DROP``) instead of using headroom, so the storm
+does not back up into the ingress groups. The storm ends in the cycle after the
+``WD_RESTORE``-th cycle in a row whose ``rx_pause`` bit of the cycle before was
+low, so 0 and 1 both end it after the first such cycle. A class removed from
+``LOSSLESS`` leaves the storm at once.
+
+Until admission reads the storm state, new packets to a queue in a storm are
+still admitted.
+
