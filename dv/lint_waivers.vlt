@@ -2,8 +2,6 @@
 // Waivers, each with its reason
 // The register block grants every APB protection level, so pprot is not looked at
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ltm_csr.sv" -match "*'pprot'*"
-// No ECN marking is made yet, so admission does not look at the ECN-capable flag
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ltm_admission.sv" -match "*'enq_ect'*"
 // The threshold, scheduler settings, PFC and aging interfaces are connected ahead of the
 // units that read them
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ifc/ltm_thresh_if.sv"

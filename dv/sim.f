@@ -30,10 +30,10 @@ dv/check/ltm_adm_counters_check.sv
 dv/check/ltm_admission_bind.sv
 dv/check/ltm_sched_commit_check.sv
 dv/check/ltm_sched_commit_bind.sv
-dv/check/ltm_pfc_gen_check.sv
-dv/check/ltm_pfc_gen_bind.sv
 dv/check/ltm_aging_check.sv
 dv/check/ltm_aging_bind.sv
+dv/check/ltm_pfc_gen_check.sv
+dv/check/ltm_pfc_gen_bind.sv
 dv/check/ltm_mc_replicator_check.sv
 dv/check/ltm_mc_replicator_bind.sv
 dv/check/ltm_csr_counters_check.sv

@@ -32,6 +32,8 @@ module ltm_adm_counters
     // now, the cells leaving this cycle and the charge landing
     input  queue_t                   ahead_queue,
     input  logic   [    GROUP_W-1:0] ahead_group,
+    input  logic   [ NUM_QUEUES-1:0] ahead_queue_sel,
+    input  logic   [ NUM_GROUPS-1:0] ahead_group_sel,
     output occ_t                     ahead_q_resv,
     output occ_t                     ahead_q_shared,
     output logic   [  PKT_CELLS_W:0] ahead_q_leave,
@@ -44,14 +46,35 @@ module ltm_adm_counters
     output logic   [PKT_CELLS_W-1:0] ahead_g_add_headroom,
 
     // The same with the decision stage held, when only departures land
-    input  queue_t                 hold_queue,
-    input  logic   [  GROUP_W-1:0] hold_group,
-    output occ_t                   hold_q_resv,
-    output occ_t                   hold_q_shared,
-    output logic   [PKT_CELLS_W:0] hold_q_leave,
-    output occ_t                   hold_g_shared,
-    output occ_t                   hold_g_headroom,
-    output logic   [PKT_CELLS_W:0] hold_g_leave,
+    input  queue_t                  hold_queue,
+    input  logic   [   GROUP_W-1:0] hold_group,
+    input  logic   [NUM_QUEUES-1:0] hold_queue_sel,
+    input  logic   [NUM_GROUPS-1:0] hold_group_sel,
+    output occ_t                    hold_q_resv,
+    output occ_t                    hold_q_shared,
+    output logic   [ PKT_CELLS_W:0] hold_q_leave,
+    output occ_t                    hold_g_shared,
+    output occ_t                    hold_g_headroom,
+    output logic   [ PKT_CELLS_W:0] hold_g_leave,
+
+    // Shared pool use, and the terms of the use after this cycle for both read ports
+    output occ_t                   egress_use,
+    output occ_t                   ingress_use,
+    output logic [PKT_CELLS_W-1:0] ahead_e_add,
+    output logic [  PKT_CELLS_W:0] ahead_e_leave,
+    output logic [PKT_CELLS_W-1:0] ahead_i_add,
+    output logic [  PKT_CELLS_W:0] ahead_i_leave,
+    output logic [  PKT_CELLS_W:0] hold_e_leave,
+    output logic [  PKT_CELLS_W:0] hold_i_leave,
+
+    // Queue cell count for the ECN ramp of a parsed first beat
+    input  queue_t ramp_queue,
+    output occ_t   ramp_count,
+
+    // Group counts for the PFC scan, in the same cycle
+    input  logic [GROUP_W-1:0] scan_group,
+    output occ_t               scan_shared,
+    output occ_t               scan_headroom,
 
     // Statistics, one cycle after the select
     input  queue_t               stat_queue,
@@ -269,26 +292,123 @@ module ltm_adm_counters
       lane_resv[1]
   );
 
-  assign ahead_q_resv = q_resv[ahead_queue];
-  assign ahead_q_shared = q_shared[ahead_queue];
+  // The threshold checks read through one-hot selects registered with their beat, which
+  // takes the index decode off the longest path of S2
+  function automatic occ_t queue_pick(input occ_t counts[NUM_QUEUES],
+                                      input logic [NUM_QUEUES-1:0] sel);
+    queue_pick = '0;
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      queue_pick = queue_pick | (counts[q] & {OCC_W{sel[q]}});
+    end
+  endfunction
+
+  function automatic occ_t group_pick(input occ_t counts[NUM_GROUPS],
+                                      input logic [NUM_GROUPS-1:0] sel);
+    group_pick = '0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      group_pick = group_pick | (counts[g] & {OCC_W{sel[g]}});
+    end
+  endfunction
+
+  assign ahead_q_resv = queue_pick(q_resv, ahead_queue_sel);
+  assign ahead_q_shared = queue_pick(q_shared, ahead_queue_sel);
   assign ahead_q_leave = (ahead_reverse_q ? leave_t'(reverse_cells) : '0) +
       ((pop_valid && pop_queue == ahead_queue) ? leave_t'(pop_cells) : '0);
   assign ahead_q_add_resv = ahead_charge_q ? charge_resv : '0;
   assign ahead_q_add_shared = ahead_charge_q ? charge_over : '0;
 
-  assign ahead_g_shared = g_shared[ahead_group];
-  assign ahead_g_headroom = g_headroom[ahead_group];
+  assign ahead_g_shared = group_pick(g_shared, ahead_group_sel);
+  assign ahead_g_headroom = group_pick(g_headroom, ahead_group_sel);
   assign ahead_g_leave = (ahead_reverse_g ? leave_t'(reverse_over) : '0) + leave_t'(ahead_lanes);
   assign ahead_g_add_shared = (ahead_charge_g && !charge_headroom) ? charge_over : '0;
   assign ahead_g_add_headroom = (ahead_charge_g && charge_headroom) ? charge_over : '0;
 
-  assign hold_q_resv = q_resv[hold_queue];
-  assign hold_q_shared = q_shared[hold_queue];
+  assign hold_q_resv = queue_pick(q_resv, hold_queue_sel);
+  assign hold_q_shared = queue_pick(q_shared, hold_queue_sel);
   assign hold_q_leave = (pop_valid && pop_queue == hold_queue) ? leave_t'(pop_cells) : '0;
 
-  assign hold_g_shared = g_shared[hold_group];
-  assign hold_g_headroom = g_headroom[hold_group];
+  assign hold_g_shared = group_pick(g_shared, hold_group_sel);
+  assign hold_g_headroom = group_pick(g_headroom, hold_group_sel);
   assign hold_g_leave = leave_t'(hold_lanes);
+
+  // Shared pool use. A queue gives up min(shared, leaving) shared cells, and a group gives
+  // up what its leaving untagged cells take beyond its headroom. Departures of one cycle
+  // touch at most two queues (reversal and pop) and three groups (reversal and two lanes).
+  function automatic leave_t shared_taken(input occ_t shared, input leave_t leaving);
+    return (shared < occ_t'(leaving)) ? leave_t'(shared) : leaving;
+  endfunction
+
+  function automatic leave_t beyond_headroom(input occ_t headroom, input leave_t leaving);
+    return (occ_t'(leaving) > headroom) ? leave_t'(occ_t'(leaving) - headroom) : '0;
+  endfunction
+
+  function automatic leave_t queue_shared_leave(input logic with_reverse);
+    logic   rev_on;
+    leave_t from_pop;
+    leave_t from_reverse;
+    rev_on = with_reverse && reverse_valid;
+    from_pop = '0;
+    from_reverse = '0;
+    if (pop_valid && rev_on && pop_queue == reverse_queue) begin
+      from_pop = shared_taken(q_shared[pop_queue], leave_t'(pop_cells) + leave_t'(reverse_cells));
+    end else begin
+      if (pop_valid) from_pop = shared_taken(q_shared[pop_queue], leave_t'(pop_cells));
+      if (rev_on) from_reverse = shared_taken(q_shared[reverse_queue], leave_t'(reverse_cells));
+    end
+    return from_pop + from_reverse;
+  endfunction
+
+  function automatic leave_t group_shared_leave(input logic with_reverse);
+    logic   rev_on;
+    logic   lane_on     [LANES];
+    logic   lane_to_rev [LANES];
+    logic   lane1_to_0;
+    leave_t rev_cells;
+    leave_t lane0_cells;
+    leave_t lane1_cells;
+    rev_on = with_reverse && reverse_valid;
+    for (int unsigned l = 0; l < LANES; l++) begin
+      lane_on[l] = lane_valid[l] && !lane_resv[l];
+      lane_to_rev[l] = lane_on[l] && rev_on && lane_group[l] == reverse_group;
+    end
+    lane1_to_0 = lane_on[1] && lane_on[0] && !lane_to_rev[0] && lane_group[1] == lane_group[0];
+    rev_cells = (rev_on ? leave_t'(reverse_over) : '0) + leave_t'(lane_to_rev[0]) +
+        leave_t'(lane_to_rev[1]);
+    lane0_cells = leave_t'(lane_on[0] && !lane_to_rev[0]) + leave_t'(lane1_to_0);
+    lane1_cells = leave_t'(lane_on[1] && !lane_to_rev[1] && !lane1_to_0);
+    return (rev_on ? beyond_headroom(
+        g_headroom[reverse_group], rev_cells
+    ) : '0) + (lane_on[0] ? beyond_headroom(
+        g_headroom[lane_group[0]], lane0_cells
+    ) : '0) + (lane_on[1] ? beyond_headroom(
+        g_headroom[lane_group[1]], lane1_cells
+    ) : '0);
+  endfunction
+
+  assign ahead_e_add   = charge_valid ? charge_over : '0;
+  assign ahead_i_add   = (charge_valid && !charge_headroom) ? charge_over : '0;
+  assign ahead_e_leave = queue_shared_leave(1'b1);
+  assign ahead_i_leave = group_shared_leave(1'b1);
+  assign hold_e_leave  = queue_shared_leave(1'b0);
+  assign hold_i_leave  = group_shared_leave(1'b0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      egress_use  <= '0;
+      ingress_use <= '0;
+    end else if (commit) begin
+      egress_use  <= egress_use + occ_t'(ahead_e_add) - occ_t'(ahead_e_leave);
+      ingress_use <= ingress_use + occ_t'(ahead_i_add) - occ_t'(ahead_i_leave);
+    end else begin
+      egress_use  <= egress_use - occ_t'(hold_e_leave);
+      ingress_use <= ingress_use - occ_t'(hold_i_leave);
+    end
+  end
+
+  // ECN ramp and PFC scan reads
+  assign ramp_count = q_resv[ramp_queue] + q_shared[ramp_queue];
+  assign scan_shared = g_shared[scan_group];
+  assign scan_headroom = g_headroom[scan_group];
 
   // Statistics
   always_ff @(posedge clk) begin

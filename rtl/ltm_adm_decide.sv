@@ -21,9 +21,13 @@ module ltm_adm_decide
     input  logic   [PKT_CELLS_W-1:0] beat_cells,
     input  logic   [   ADM_EV_W-1:0] beat_drop_event,
     input  logic                     beat_fits,
+    input  logic                     beat_lossless,
     input  logic   [PKT_CELLS_W-1:0] beat_resv,
     input  logic   [PKT_CELLS_W-1:0] beat_over,
     input  logic                     beat_headroom,
+    input  logic                     beat_ecn_mark,
+    input  logic                     beat_ecn_drop,
+    input  logic   [       TS_W-1:0] now,
     output logic                     commit,
 
     // Charge of the new packet and reversal of the failed one, both on commit
@@ -69,10 +73,10 @@ module ltm_adm_decide
   cell_t              rec_head;
   cell_t              rec_prev;
   logic   [ TS_W-1:0] rec_timestamp;
-
-  logic   [ TS_W-1:0] now;
+  logic               rec_ce;
 
   // Beat classification
+  logic               checked;
   logic               admit;
   logic               first_fail;
   logic               sop_inside;
@@ -90,7 +94,8 @@ module ltm_adm_decide
   logic               drop_ready;
   logic               chain_ready;
 
-  assign admit = beat_sop && beat_drop_event == '0 && beat_fits;
+  assign checked = beat_sop && beat_drop_event == '0;
+  assign admit = checked && beat_fits && !beat_ecn_drop;
   assign first_fail = admit && (beat_eop != (beat_cells == PKT_CELLS_W'(1'b1)));
   assign sop_inside = beat_sop && open && admitted;
 
@@ -123,15 +128,6 @@ module ltm_adm_decide
   assign reverse_resv = rec_resv;
   assign reverse_over = rec_over;
 
-  // Cycle counter for timestamps
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      now <= '0;
-    end else begin
-      now <= now + 1'b1;
-    end
-  end
-
   // Open packet state
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -162,6 +158,7 @@ module ltm_adm_decide
         rec_head      <= beat_cell;
         rec_prev      <= beat_cell;
         rec_timestamp <= now;
+        rec_ce        <= beat_ecn_mark;
       end else begin
         rec_beats   <= beats_next;
         rec_at_last <= beats_next + 1'b1 == rec_cells;
@@ -181,6 +178,7 @@ module ltm_adm_decide
       append_desc.src_port   = beat_src_port;
       append_desc.pri        = beat_pri;
       append_desc.resv_cells = beat_resv;
+      append_desc.ce         = beat_ecn_mark;
       append_desc.timestamp  = now;
     end else begin
       append_desc.head       = rec_head;
@@ -188,6 +186,7 @@ module ltm_adm_decide
       append_desc.src_port   = rec_src_port;
       append_desc.pri        = rec_pri;
       append_desc.resv_cells = rec_resv;
+      append_desc.ce         = rec_ce;
       append_desc.timestamp  = rec_timestamp;
     end
   end
@@ -281,7 +280,10 @@ module ltm_adm_decide
   always_comb begin
     event_next = beat_sop ? beat_drop_event : '0;
     event_next[EV_ADMIT] = admit;
-    event_next[EV_THRESHOLD] = beat_sop && beat_drop_event == '0 && !beat_fits;
+    event_next[EV_THRESHOLD] = checked && !beat_fits && !beat_lossless;
+    event_next[EV_LOSSLESS] = checked && !beat_fits && beat_lossless;
+    event_next[EV_ECN_DROP] = checked && beat_fits && beat_ecn_drop;
+    event_next[EV_ECN_MARK] = admit && beat_ecn_mark;
     event_next[EV_SOP_INSIDE] = sop_inside;
     event_next[EV_CELL_COUNT] = first_fail || count_fail;
     event_next[EV_NO_SOP] = no_sop;

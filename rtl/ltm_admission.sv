@@ -1,7 +1,9 @@
 // Admission and accounting, a three-stage pipeline with one beat per cycle.
-// S1 parses a beat and finds its queue, group and the drop causes of the first beat, S2
-// makes the threshold checks on counts that already include this cycle's updates, and S3
-// decides, charges and drives the outputs. While S3 stalls, S2 rereads the counts every cycle.
+// S1 parses a beat, finds its queue, group and the drop causes of the first beat, takes the
+// packet's settings from the live set and starts its ECN ramp from the queue's cell count.
+// S2 makes the threshold checks on counts that already include this cycle's updates and
+// multiplies out the ramp. S3 decides, charges and drives the outputs. While S3 stalls, S2
+// rereads the counts every cycle.
 module ltm_admission
   import ltm_pkg::*;
 (
@@ -17,8 +19,6 @@ module ltm_admission
     input  logic                [    PRI_W-1:0] enq_pri,
     input  logic                [  CLASS_W-1:0] enq_tc,
     input  logic                [NUM_PORTS-1:0] enq_port_mask,
-    // No ECN marking is made yet, so the ECN-capable flag is not looked at
-    (* maybe_unused *)
     input  logic                                enq_ect,
     input  logic                                enq_discard,
            ltm_link_if.src                      link,
@@ -34,13 +34,10 @@ module ltm_admission
 );
 
   typedef logic [PKT_CELLS_W-1:0] cells_t;
+  typedef logic [OCC_W+PROB_W-1:0] product_t;
 
-  // The limits are constants until the threshold registers exist. With no reserved
-  // minimum, no headroom and shared limits of the whole buffer, every check passes.
-  localparam occ_t QUEUE_MIN = '0;
-  localparam occ_t QUEUE_SHARED_MAX = occ_t'(NUM_CELLS);
-  localparam occ_t GROUP_SHARED_MAX = occ_t'(NUM_CELLS);
-  localparam occ_t GROUP_HEADROOM_MAX = '0;
+  localparam prob_t LFSR_TAPS = 16'hB400;
+  localparam prob_t LFSR_SEED = 16'h0001;
 
   typedef struct packed {
     cell_t                ptr;
@@ -51,28 +48,95 @@ module ltm_admission
     logic [PRI_W-1:0]     pri;
     logic [CLASS_W-1:0]   tc;
     logic [NUM_PORTS-1:0] port_mask;
+    logic                 ect;
     logic                 discard;
   } raw_beat_t;
 
+  // Settings of one packet, read once from the live set
   typedef struct packed {
-    cell_t               ptr;
-    logic                sop;
-    logic                eop;
-    queue_t              dest;
-    port_t               src_port;
-    logic [PRI_W-1:0]    pri;
-    logic [LEN_W-1:0]    len;
-    cells_t              cells;
-    logic [ADM_EV_W-1:0] drop_event;
+    occ_t   q_min;
+    alpha_t q_alpha;
+    alpha_t g_alpha;
+    occ_t   g_headroom;
+    logic   lossless;
+    occ_t   egress_pool;
+    occ_t   ingress_pool;
+    occ_t   ecn_kmin;
+    occ_t   ecn_kmax;
+    prob_t  ecn_pmax;
+    prob_t  ecn_slope;
+    logic   ecn_enable;
+    logic   ecn_drop;
+  } setting_t;
+
+  // ECN ramp position of the queue's cell count
+  typedef struct packed {
+    logic below;
+    logic above;
+    occ_t excess;
+  } ramp_t;
+
+  typedef struct packed {
+    cell_t                 ptr;
+    logic                  sop;
+    logic                  eop;
+    queue_t                dest;
+    port_t                 src_port;
+    logic [PRI_W-1:0]      pri;
+    logic [LEN_W-1:0]      len;
+    cells_t                cells;
+    logic [NUM_QUEUES-1:0] dest_sel;
+    logic [NUM_GROUPS-1:0] group_sel;
+    logic                  ect;
+    logic [ADM_EV_W-1:0]   drop_event;
+    setting_t              setting;
   } parsed_beat_t;
 
   typedef struct packed {
     parsed_beat_t beat;
+    ramp_t        ramp;
     logic         fits;
     cells_t       resv;
     cells_t       over;
     logic         headroom;
+    logic         ecn_mark;
+    logic         ecn_drop;
+    occ_t         seen_g_shared;
+    occ_t         seen_g_headroom;
+    occ_t         seen_ingress_use;
   } checked_beat_t;
+
+  function automatic ramp_t ramp_of(input occ_t count, input occ_t kmin, input occ_t kmax);
+    ramp_of.below  = count < kmin;
+    ramp_of.above  = count >= kmax;
+    ramp_of.excess = count - kmin;
+  endfunction
+
+  // Draw below min((o - kmin) x slope, pmax), or always at and above kmax
+  function automatic logic ramp_hit(input ramp_t ramp, input prob_t slope, input prob_t pmax,
+                                    input prob_t value);
+    product_t product;
+    product = product_t'(ramp.excess) * product_t'(slope);
+    if (ramp.below) return 1'b0;
+    if (ramp.above) return 1'b1;
+    return value < pmax && ((product >> PROB_W) != '0 || value < prob_t'(product));
+  endfunction
+
+  // Dynamic limit for the PFC generator, all ones for no limit or past the count width
+  localparam int unsigned SHIFT_MAX = int'(ALPHA_MAX);
+  localparam int unsigned ALPHA_ONE = 7;
+
+  typedef logic [OCC_W+SHIFT_MAX-1:0] scaled_t;
+
+  function automatic occ_t dynamic_limit(input alpha_t code, input occ_t pool, input occ_t used);
+    occ_t    free;
+    scaled_t scaled;
+    if (code > ALPHA_MAX) return '1;
+    if (used >= pool) return '0;
+    free   = pool - used;
+    scaled = (scaled_t'(free) << code) >> ALPHA_ONE;
+    return (scaled > scaled_t'({OCC_W{1'b1}})) ? '1 : occ_t'(scaled);
+  endfunction
 
   // Input skid, closed until the cell pool has finished its sweep
   logic      accept_en;
@@ -105,6 +169,7 @@ module ltm_admission
       enq_beat.pri       = enq_pri;
       enq_beat.tc        = enq_tc;
       enq_beat.port_mask = enq_port_mask;
+      enq_beat.ect       = enq_ect;
       enq_beat.discard   = enq_discard;
     end
   end
@@ -126,6 +191,9 @@ module ltm_admission
   parsed_beat_t parsed;
   port_t        mask_port;
   logic         mask_multi;
+  group_t       parsed_group;
+  occ_t         parsed_count;
+  ramp_t        parsed_ramp;
 
   always_comb begin
     mask_port = '0;
@@ -134,18 +202,22 @@ module ltm_admission
     end
   end
 
-  assign mask_multi = (raw.port_mask & (raw.port_mask - 1'b1)) != '0;
+  assign mask_multi   = (raw.port_mask & (raw.port_mask - 1'b1)) != '0;
+  assign parsed_group = {raw.src_port, raw.pri};
 
   always_comb begin
-    parsed          = '0;
-    parsed.ptr      = raw.ptr;
-    parsed.sop      = raw.sop;
-    parsed.eop      = raw.eop;
-    parsed.dest     = {mask_port, raw.tc};
-    parsed.src_port = raw.src_port;
-    parsed.pri      = raw.pri;
-    parsed.len      = raw.len;
-    parsed.cells    = cells_of_len(raw.len);
+    parsed                         = '0;
+    parsed.ptr                     = raw.ptr;
+    parsed.sop                     = raw.sop;
+    parsed.eop                     = raw.eop;
+    parsed.dest                    = {mask_port, raw.tc};
+    parsed.src_port                = raw.src_port;
+    parsed.pri                     = raw.pri;
+    parsed.len                     = raw.len;
+    parsed.cells                   = cells_of_len(raw.len);
+    parsed.ect                     = raw.ect;
+    parsed.dest_sel[parsed.dest]   = 1'b1;
+    parsed.group_sel[parsed_group] = 1'b1;
     if (raw.sop) begin
       if (raw.len == '0 || raw.len > LEN_W'(MAX_PKT_BYTES)) begin
         parsed.drop_event[EV_BAD_LEN] = 1'b1;
@@ -159,12 +231,30 @@ module ltm_admission
         parsed.drop_event[EV_DISCARD] = 1'b1;
       end
     end
+
+    // Settings from the live set, read as the beat enters S1
+    parsed.setting.q_min        = thresh.q_min[parsed.dest];
+    parsed.setting.q_alpha      = thresh.q_alpha[parsed.dest];
+    parsed.setting.g_alpha      = thresh.g_alpha[parsed_group];
+    parsed.setting.g_headroom   = thresh.g_headroom[parsed_group];
+    parsed.setting.lossless     = thresh.lossless[raw.src_port][raw.pri];
+    parsed.setting.egress_pool  = thresh.egress_pool;
+    parsed.setting.ingress_pool = thresh.ingress_pool;
+    parsed.setting.ecn_kmin     = thresh.ecn_kmin[parsed.dest];
+    parsed.setting.ecn_kmax     = thresh.ecn_kmax[parsed.dest];
+    parsed.setting.ecn_pmax     = thresh.ecn_pmax[parsed.dest];
+    parsed.setting.ecn_slope    = thresh.ecn_slope[parsed.dest];
+    parsed.setting.ecn_enable   = thresh.ecn_enable[parsed.dest];
+    parsed.setting.ecn_drop     = thresh.ecn_drop[parsed.dest];
   end
+
+  assign parsed_ramp = ramp_of(parsed_count, parsed.setting.ecn_kmin, parsed.setting.ecn_kmax);
 
   // S1 register
   logic         s1_valid;
   logic         s1_ready;
   parsed_beat_t s1;
+  ramp_t        s1_ramp;
   logic         s2_valid;
   logic         s2_ready;
   logic         commit;
@@ -187,113 +277,190 @@ module ltm_admission
     end
   end
 
-  // S2 threshold checks
-  typedef logic [PKT_CELLS_W:0] leave_t;
-  typedef logic [OCC_W+1:0] sum_t;
-
+  // The ramp of a held beat follows its queue, so its count lags by two cycles at most
   occ_t ahead_q_resv;
   occ_t ahead_q_shared;
-  leave_t ahead_q_leave;
-  cells_t ahead_q_add_resv;
-  cells_t ahead_q_add_shared;
-  occ_t ahead_g_shared;
-  occ_t ahead_g_headroom;
-  leave_t ahead_g_leave;
-  cells_t ahead_g_add_shared;
-  cells_t ahead_g_add_headroom;
   occ_t hold_q_resv;
   occ_t hold_q_shared;
-  leave_t hold_q_leave;
-  occ_t hold_g_shared;
-  occ_t hold_g_headroom;
-  leave_t hold_g_leave;
+
+  always_ff @(posedge clk) begin
+    s1_ramp <= s1_ready ? parsed_ramp :
+        ramp_of(ahead_q_resv + ahead_q_shared, s1.setting.ecn_kmin, s1.setting.ecn_kmax);
+  end
+
+  // S2 threshold checks and ECN draws
+  typedef logic [PKT_CELLS_W:0] leave_t;
+
+  leave_t        ahead_q_leave;
+  cells_t        ahead_q_add_resv;
+  cells_t        ahead_q_add_shared;
+  occ_t          ahead_g_shared;
+  occ_t          ahead_g_headroom;
+  leave_t        ahead_g_leave;
+  cells_t        ahead_g_add_shared;
+  cells_t        ahead_g_add_headroom;
+  leave_t        hold_q_leave;
+  occ_t          hold_g_shared;
+  occ_t          hold_g_headroom;
+  leave_t        hold_g_leave;
+  occ_t          egress_use;
+  occ_t          ingress_use;
+  cells_t        ahead_e_add;
+  leave_t        ahead_e_leave;
+  cells_t        ahead_i_add;
+  leave_t        ahead_i_leave;
+  leave_t        hold_e_leave;
+  leave_t        hold_i_leave;
 
   checked_beat_t s2;
   checked_beat_t ahead_checked;
   checked_beat_t hold_checked;
+  logic          ahead_fits;
+  cells_t        ahead_resv;
+  cells_t        ahead_over;
+  logic          ahead_headroom;
+  occ_t          ahead_seen_g_shared;
+  occ_t          ahead_seen_g_headroom;
+  occ_t          ahead_seen_ingress_use;
+  logic          hold_fits;
+  cells_t        hold_resv;
+  cells_t        hold_over;
+  logic          hold_headroom;
+  occ_t          hold_seen_g_shared;
+  occ_t          hold_seen_g_headroom;
+  occ_t          hold_seen_ingress_use;
 
-  // We never form the counts after this cycle. A pool whose leaving cells exceed it borrows
-  // from the next one, so each limit is checked for both outcomes of that borrow, each with
-  // one sum, and only one carry chain follows the counter read.
-  function automatic checked_beat_t check_beat(
-      input parsed_beat_t beat, input occ_t q_resv, input occ_t q_shared, input leave_t q_leave,
-      input cells_t q_add_resv, input cells_t q_add_shared, input occ_t g_shared,
-      input occ_t g_headroom, input leave_t g_leave, input cells_t g_add_shared,
-      input cells_t g_add_headroom);
-    logic   queue_borrow;
-    logic   group_borrow;
-    occ_t   resv_after;
-    logic   short_of_min;
-    occ_t   room;
-    cells_t over_cells;
-    sum_t   over;
-    logic   queue_ok;
-    logic   group_ok;
-    logic   headroom_ok;
-
-    queue_borrow = q_shared < occ_t'(q_leave);
-    group_borrow = g_headroom < occ_t'(g_leave);
-
-    // Reserved minimum
-    if (queue_borrow) begin
-      resv_after = q_resv + q_shared - occ_t'(q_leave) + occ_t'(q_add_resv);
-    end else begin
-      resv_after = q_resv + occ_t'(q_add_resv);
-    end
-    {short_of_min, room} = {1'b0, QUEUE_MIN} - {1'b0, resv_after};
-    if (short_of_min) room = '0;
-    check_beat.beat = beat;
-    check_beat.resv = (room < occ_t'(beat.cells)) ? cells_t'(room) : beat.cells;
-    over_cells = beat.cells - check_beat.resv;
-    over = sum_t'(over_cells);
-    check_beat.over = over_cells;
-
-    // Shared pools and headroom
-    if (queue_borrow) begin
-      queue_ok = sum_t'(q_add_shared) + over <= sum_t'(QUEUE_SHARED_MAX);
-    end else begin
-      queue_ok = sum_t'(q_shared) - sum_t'(q_leave) + sum_t'(q_add_shared) + over <=
-          sum_t'(QUEUE_SHARED_MAX);
-    end
-    if (group_borrow) begin
-      group_ok = sum_t'(g_shared) + sum_t'(g_headroom) - sum_t'(g_leave) +
-          sum_t'(g_add_shared) + over <= sum_t'(GROUP_SHARED_MAX);
-      headroom_ok = sum_t'(g_add_headroom) + over <= sum_t'(GROUP_HEADROOM_MAX);
-    end else begin
-      group_ok = sum_t'(g_shared) + sum_t'(g_add_shared) + over <= sum_t'(GROUP_SHARED_MAX);
-      headroom_ok = sum_t'(g_headroom) - sum_t'(g_leave) + sum_t'(g_add_headroom) + over <=
-          sum_t'(GROUP_HEADROOM_MAX);
-    end
-    check_beat.fits = queue_ok && (group_ok || headroom_ok);
-    check_beat.headroom = !group_ok;
-  endfunction
-
-  assign ahead_checked = check_beat(
-      s1,
-      ahead_q_resv,
-      ahead_q_shared,
-      ahead_q_leave,
-      ahead_q_add_resv,
-      ahead_q_add_shared,
-      ahead_g_shared,
-      ahead_g_headroom,
-      ahead_g_leave,
-      ahead_g_add_shared,
-      ahead_g_add_headroom
+  ltm_adm_check u_ahead_check (
+      .cells           (s1.cells),
+      .q_min           (s1.setting.q_min),
+      .q_alpha         (s1.setting.q_alpha),
+      .g_alpha         (s1.setting.g_alpha),
+      .g_headroom_size (s1.setting.g_headroom),
+      .lossless        (s1.setting.lossless),
+      .egress_pool     (s1.setting.egress_pool),
+      .ingress_pool    (s1.setting.ingress_pool),
+      .q_resv          (ahead_q_resv),
+      .q_shared        (ahead_q_shared),
+      .q_leave         (ahead_q_leave),
+      .q_add_resv      (ahead_q_add_resv),
+      .q_add_shared    (ahead_q_add_shared),
+      .g_shared        (ahead_g_shared),
+      .g_headroom      (ahead_g_headroom),
+      .g_leave         (ahead_g_leave),
+      .g_add_shared    (ahead_g_add_shared),
+      .g_add_headroom  (ahead_g_add_headroom),
+      .egress_use      (egress_use),
+      .egress_add      (ahead_e_add),
+      .egress_leave    (ahead_e_leave),
+      .ingress_use     (ingress_use),
+      .ingress_add     (ahead_i_add),
+      .ingress_leave   (ahead_i_leave),
+      .fits            (ahead_fits),
+      .resv            (ahead_resv),
+      .over            (ahead_over),
+      .headroom        (ahead_headroom),
+      .seen_g_shared   (ahead_seen_g_shared),
+      .seen_g_headroom (ahead_seen_g_headroom),
+      .seen_ingress_use(ahead_seen_ingress_use)
   );
-  assign hold_checked = check_beat(
-      s2.beat,
-      hold_q_resv,
-      hold_q_shared,
-      hold_q_leave,
-      '0,
-      '0,
-      hold_g_shared,
-      hold_g_headroom,
-      hold_g_leave,
-      '0,
-      '0
+
+  ltm_adm_check u_hold_check (
+      .cells           (s2.beat.cells),
+      .q_min           (s2.beat.setting.q_min),
+      .q_alpha         (s2.beat.setting.q_alpha),
+      .g_alpha         (s2.beat.setting.g_alpha),
+      .g_headroom_size (s2.beat.setting.g_headroom),
+      .lossless        (s2.beat.setting.lossless),
+      .egress_pool     (s2.beat.setting.egress_pool),
+      .ingress_pool    (s2.beat.setting.ingress_pool),
+      .q_resv          (hold_q_resv),
+      .q_shared        (hold_q_shared),
+      .q_leave         (hold_q_leave),
+      .q_add_resv      ('0),
+      .q_add_shared    ('0),
+      .g_shared        (hold_g_shared),
+      .g_headroom      (hold_g_headroom),
+      .g_leave         (hold_g_leave),
+      .g_add_shared    ('0),
+      .g_add_headroom  ('0),
+      .egress_use      (egress_use),
+      .egress_add      ('0),
+      .egress_leave    (hold_e_leave),
+      .ingress_use     (ingress_use),
+      .ingress_add     ('0),
+      .ingress_leave   (hold_i_leave),
+      .fits            (hold_fits),
+      .resv            (hold_resv),
+      .over            (hold_over),
+      .headroom        (hold_headroom),
+      .seen_g_shared   (hold_seen_g_shared),
+      .seen_g_headroom (hold_seen_g_headroom),
+      .seen_ingress_use(hold_seen_ingress_use)
   );
+
+  // Free-running draw. S2 compares against the next value, which is the one of the
+  // decision cycle, since S2 is refreshed in every cycle that S3 does not take it.
+  prob_t lfsr;
+  prob_t next_draw;
+
+  assign next_draw = {1'b0, lfsr[PROB_W-1:1]} ^ (lfsr[0] ? LFSR_TAPS : '0);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      lfsr <= LFSR_SEED;
+    end else begin
+      lfsr <= next_draw;
+    end
+  end
+
+  logic ahead_hit;
+  logic hold_hit;
+
+  assign ahead_hit = ramp_hit(s1_ramp, s1.setting.ecn_slope, s1.setting.ecn_pmax, next_draw);
+  assign hold_hit = ramp_hit(
+      s2.ramp, s2.beat.setting.ecn_slope, s2.beat.setting.ecn_pmax, next_draw
+  );
+
+  always_comb begin
+    ahead_checked = '{
+        beat: s1,
+        ramp: s1_ramp,
+        fits: ahead_fits,
+        resv: ahead_resv,
+        over: ahead_over,
+        headroom: ahead_headroom,
+        ecn_mark: s1.ect && s1.setting.ecn_enable && ahead_hit,
+        ecn_drop: !s1.ect && !s1.setting.lossless && s1.setting.ecn_drop && ahead_hit,
+        seen_g_shared: ahead_seen_g_shared,
+        seen_g_headroom: ahead_seen_g_headroom,
+        seen_ingress_use: ahead_seen_ingress_use
+    };
+    hold_checked = '{
+        beat: s2.beat,
+        ramp:
+        ramp_of
+        (
+          hold_q_resv + hold_q_shared, s2.beat.setting.ecn_kmin, s2.beat.setting.ecn_kmax
+        ),
+        fits: hold_fits,
+        resv: hold_resv,
+        over: hold_over,
+        headroom: hold_headroom,
+        ecn_mark: s2.beat.ect && s2.beat.setting.ecn_enable && hold_hit,
+        ecn_drop:
+        !
+        s2.beat.ect
+        && !
+        s2.beat.setting.lossless
+        &&
+        s2.beat.setting.ecn_drop
+        &&
+        hold_hit,
+        seen_g_shared: hold_seen_g_shared,
+        seen_g_headroom: hold_seen_g_headroom,
+        seen_ingress_use: hold_seen_ingress_use
+    };
+  end
 
   // S2 register, refreshed while S3 holds it
   always_ff @(posedge clk) begin
@@ -337,9 +504,13 @@ module ltm_admission
       .beat_cells     (s2.beat.cells),
       .beat_drop_event(s2.beat.drop_event),
       .beat_fits      (s2.fits),
+      .beat_lossless  (s2.beat.setting.lossless),
       .beat_resv      (s2.resv),
       .beat_over      (s2.over),
       .beat_headroom  (s2.headroom),
+      .beat_ecn_mark  (s2.ecn_mark),
+      .beat_ecn_drop  (s2.ecn_drop),
+      .now            (age.now),
       .commit         (commit),
       .charge_valid   (charge_valid),
       .charge_queue   (charge_queue),
@@ -381,6 +552,8 @@ module ltm_admission
       .discharge           (discharge),
       .ahead_queue         (s1.dest),
       .ahead_group         ({s1.src_port, s1.pri}),
+      .ahead_queue_sel     (s1.dest_sel),
+      .ahead_group_sel     (s1.group_sel),
       .ahead_q_resv        (ahead_q_resv),
       .ahead_q_shared      (ahead_q_shared),
       .ahead_q_leave       (ahead_q_leave),
@@ -393,12 +566,27 @@ module ltm_admission
       .ahead_g_add_headroom(ahead_g_add_headroom),
       .hold_queue          (s2.beat.dest),
       .hold_group          ({s2.beat.src_port, s2.beat.pri}),
+      .hold_queue_sel      (s2.beat.dest_sel),
+      .hold_group_sel      (s2.beat.group_sel),
       .hold_q_resv         (hold_q_resv),
       .hold_q_shared       (hold_q_shared),
       .hold_q_leave        (hold_q_leave),
       .hold_g_shared       (hold_g_shared),
       .hold_g_headroom     (hold_g_headroom),
       .hold_g_leave        (hold_g_leave),
+      .egress_use          (egress_use),
+      .ingress_use         (ingress_use),
+      .ahead_e_add         (ahead_e_add),
+      .ahead_e_leave       (ahead_e_leave),
+      .ahead_i_add         (ahead_i_add),
+      .ahead_i_leave       (ahead_i_leave),
+      .hold_e_leave        (hold_e_leave),
+      .hold_i_leave        (hold_i_leave),
+      .ramp_queue          (parsed.dest),
+      .ramp_count          (parsed_count),
+      .scan_group          (pfc.scan_group),
+      .scan_shared         (pfc.scan_shared),
+      .scan_headroom       (pfc.scan_headroom),
       .stat_queue          (cfg.stat_queue),
       .stat_group          (cfg.stat_group),
       .stat_q_resv         (cfg.stat_q_resv),
@@ -408,17 +596,30 @@ module ltm_admission
       .stat_g_headroom     (cfg.stat_g_headroom)
   );
 
-  // Thresholds, PFC evaluation and timestamps are not connected yet
-  assign thresh.egress_used = '0;
-  assign thresh.ingress_used = '0;
-  assign pfc.arr_valid = 1'b0;
-  assign pfc.arr_group = '0;
-  assign pfc.arr_shared = '0;
-  assign pfc.arr_headroom = '0;
-  assign pfc.arr_limit = '0;
-  assign pfc.scan_shared = '0;
-  assign pfc.scan_headroom = '0;
-  assign pfc.scan_limit = '0;
+  assign thresh.egress_used  = egress_use;
+  assign thresh.ingress_used = ingress_use;
+
+  // PFC arrival, counts after the charge without this cycle's departures
+  occ_t arrival_shared_add;
+  occ_t arrival_headroom_add;
+
+  assign arrival_shared_add = s2.headroom ? '0 : occ_t'(s2.over);
+  assign arrival_headroom_add = s2.headroom ? occ_t'(s2.over) : '0;
+
+  assign pfc.arr_valid = commit && charge_valid;
+  assign pfc.arr_group = charge_group;
+  assign pfc.arr_shared = s2.seen_g_shared + arrival_shared_add;
+  assign pfc.arr_headroom = s2.seen_g_headroom + arrival_headroom_add;
+  assign pfc.arr_limit = dynamic_limit(
+      s2.beat.setting.g_alpha,
+      s2.beat.setting.ingress_pool,
+      s2.seen_ingress_use + arrival_shared_add
+  );
+
+  // PFC scan, on the live set
+  assign pfc.scan_limit = dynamic_limit(
+      thresh.g_alpha[pfc.scan_group], thresh.ingress_pool, ingress_use
+  );
 
   // Idle report, from first beats that can still be admitted and admitted packets in S3
   logic [NUM_PORTS-1:0] pending;

@@ -39,12 +39,13 @@ rtl/ltm_adm_decide.sv
 rtl/ltm_free_list.sv
 rtl/ltm_release_count.sv
 rtl/ltm_cell_link.sv
-rtl/ltm_sched_shaper.sv
-rtl/ltm_sched_guar.sv
-rtl/ltm_mc_replicator.sv
 rtl/ltm_csr_setting.sv
 rtl/ltm_csr_adm_set.sv
 rtl/ltm_csr_sched_set.sv
+rtl/ltm_sched_shaper.sv
+rtl/ltm_sched_guar.sv
+rtl/ltm_adm_check.sv
+rtl/ltm_mc_replicator.sv
 rtl/ltm_csr_counters.sv
 rtl/ltm_csr_wd_set.sv
 rtl/ltm_watchdog.sv

@@ -1,4 +1,4 @@
-// Admission counters: no decrement is larger than its count, no count beyond the buffer
+// Admission counters: no decrement beyond its count, no count beyond the buffer, exact pool use
 module ltm_adm_counters_check
   import ltm_pkg::*;
 (
@@ -21,7 +21,9 @@ module ltm_adm_counters_check
     input occ_t                     q_shared     [NUM_QUEUES],
     input occ_t                     g_resv       [NUM_GROUPS],
     input occ_t                     g_shared     [NUM_GROUPS],
-    input occ_t                     g_headroom   [NUM_GROUPS]
+    input occ_t                     g_headroom   [NUM_GROUPS],
+    input occ_t                     egress_use,
+    input occ_t                     ingress_use
 );
   default clocking cb @(posedge clk);
   endclocking
@@ -80,5 +82,22 @@ module ltm_adm_counters_check
 
   a_within_buffer :
   assert property (!over_size);
+
+  // Pool use is the sum of the shared counts
+  int queue_shared_sum;
+  int group_shared_sum;
+
+  always_comb begin
+    queue_shared_sum = 0;
+    group_shared_sum = 0;
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) queue_shared_sum += int'(q_shared[q]);
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) group_shared_sum += int'(g_shared[g]);
+  end
+
+  a_egress_use_sum :
+  assert property (int'(egress_use) == queue_shared_sum);
+
+  a_ingress_use_sum :
+  assert property (int'(ingress_use) == group_shared_sum);
 
 endmodule

@@ -25,7 +25,34 @@ module ltm_admission_check
     input cell_t                   link_next,
     input logic                    app_valid,
     input node_t                   app_node,
-    input desc_t                   app_desc
+    input desc_t                   app_desc,
+
+    // Decision stage: the charge, the packet's settings and the counts it was decided on
+    input logic                     commit,
+    input logic                     charge_valid,
+    input logic                     charge_headroom,
+    input logic   [PKT_CELLS_W-1:0] charge_resv,
+    input logic   [PKT_CELLS_W-1:0] charge_over,
+    input logic                     beat_checked,
+    input logic                     beat_ect,
+    input logic                     ecn_mark,
+    input logic                     ecn_drop,
+    input logic                     lossless,
+    input occ_t                     q_min,
+    input alpha_t                   q_alpha,
+    input alpha_t                   g_alpha,
+    input occ_t                     g_headroom_size,
+    input occ_t                     egress_pool,
+    input occ_t                     ingress_pool,
+    input logic                     ecn_enable,
+    input logic                     ecn_drop_enable,
+    input occ_t                     q_resv_now,
+    input occ_t                     q_shared_now,
+    input occ_t                     g_shared_now,
+    input occ_t                     g_headroom_now,
+    input occ_t                     egress_use,
+    input occ_t                     ingress_use,
+    input prob_t                    lfsr
 );
   default clocking cb @(posedge clk);
   endclocking
@@ -88,12 +115,65 @@ module ltm_admission_check
 
   a_app_unicast :
   assert property (app_valid |-> app_node == {1'b0, app_desc.head} && !app_desc.mcast &&
-                   app_desc.rcount_m1 == '0 && !app_desc.ce);
+                   app_desc.rcount_m1 == '0);
 
   a_app_len :
   assert property (app_valid |-> app_desc.len != '0 && app_desc.len <= LEN_W'(MAX_PKT_BYTES));
 
   a_app_resv :
   assert property (app_valid |-> app_desc.resv_cells <= cells_of_len(app_desc.len));
+
+  // Thresholds, on the counts at the start of the decision cycle
+  logic charge_on;
+  logic shared_on;
+  int   egress_free;
+  int   ingress_free;
+
+  assign charge_on = commit && charge_valid;
+  assign shared_on = charge_on && !charge_headroom && charge_over != '0;
+  assign egress_free = int'(egress_pool) - int'(egress_use);
+  assign ingress_free = int'(ingress_pool) - int'(ingress_use);
+
+  a_lossy_not_headroom :
+  assert property (charge_on && charge_headroom |-> lossless);
+
+  a_headroom_within_size :
+  assert property (charge_on && charge_headroom |->
+                   int'(g_headroom_now) + int'(charge_over) <= int'(g_headroom_size));
+
+  a_resv_within_min :
+  assert property (charge_on && charge_resv != '0 |->
+                   int'(q_resv_now) + int'(charge_resv) <= int'(q_min));
+
+  a_resv_first :
+  assert property (charge_on && charge_over != '0 |->
+                   int'(q_resv_now) + int'(charge_resv) >= int'(q_min));
+
+  a_shared_within_ingress_free :
+  assert property (shared_on |-> int'(charge_over) <= ingress_free);
+
+  a_shared_within_egress_free :
+  assert property (shared_on && !lossless |-> int'(charge_over) <= egress_free);
+
+  a_queue_limit :
+  assert property (shared_on && !lossless && q_alpha <= ALPHA_MAX |->
+                   (int'(q_shared_now) + int'(charge_over)) * 128 <= egress_free * (1 << q_alpha));
+
+  a_group_limit :
+  assert property (shared_on && g_alpha <= ALPHA_MAX |->
+                   (int'(g_shared_now) + int'(charge_over)) * 128 <= ingress_free * (1 << g_alpha));
+
+  // ECN marks and drops
+  a_mark_capable :
+  assert property (charge_on && ecn_mark |-> beat_ect && ecn_enable);
+
+  a_ecn_drop_lossy :
+  assert property (commit && beat_checked && ecn_drop |-> !beat_ect && !lossless && ecn_drop_enable);
+
+  a_ecn_drop_uncharged :
+  assert property (commit && beat_checked && ecn_drop |-> !charge_valid);
+
+  a_lfsr_live :
+  assert property (lfsr != '0);
 
 endmodule
