@@ -4,7 +4,6 @@ include tools/flow.mk
 include tools/synth.mk
 
 BUILD   ?= build
-comma   := ,
 SEED    ?= 1
 VENV    := $(BUILD)/venv
 PYTHON  := $(abspath $(VENV))/bin/python
@@ -19,11 +18,7 @@ UNITS     := $(notdir $(wildcard dv/unit/*))
 TOP_TESTS := $(basename $(notdir $(wildcard dv/top/test_*.py)))
 
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) dv/lint_waivers.vlt
-# Settings and signals connected ahead of the units that read them
-SLANG_AHEAD += rtl/ltm_pkg.sv rtl/ifc/ltm_cfg_if.sv rtl/ifc/ltm_pfc_if.sv rtl/ifc/ltm_thresh_if.sv \
-  rtl/ifc/ltm_sched_cfg_if.sv rtl/ifc/ltm_age_if.sv rtl/ltm_pfc_gen.sv rtl/ltm_aging.sv
-SLANG_LINT := slang --top $(TOP) -Weverything -Werror \
-  --suppress-warnings $(subst $(eval) ,$(comma),$(strip $(SLANG_AHEAD)))
+SLANG_LINT := slang --top $(TOP) -Weverything -Werror
 
 .PHONY: all check lint test elab model venv clean unit unit-reduced top-tests coverage
 all: check
