@@ -132,6 +132,10 @@ Enqueue path
 
 The ingress pipeline takes free addresses from the allocation port, writes the cells and then sends one enqueue beat per cell. Admission is a three-stage pipeline with a skid register on its input. The first stage follows the open packet and checks the beat, finds the queue from the port mask and class and the ingress group from the source port and priority. The second reads the queue's and the group's counters, with the charges of the packets ahead of it forwarded, and compares them with the thresholds. The third decides, charges the whole packet at once and records the charge, which rides with the packet's later beats.
 
+A packet's settings are read from the live register set as its first beat enters the first stage and ride with the beat, so a decision never mixes two sets and a commit needs no handshake with admission. The second stage forms the queue and group counts that the decision will see, with the charge, reversal and departures landing in the same cycle, and evaluates every limit, pool-free and headroom compare at once for both outcomes of a pool borrow and both cases of the reserved split, so only selects follow the sums. A dynamic limit is written as count x 128 <= free x 2^c, one sum and a compare. The limits use the pool use after the cycle's charge but before its departures, which keeps a multiplexer and a sum off the tightest path in the block; for one decision a limit can be lower than exact by the cells that leave in that cycle, so it can only drop a packet that an exact limit would admit. The pool-free checks, the reserved split and headroom are exact. Two counters, E and I, keep the shared use of the egress and ingress pools beside the per-queue and per-group counters.
+
+The ECN ramp position is taken from the queue count in the first stage, multiplied out in the second and compared in the decision cycle with a 16-bit LFSR, so the count that sets the probability is two cycles old. The third stage stamps the descriptor with the aging timestamp and reports each admitted packet's group to the PFC generator with its counts after the charge.
+
 A beat accepted in cycle t produces its link write, append, free or event in cycle t + 4 when nothing stalls. A pop or a discharge in cycle t shows in the counters from t + 2, and the forwarding covers the cycles between.
 
 Admitted beats go to the queue link manager. Every non-first beat writes the cell link of the previous cell, and the last beat appends the packet to its queue. Dropped beats free their cells on the internal release port without touching any counter.
@@ -245,13 +249,10 @@ The block has one clock domain, so a reset of Ludza-TM resets all of it. Every c
 Rules for later work
 --------------------
 
-These rules bind the units not built yet. They come from the design review and the second review of the plan.
+These rules bind the parts of multicast not built yet. They come from the second review of the plan. The rules for PFC (SR-1, DR-10) and the shared pools (SR-6) are now part of the interface document, and the headroom sizing of DR-13 is given under Priority flow control.
 
-* PFC. A priority group is in XOFF while its headroom occupancy is above zero, or while its shared occupancy is non-zero and at or over its shared limit. XON is sent when headroom occupancy is zero and shared occupancy is either zero or below the shared limit minus the hysteresis. An empty group therefore always gets XON, even where the limit is below the hysteresis (a limit of 31 cells with a hysteresis of 36 would otherwise never send XON).
-* Shared pools. A packet is charged to a shared pool only if its shared cells fit in the pool's free count as well as under its dynamic limit, with a negative free count taken as zero. Otherwise a lossless packet goes to headroom and a lossy one is dropped. With alpha above 1 a group's limit can exceed the free cells, and without this check a jumbo would overdraw the pool into cells that belong to headroom or queue minimums.
 * Replica ids. Replica ids of lossless multicast are accounted per lossless group like cells: a limit that asserts XOFF, and reserved ids for the round trip's packets times eight. The pool size and the partition inequality grow accordingly, so that lossless multicast is never dropped for lack of ids.
 * Multicast appends. Replicas are appended from a bounded side FIFO in spare append cycles, and queue order is append order. When the FIFO fills, lossy multicast is dropped at admission, and lossless multicast asserts XOFF early enough to leave room for the round trip. The enqueue stream is never stalled by replication, so a lossy burst cannot hold lossless packets outside admission, where no pause covers them.
-* Headroom. At 10 km a 25G source needs about 1,290 cells of headroom with 9,216-byte frames but about 3,800 with 64-byte frames, so 7:1 incast into one class cannot be covered at every length with every frame size (DR-13). The incast test programs the headroom that covers its cable delay.
 
 Model checking
 --------------
