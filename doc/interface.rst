@@ -235,7 +235,7 @@ The shared cells are checked against two pools. The egress pool has the size ``E
 * Queue check: q_shared + s <= limit(``Q_ALPHA[q]``, F_e) and s <= F_e.
 * Group check: g_shared + s <= limit(``G_ALPHA[g]``, F_i) and s <= F_i.
 
-The free count that sets a dynamic limit may still count as used the shared cells that leave in the decision's own cycle, so a limit can be lower than the exact one by those cells (at most 36 x 2 cells before the alpha scaling). The free-count checks themselves use exact counts.
+The free count that sets a dynamic limit may still count as used the shared cells that leave in the decision's own cycle, so a limit can be lower than the exact one by the alpha-scaled number of those cells. The free-count checks themselves use exact counts.
 
 A packet is lossless when its priority is set in ``LOSSLESS`` of its ingress port, and lossless packets skip the queue check.
 
