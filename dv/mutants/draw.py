@@ -18,6 +18,12 @@ UNITS = {
     "cell_pool": ["rtl/ltm_cell_pool.sv", "rtl/ltm_free_list.sv", "rtl/ltm_release_count.sv"],
     "queue_link": ["rtl/ltm_queue_link.sv", "rtl/ltm_cell_link.sv"],
     "port_calendar": ["rtl/ltm_port_calendar.sv"],
+    "scheduler": ["rtl/ltm_scheduler.sv", "rtl/ltm_sched_dwrr.sv", "rtl/ltm_sched_guar.sv", "rtl/ltm_sched_shaper.sv"],
+    "pfc_gen": ["rtl/ltm_pfc_gen.sv"],
+    "csr": ["rtl/ltm_csr.sv", "rtl/ltm_csr_events.sv", "rtl/ltm_csr_setting.sv", "rtl/ltm_csr_adm_set.sv",
+            "rtl/ltm_csr_sched_set.sv", "rtl/ltm_csr_counters.sv", "rtl/ltm_csr_wd_set.sv"],
+    "mc_replicator": ["rtl/ltm_mc_replicator.sv"],
+    "watchdog": ["rtl/ltm_watchdog.sv"],
 }
 
 # Statement shapes: the text an operator may touch and the name it drives
@@ -35,6 +41,18 @@ DATAPATH = re.compile(
     r"cell|entry|tag|data|packet|node|desc|addr|limit|queue|refill_word|spill_word|"
     r"free_count|stat_q_packets|next_count|old_count|write_count|last_count|_next$|^head$|^second$|^tail$"
 )
+
+# Value names of the units drawn second: counters, levels, lengths, indices, data and settings moved.
+# The first draw keeps its own list, so a re-draw of it gives the same rows.
+VALUES = re.compile(
+    r"queue|_port$|^port$|_len$|len_max|level|value|cost|gain|sum|room|_cap$|deficit|remaining|bucket|"
+    r"^count$|total|delta|timer|elapsed|quanta|data|desc|node|index|weight|bytes|pkts|^drop_|"
+    r"^(?:enter|leave)_limit$|^packets$|since_maint|subround|_commit$|in_flight|field_min|^kept$|base$|"
+    r"open_next|^tc$|hyst|^offset$|^result$|held_high|_pool$|^timeout$|^restore$|^age_tick$|"
+    r"^word$|^entry$|^shaper$|port_shaper|class_of|^waits|^arrival$|^scan$|scan_group$|stat_group_q$"
+)
+SECOND = ("scheduler", "pfc_gen", "csr", "mc_replicator", "watchdog")
+DATAPATH_OF = {unit: VALUES if unit in SECOND else DATAPATH for unit in UNITS}
 
 SWAP = {"==": "!=", "!=": "==", "<": "<=", "<=": "<", ">": ">=", ">=": ">", "&&": "||", "||": "&&"}
 
@@ -106,7 +124,7 @@ def source(name, revision):
                           text=True, check=True).stdout
 
 
-def faults(name, revision):
+def faults(name, revision, datapath=DATAPATH):
     """Every line of a file with the faults the operator list makes of it."""
     lines = source(name, revision).splitlines()
     reset_indent = None
@@ -149,7 +167,7 @@ def faults(name, revision):
                 else:
                     new_text = REPLACE[operator](match)
                 new_expr = expr[:match.start()] + new_text + expr[match.end():]
-            control = family == "logic" or is_condition or not DATAPATH.search(name)
+            control = family == "logic" or is_condition or not datapath.search(name)
             new = line[:begin] + new_expr + line[end:]
             found.append((operator, "control" if control else "datapath", new))
         if found:
@@ -192,12 +210,16 @@ def read_table(path):
     return header, rows
 
 
+def write_rows(stream, header, rows):
+    stream.writelines(line + "\n" for line in header)
+    writer = csv.DictWriter(stream, COLUMNS, delimiter="\t", lineterminator="\n")
+    writer.writeheader()
+    writer.writerows(rows)
+
+
 def write_table(path, header, rows):
     with path.open("w", newline="") as stream:
-        stream.writelines(line + "\n" for line in header)
-        writer = csv.DictWriter(stream, COLUMNS, delimiter="\t", lineterminator="\n")
-        writer.writeheader()
-        writer.writerows(rows)
+        write_rows(stream, header, rows)
 
 
 def next_number(header, rows):
@@ -224,7 +246,7 @@ def draw(args, header, rows):
             for kind, wanted in (("control", control[unit]), ("datapath", shares[unit] - control[unit])):
                 candidates = {}
                 for name in UNITS[unit]:
-                    for line_number, line, found in faults(name, args.rev):
+                    for line_number, line, found in faults(name, args.rev, DATAPATH_OF[unit]):
                         picks = [fault for fault in found if fault[1] == kind]
                         if picks and (name, line) not in taken:
                             candidates[f"{name}:{line_number}"] = (name, line_number, line, picks[0])
@@ -282,7 +304,7 @@ def main():
     if args.candidates:
         for unit in args.units or UNITS:
             for name in UNITS[unit]:
-                for number, line, found in faults(name, args.rev):
+                for number, line, found in faults(name, args.rev, DATAPATH_OF[unit]):
                     for operator, kind, new in found:
                         print(f"{name}:{number}\t{kind}\t{operator}\t{line.strip()}\t->\t{new.strip()}")
         return 0
@@ -314,8 +336,7 @@ def main():
     note = [f"# draw {added[0]['id']}-{added[-1]['id']}: {command}",
             f"#   control+datapath rows per unit: {split}"]
     if args.dry_run:
-        print("\n".join(note))
-        write_table(Path("/dev/stdout"), [], added)
+        write_rows(sys.stdout, note, added)
         return 0
     write_table(args.table, header + note, rows + added)
     print(f"draw.py: {len(added)} rows added to {args.table}")
