@@ -31,8 +31,12 @@ def collect(results, check):
         found = False
         for case in cases:
             found = True
+            name = f"{check}.{case.get('name')}"
+            if case.find("skipped") is not None:
+                yield name, None
+                continue
             bad = case.find("failure") is not None or case.find("error") is not None
-            yield f"{check}.{case.get('name')}", not bad
+            yield name, not bad
         if not found:
             yield check, False
     else:
@@ -42,10 +46,13 @@ def collect(results, check):
 def main():
     results = Path(sys.argv[1])
     known = known_failures(sys.argv[2])
-    passed = failed = expected = 0
+    passed = failed = expected = skipped = 0
     for check in sys.argv[3:]:
         for name, ok in collect(results, check):
-            if ok:
+            if ok is None:
+                skipped += 1
+                print(f"SKIPPED {name}")
+            elif ok:
                 passed += 1
                 if name in known:
                     print(f"PASS (listed as known issue) {name}")
@@ -58,6 +65,8 @@ def main():
     if expected:
         print(f"{expected} known failures, listed in the known-issues list")
     line = f"{passed} passed, {failed} failed"
+    if skipped:
+        line += f", {skipped} skipped"
     print(line)
     (results / "summary.txt").write_text(line + "\n")
     return 1 if failed else 0

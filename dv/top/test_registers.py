@@ -4,12 +4,34 @@ from cocotb.triggers import FallingEdge
 
 from ltm_env import regs
 from ltm_env.env import LtmEnv
+from ltm_env.model import ShadowRegisters
 from ltm_env.params import MAX_QUANTUM, MIN_QUANTUM, Mode
 from ltm_env.scoreboard import ScoreboardError
+from ltm_env.thresholds import Admission
 
-UNMAPPED = [0x0001, 0x0002, 0x001C, 0x0028, 0x002C, 0x0038, 0x00FC, 0x0130, 0x01FC, 0x0220,
-            0x02FC, 0x0300, 0x03FC, 0x0500, 0x07FC, 0x0800, 0x0C00, 0x0FFC, 0x100C, 0x13FC,
-            0x140C, 0x17FC, 0x1800, 0x2000, 0x2FFC, 0x3000, 0x3FFC, 0x4000, 0x8000, 0xFFFC]
+UNMAPPED = [0x0001, 0x0002, 0x001C, 0x0028, 0x002C, 0x0038, 0x00FC, 0x0144, 0x01FC, 0x0220,
+            0x02FC, 0x0340, 0x03FC, 0x0540, 0x05FC, 0x0704, 0x071C, 0x0740, 0x07FC, 0x0C68,
+            0x0C6C, 0x0FFC, 0x100C, 0x13FC, 0x140C, 0x17FC, 0x1810, 0x1FFC, 0x2014, 0x20FC,
+            0x2B00, 0x2FFC, 0x3038, 0x303C, 0x3FFC, 0x4000, 0x8000, 0xFFFC, 0x2002, 0x0C61, 0x3002]
+
+# Shadowed registers at their bounds: (address, value); the register rules decide the outcome
+SHADOW_BOUNDS = [
+    (regs.EGRESS_POOL, 0), (regs.INGRESS_POOL, 1), (regs.q_min(5), 0x10000),
+    (regs.q_alpha(7), 10), (regs.q_alpha(7), 11), (regs.q_alpha(7), 14), (regs.q_alpha(7), 15),
+    (regs.q_alpha(7), 0x10F), (regs.g_alpha(63), 0), (regs.g_alpha(63), 16), (regs.g_xon_hyst(40), 36),
+    (regs.ecn_pmax(9), 65535), (regs.ecn_pmax(9), 65536), (regs.ecn_slope(62), 65536),
+    (regs.ecn_slope(62), 1), (regs.ecn_ctrl(3), 0xFF), (regs.lossless(6), 0x0F), (regs.lossless(6), 0x1F),
+    (regs.lossless(6), 0xF0), (regs.lossless(6), 0xFF), (regs.lossless(6), 0x3F03),
+    (regs.pfc_quanta(1), 65535), (regs.pfc_quanta(1), 65536), (regs.pfc_quanta(1), 0),
+    (regs.pfc_refresh(2), 0), (regs.pfc_refresh(2), 1), (regs.pfc_refresh(2), (1 << 24) - 1),
+    (regs.pfc_refresh(2), 1 << 24), (regs.strict_classes(4), 0x1A5), (regs.guar_period(7), 0),
+    (regs.guar_period(7), (1 << 24) - 1), (regs.guar_bytes(63), 1 << 24), (regs.guar_bytes(63), 18_432),
+    (regs.AGE_TICK, 63), (regs.AGE_TICK, 64), (regs.AGE_TICK, 65535), (regs.AGE_TICK, 65536),
+    (regs.age_limit(7), 32767), (regs.age_limit(7), 32768), (regs.p_shape_rate(3), (1 << 24) - 1),
+    (regs.p_shape_rate(3), 1 << 24), (regs.p_shape_burst(3), 0), (regs.p_shape_burst(3), (1 << 20) - 1),
+    (regs.p_shape_burst(3), 1 << 20), (regs.q_shape_rate(60), 4_266_667), (regs.q_shape_burst(60), 1),
+    (regs.WD_TIMEOUT, (1 << 24) - 1), (regs.WD_TIMEOUT, 1 << 24), (regs.WD_RESTORE, 0), (regs.WD_RESTORE, 1 << 24),
+]
 
 
 def expect(problems, what, seen, expected):
@@ -36,7 +58,7 @@ async def reset_values_during_and_after_sweep(dut):
         problems.append("init_done already high a few cycles after reset")
 
     await env.wait_init()
-    for reg in regs.register_list():
+    for reg in regs.register_list(env.num_cells):
         if reg.reset is None or reg.access == "WO":
             continue
         data, error = await env.apb.read(reg.addr)
@@ -83,7 +105,12 @@ async def access_rules(dut):
     for addr, name in [(regs.PORT_DRAINED, "PORT_DRAINED"), (regs.STATUS, "STATUS"),
                        (regs.FREE_CELLS, "FREE_CELLS"), (regs.FLUSH_DONE_LO, "FLUSH_DONE_LO"),
                        (regs.counter(0), "CNT_ADMIT"), (regs.queue_stats(5)[2], "Q_SHARED_CELLS5"),
-                       (regs.group_stats(9)[0], "G_RESV_CELLS9")]:
+                       (regs.group_stats(9)[0], "G_RESV_CELLS9"), (regs.EGRESS_USED, "EGRESS_USED"),
+                       (regs.INGRESS_USED, "INGRESS_USED"), (regs.PFC_XOFF_LO, "PFC_XOFF_LO"),
+                       (regs.PFC_XOFF_HI, "PFC_XOFF_HI"), (regs.counter(regs.CNT_LOSSLESS_DROP), "CNT_LOSSLESS_DROP"),
+                       (regs.counter(regs.CNT_AGED), "CNT_AGED"), (regs.counter(regs.CNT_WD_DROP), "CNT_WD_DROP"),
+                       (regs.WD_STATUS_LO, "WD_STATUS_LO"), (regs.queue_counter(7, 3)[0], "Q_DROP_BYTES7_LO"),
+                       (regs.queue_counter(63, 6)[1], "Q_DROP_OTHER63_HI")]:
         await write_check(addr, 0x1, True, name=name)
 
     # Byte strobes other than all four are refused
@@ -108,8 +135,28 @@ async def access_rules(dut):
     await write_check(regs.DWRR_QUANTUM, MAX_QUANTUM + 1, True, name="DWRR_QUANTUM")
     await write_check(regs.DWRR_QUANTUM, MAX_QUANTUM, False, MAX_QUANTUM, name="DWRR_QUANTUM")
     await write_check(regs.DWRR_QUANTUM, MIN_QUANTUM, False, MIN_QUANTUM, name="DWRR_QUANTUM")
-    await write_check(regs.INT_ENABLE, 0xFFFFF800 | 0x155, False, 0x155, name="INT_ENABLE")
+    await write_check(regs.INT_ENABLE, 0xFFFFE000 | 0x1955, False, 0x1955, name="INT_ENABLE")
     await write_check(regs.INT_ENABLE, 0, False, 0, name="INT_ENABLE")
+
+    # Shadowed registers: range rules, and reads return the shadow copy
+    shadow = ShadowRegisters(env.num_cells)
+    await write_check(regs.EGRESS_POOL, env.num_cells + 1, True, name="EGRESS_POOL")
+    await write_check(regs.EGRESS_POOL, env.num_cells, False, env.num_cells, name="EGRESS_POOL")
+    await write_check(regs.g_headroom(0), env.num_cells + 1, True, name="G_HEADROOM0")
+    await write_check(regs.ecn_kmax(33), env.num_cells, False, env.num_cells, name="ECN_KMAX33")
+    for addr, value in SHADOW_BOUNDS:
+        stored = shadow.stored(addr, value)
+        await write_check(addr, value, stored is None, stored)
+    error = await apb.write(regs.g_alpha(1), 3, strb=0b0111)
+    if not error:
+        problems.append("G_ALPHA1 write with pstrb 0111 without pslverr")
+    expect(problems, "G_ALPHA1 after a partial write", await apb.read_ok(regs.g_alpha(1)), 15)
+    for value in (0, 2):
+        if await apb.write(regs.COMMIT, value):
+            problems.append(f"COMMIT <= {value} answered with pslverr")
+    data, error = await apb.read(regs.COMMIT)
+    if error or data:
+        problems.append(f"COMMIT read gave 0x{data:x} pslverr {error}, expected 0 without error")
 
     # Flush command: range, write-only reads as zero, an empty queue flush completes
     if await apb.write(regs.QUEUE_FLUSH, 64) == 0:
@@ -137,6 +184,7 @@ async def pulses_before_init_are_counted(dut):
     """Releases and credits in the sweep, from the first cycle after reset, are ignored and
     counted (DR-8), and a credit with nothing outstanding sets CREDIT_OVER."""
     env = LtmEnv(dut, seed=13)
+    Admission(env)
     await env.start()
     await env.reset(first_cycle=lambda: env.egress.force(credit_mask=0xFF, release=(5, 0x7FF)))
     rng = env.rng

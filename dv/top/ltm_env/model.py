@@ -7,13 +7,23 @@ dependency, so it can be exercised on its own.
 from collections import Counter, deque
 from dataclasses import dataclass, field
 
-from .params import (MAX_PKT_BYTES, NUM_GROUPS, NUM_PORTS, NUM_QUEUES,
+from . import regs
+from .params import (MAX_PKT_BYTES, NUM_GROUPS, NUM_PORTS, NUM_PRIS, NUM_QUEUES,
                      RESET_CREDIT_DEPTH, MIN_QUANTUM, Event, Mode, Tag,
                      cells_of_len, group_of, ports_of_mode, queue_of)
 
 
 class ModelError(AssertionError):
     pass
+
+
+# Admission outcomes that have no entry in Event (event counters 12 to 14)
+LOSSLESS_DROP = "LOSSLESS_DROP"
+ECN_MARK = "ECN_MARK"
+ECN_DROP = "ECN_DROP"
+
+# Probability units of the ECN ramp, and the value that always marks
+ECN_ONE = 65536
 
 
 # Status bits of INT_STATUS
@@ -29,6 +39,8 @@ STATUS_BIT = {
     "CREDIT_OVER": 8,
     "REL_EARLY": 9,
     "CREDIT_EARLY": 10,
+    "LOSSLESS_DROP": 11,
+    "STORM": 12,
 }
 
 
@@ -39,12 +51,118 @@ class Config:
     credit_depth: list = field(default_factory=lambda: [RESET_CREDIT_DEPTH] * NUM_PORTS)
     weight: list = field(default_factory=lambda: [1] * NUM_QUEUES)
     quantum: int = MIN_QUANTUM
-    # Admission thresholds are not built yet; zero keeps every cell shared
+    # Live admission and PFC settings, as after reset; the pools are sized by the model
+    egress_pool: int = None
+    ingress_pool: int = None
     queue_min: list = field(default_factory=lambda: [0] * NUM_QUEUES)
+    queue_alpha: list = field(default_factory=lambda: [regs.ALPHA_NO_LIMIT] * NUM_QUEUES)
+    group_alpha: list = field(default_factory=lambda: [regs.ALPHA_NO_LIMIT] * NUM_GROUPS)
     headroom: list = field(default_factory=lambda: [0] * NUM_GROUPS)
+    xon_hyst: list = field(default_factory=lambda: [0] * NUM_GROUPS)
+    ecn_kmin: list = field(default_factory=lambda: [0] * NUM_QUEUES)
+    ecn_kmax: list = field(default_factory=lambda: [0] * NUM_QUEUES)
+    ecn_pmax: list = field(default_factory=lambda: [0] * NUM_QUEUES)
+    ecn_slope: list = field(default_factory=lambda: [0] * NUM_QUEUES)
+    ecn_ctrl: list = field(default_factory=lambda: [0] * NUM_QUEUES)
+    lossless: list = field(default_factory=lambda: [0] * NUM_PORTS)
+    pfc_quanta: list = field(default_factory=lambda: [regs.RESET_PFC_QUANTA] * NUM_PORTS)
+    pfc_refresh: list = field(default_factory=lambda: [regs.RESET_PFC_REFRESH] * NUM_PORTS)
 
     def port_up(self, port):
         return bool((self.port_enable >> port) & 1) and port < ports_of_mode(self.mode)
+
+    def is_lossless(self, src_port, pri):
+        return bool((self.lossless[src_port] >> pri) & 1)
+
+
+def alpha_limit(code, free):
+    """Dynamic shared limit of an alpha code over a pool's free count, None for no limit."""
+    if code == regs.ALPHA_NO_LIMIT:
+        return None
+    return (free << code) >> 7
+
+
+def ecn_probability(occupancy, kmin, kmax, pmax, slope):
+    """Marking probability in 1/65536 for a queue count seen by a decision."""
+    if occupancy < kmin:
+        return 0
+    if occupancy < kmax:
+        return min((occupancy - kmin) * slope, pmax)
+    return ECN_ONE
+
+
+# Shadowed registers of the admission and PFC settings: Config field and index of each
+def _shadow_fields():
+    fields = {regs.EGRESS_POOL: ("egress_pool", None), regs.INGRESS_POOL: ("ingress_pool", None)}
+    for queue in range(NUM_QUEUES):
+        fields[regs.q_min(queue)] = ("queue_min", queue)
+        fields[regs.q_alpha(queue)] = ("queue_alpha", queue)
+        fields[regs.ecn_kmin(queue)] = ("ecn_kmin", queue)
+        fields[regs.ecn_kmax(queue)] = ("ecn_kmax", queue)
+        fields[regs.ecn_pmax(queue)] = ("ecn_pmax", queue)
+        fields[regs.ecn_slope(queue)] = ("ecn_slope", queue)
+        fields[regs.ecn_ctrl(queue)] = ("ecn_ctrl", queue)
+    for group in range(NUM_GROUPS):
+        fields[regs.g_alpha(group)] = ("group_alpha", group)
+        fields[regs.g_headroom(group)] = ("headroom", group)
+        fields[regs.g_xon_hyst(group)] = ("xon_hyst", group)
+    for port in range(NUM_PORTS):
+        fields[regs.lossless(port)] = ("lossless", port)
+        fields[regs.pfc_quanta(port)] = ("pfc_quanta", port)
+        fields[regs.pfc_refresh(port)] = ("pfc_refresh", port)
+    return fields
+
+
+SHADOW_FIELDS = _shadow_fields()
+ALPHA_ADDRS = ({regs.q_alpha(queue) for queue in range(NUM_QUEUES)}
+               | {regs.g_alpha(group) for group in range(NUM_GROUPS)})
+MASK_WIDTH = {}
+for _port in range(NUM_PORTS):
+    MASK_WIDTH[regs.lossless(_port)] = 8
+    MASK_WIDTH[regs.strict_classes(_port)] = 8
+for _queue in range(NUM_QUEUES):
+    MASK_WIDTH[regs.ecn_ctrl(_queue)] = 2
+LOW_BOUND = {regs.AGE_TICK: 64}
+for _port in range(NUM_PORTS):
+    LOW_BOUND[regs.pfc_refresh(_port)] = 1
+    LOW_BOUND[regs.guar_period(_port)] = 1
+    LOW_BOUND[regs.p_shape_burst(_port)] = 1
+for _queue in range(NUM_QUEUES):
+    LOW_BOUND[regs.q_shape_burst(_queue)] = 1
+
+
+class ShadowRegisters:
+    """Shadow and live copies of every shadowed register, by address, with the write rules."""
+
+    def __init__(self, num_cells):
+        self.registers = {reg.addr: reg for reg in regs.register_list(num_cells) if reg.shadowed}
+        self.shadow = {addr: reg.reset for addr, reg in self.registers.items()}
+        self.live = dict(self.shadow)
+
+    def stored(self, addr, value):
+        """Value a write leaves in the shadow copy, or None when the write is refused."""
+        if addr in MASK_WIDTH:
+            value &= (1 << MASK_WIDTH[addr]) - 1
+            if addr in SHADOW_FIELDS and SHADOW_FIELDS[addr][0] == "lossless":
+                if bin(value).count("1") > regs.MAX_LOSSLESS_BITS:
+                    return None
+            return value
+        if addr in ALPHA_ADDRS:
+            return value if value <= regs.ALPHA_MAX_CODE or value == regs.ALPHA_NO_LIMIT else None
+        register = self.registers[addr]
+        if value < LOW_BOUND.get(addr, 0) or value > register.high:
+            return None
+        return value
+
+    def write(self, addr, value):
+        value = self.stored(addr, value)
+        if value is None:
+            return False
+        self.shadow[addr] = value
+        return True
+
+    def commit(self):
+        self.live = dict(self.shadow)
 
 
 @dataclass
@@ -81,6 +199,13 @@ class Packet:
     emitted: int = 0
     serial: int = None
     flushed: bool = False
+    lossless: bool = False
+    # Outcomes still to be seen at the ports: a mark as (kind, probability), and the
+    # drop (ECN or lossless) that the decision may have made instead of the admission
+    ecn_pending: tuple = None
+    pending_drop: str = None
+    # ECN probability seen by the decision, in 1/65536
+    probability: int = 0
 
     @property
     def ncells(self):
@@ -107,6 +232,22 @@ class Packet:
 
 
 @dataclass
+class Verdict:
+    """Outcome of the threshold and ECN checks of one packet."""
+    decision: object
+    resv: int = 0
+    shared: int = 0
+    headroom: bool = False
+    lossless: bool = False
+    occupancy: int = 0
+    probability: int = 0
+    ecn: str = None
+    # A drop the block may have made instead, for decisions too close to call
+    maybe_drop: str = None
+    ecn_near: bool = False
+
+
+@dataclass
 class OpenPacket:
     decision: Event
     expected: int
@@ -123,6 +264,12 @@ class Occupancy:
         self.group_resv = [0] * NUM_GROUPS
         self.group_shared = [0] * NUM_GROUPS
         self.group_headroom = [0] * NUM_GROUPS
+
+    def egress_used(self):
+        return sum(self.queue_shared)
+
+    def ingress_used(self):
+        return sum(self.group_shared)
 
     def queue_depart(self, queue, cells):
         """Shared first, then reserved."""
@@ -150,11 +297,23 @@ class RefModel:
         self.num_cells = num_cells
         self.config = Config()
         self.next_pid = 0
+        # Optional callable (kind, probability, packet) giving the ECN outcome when the
+        # probability is neither 0 nor certain; None leaves it to be resolved from the ports
+        self.ecn_outcome = None
+        # Groups whose headroom decisions within this many cells of the limit are left to
+        # the ports, for traffic where departures land a few cycles apart from the model
+        self.lenient = {}
+        # Likewise ECN outcomes of counts within this many cells of a ramp edge
+        self.ecn_margin = None
         self.reset()
 
     def reset(self):
         """State after a reset of the block; register values return to reset."""
-        self.config = Config()
+        self.config = Config(egress_pool=self.num_cells, ingress_pool=self.num_cells)
+        self.shadow = ShadowRegisters(self.num_cells)
+        self.verdict = None
+        self.xoff = [{False} for _ in range(NUM_GROUPS)]
+        self.peak_headroom = [0] * NUM_GROUPS
         self.owner = {}
         self.pending = [deque() for _ in range(NUM_QUEUES)]
         self.in_progress = [None] * NUM_PORTS
@@ -166,6 +325,7 @@ class RefModel:
         self.credit_early = 0
         self.packets = {}
         self.delivered_bytes = [0] * NUM_QUEUES
+        self.aged = 0
 
     # Event bookkeeping
 
@@ -205,8 +365,13 @@ class RefModel:
             raise ModelError(f"allocated cell {cell} is out of range")
         holder = self.owner.get(cell)
         if isinstance(holder, tuple) and holder[1] in self.packets:
-            # A cell of a flushed packet handed out again shows the block has freed that packet
-            self._freed_early(self.packets[holder[1]])
+            packet = self.packets[holder[1]]
+            # A cell handed out again shows the block has freed its packet: a flushed one,
+            # or one whose decision the model left open and the block dropped
+            if packet.pending_drop is not None:
+                self.resolve_drop(packet, True)
+            else:
+                self._freed_early(packet)
         if cell in self.owner:
             raise ModelError(f"allocated cell {cell} is still held by {self.owner[cell]}")
         self.owner[cell] = "ingress"
@@ -230,13 +395,215 @@ class RefModel:
             return Event.PORT_DOWN
         if beat.discard:
             return Event.DISCARD
-        if self.threshold_drop(beat):
-            return Event.THRESHOLD
-        return Event.ADMIT
+        self.verdict = self.admission(beat, queue_of(port, beat.tc))
+        return self.verdict.decision
 
-    def threshold_drop(self, beat):
-        """Admission thresholds are not built yet."""
-        return False
+    # Admission thresholds and ECN
+
+    def pool_free(self):
+        """Free counts of the egress and the ingress shared pool, never below zero."""
+        config = self.config
+        return (max(0, config.egress_pool - self.occ.egress_used()),
+                max(0, config.ingress_pool - self.occ.ingress_used()))
+
+    def group_limit(self, group, ingress_free=None):
+        if ingress_free is None:
+            ingress_free = self.pool_free()[1]
+        return alpha_limit(self.config.group_alpha[group], ingress_free)
+
+    def admission(self, beat, queue):
+        """Split, pool checks, headroom and the ECN ramp of a packet reaching them."""
+        config = self.config
+        occ = self.occ
+        group = group_of(beat.src_port, beat.pri)
+        cells = cells_of_len(beat.length)
+        resv = min(cells, max(0, config.queue_min[queue] - occ.queue_resv[queue]))
+        shared = cells - resv
+        lossless = config.is_lossless(beat.src_port, beat.pri)
+        verdict = Verdict(decision=Event.ADMIT, resv=resv, shared=shared, lossless=lossless)
+
+        if shared:
+            egress_free, ingress_free = self.pool_free()
+            queue_limit = alpha_limit(config.queue_alpha[queue], egress_free)
+            queue_ok = ((queue_limit is None or occ.queue_shared[queue] + shared <= queue_limit)
+                        and shared <= egress_free)
+            group_limit = alpha_limit(config.group_alpha[group], ingress_free)
+            group_ok = ((group_limit is None or occ.group_shared[group] + shared <= group_limit)
+                        and shared <= ingress_free)
+            if not lossless and not (queue_ok and group_ok):
+                verdict.decision = Event.THRESHOLD
+                return verdict
+            margin = self.lenient.get(group) if lossless else None
+            if margin is not None:
+                # Close calls either way: the group check and the headroom room
+                close_group = (group_ok and ((group_limit is not None
+                                              and occ.group_shared[group] + shared > group_limit - margin)
+                                             or shared > ingress_free - margin))
+                need = occ.group_headroom[group] + shared
+                if need > config.headroom[group] + margin:
+                    close_room = False
+                else:
+                    close_room = need > config.headroom[group] - margin
+                if not group_ok and need > config.headroom[group] + margin:
+                    verdict.decision = LOSSLESS_DROP
+                    return verdict
+                if (close_group or not group_ok) and close_room:
+                    verdict.maybe_drop = LOSSLESS_DROP
+            if lossless and not group_ok:
+                if verdict.maybe_drop is None and occ.group_headroom[group] + shared > config.headroom[group]:
+                    verdict.decision = LOSSLESS_DROP
+                    return verdict
+                verdict.headroom = True
+
+        # ECN ramp on the queue count without the packet
+        verdict.occupancy = occ.queue_resv[queue] + occ.queue_shared[queue]
+        verdict.probability = ecn_probability(verdict.occupancy, config.ecn_kmin[queue],
+                                              config.ecn_kmax[queue], config.ecn_pmax[queue],
+                                              config.ecn_slope[queue])
+        ctrl = config.ecn_ctrl[queue]
+        if self.ecn_margin is not None:
+            verdict.ecn_near = (abs(verdict.occupancy - config.ecn_kmin[queue]) <= self.ecn_margin
+                                or abs(verdict.occupancy - config.ecn_kmax[queue]) <= self.ecn_margin)
+        if beat.ect and ctrl & regs.ECN_CTRL_ENABLE:
+            verdict.ecn = ECN_MARK
+        elif not beat.ect and not lossless and ctrl & regs.ECN_CTRL_DROP:
+            verdict.ecn = ECN_DROP
+            outcome = self._ecn_certain(ECN_DROP, verdict.probability, None, verdict.ecn_near)
+            if outcome:
+                verdict.decision = ECN_DROP
+            elif outcome is None:
+                verdict.maybe_drop = ECN_DROP
+        return verdict
+
+    def _ecn_certain(self, kind, probability, packet, near=False):
+        """True or False when the outcome is known, None when a draw decides it or the
+        count is too close to a ramp edge to call."""
+        if near:
+            return None
+        # A draw is 1 to 65535 and marks when below the probability
+        if probability <= 1:
+            return False
+        if probability >= ECN_ONE:
+            return True
+        if self.ecn_outcome is not None:
+            return self.ecn_outcome(kind, probability, packet)
+        return None
+
+    def resolve_mark(self, packet, marked):
+        """Outcome of a pending mark, as seen on egr_ce."""
+        packet.ecn_pending = None
+        packet.ce = int(marked)
+        if marked:
+            self._event(ECN_MARK)
+
+    def resolve_drop(self, packet, dropped):
+        """Outcome of a decision that may have dropped the packet, as seen at the ports."""
+        kind = packet.pending_drop
+        packet.pending_drop = None
+        if not dropped:
+            return
+        # The drop was never admitted: take back the charge and free its cells
+        self.events[Event.ADMIT] -= 1
+        self._event(kind)
+        if packet.ecn_pending is not None:
+            packet.ecn_pending = None
+        if not packet.popped:
+            self.occ.queue_depart(packet.queue, packet.ncells)
+        self.occ.group_depart(packet.group, packet.group_resv, packet.ncells)
+        if self.open is not None and self.open.packet is packet:
+            # Still arriving: its later beats are freed like those of any dropped packet
+            self.open.decision = kind
+            self.open.packet = None
+        else:
+            self.pending[packet.queue].remove(packet)
+        for cell in packet.cells:
+            self._take(cell, ("packet", packet.pid), None)
+        del self.packets[packet.pid]
+        self._xoff_changed()
+
+    def unresolved(self):
+        return [packet for packet in self.packets.values()
+                if packet.ecn_pending is not None or packet.pending_drop is not None]
+
+    # XOFF state of the priority groups
+
+    def xoff_rule(self, group, limit):
+        """True for XOFF, False for XON, None where the state is kept."""
+        headroom = self.occ.group_headroom[group]
+        shared = self.occ.group_shared[group]
+        if headroom > 0 or (shared > 0 and limit is not None and shared >= limit):
+            return True
+        if headroom == 0 and (shared == 0 or limit is None
+                              or shared + self.config.xon_hyst[group] < limit):
+            return False
+        return None
+
+    def _xoff_changed(self, skip=None):
+        """Counts or settings moved without an evaluation: the scan may or may not have
+        seen the new rule yet, so a forced state is added to the possible ones."""
+        ingress_free = self.pool_free()[1]
+        occ = self.occ
+        for group in range(NUM_GROUPS):
+            if group == skip:
+                continue
+            # An empty group is forced to XON, which it usually has already
+            if not occ.group_shared[group] and not occ.group_headroom[group]:
+                if False not in self.xoff[group]:
+                    self.xoff[group] = self.xoff[group] | {False}
+                continue
+            forced = self.xoff_rule(group, self.group_limit(group, ingress_free))
+            if forced is not None and forced not in self.xoff[group]:
+                self.xoff[group] = self.xoff[group] | {forced}
+
+    def _xoff_admitted(self, group, ingress_free_before):
+        """Evaluation in the decision cycle. The limit may be taken before or after the
+        packet's own shared charge, so both are allowed."""
+        outcomes = set()
+        for free in (ingress_free_before, self.pool_free()[1]):
+            forced = self.xoff_rule(group, self.group_limit(group, free))
+            outcomes |= self.xoff[group] if forced is None else {forced}
+        self.xoff[group] = outcomes
+        self._xoff_changed(skip=group)
+
+    def settle_xoff(self):
+        """After the scan has visited every group with no change (72 cycles), a forced
+        state is certain."""
+        ingress_free = self.pool_free()[1]
+        for group in range(NUM_GROUPS):
+            forced = self.xoff_rule(group, self.group_limit(group, ingress_free))
+            if forced is not None:
+                self.xoff[group] = {forced}
+
+    def expected_pfc_xoff(self):
+        """(bits that must be set, bits that may be set) of pfc_xoff."""
+        must = 0
+        may = 0
+        for group in range(NUM_GROUPS):
+            port, pri = divmod(group, NUM_PRIS)
+            if not self.config.is_lossless(port, pri):
+                continue
+            if True in self.xoff[group]:
+                may |= 1 << group
+                if False not in self.xoff[group]:
+                    must |= 1 << group
+        return must, may
+
+    # Shadow registers and commit
+
+    def register_write(self, addr, value):
+        """A write to a shadowed register; returns False when it is refused."""
+        return self.shadow.write(addr, value)
+
+    def commit(self):
+        self.shadow.commit()
+        config = self.config
+        for addr, (name, index) in SHADOW_FIELDS.items():
+            value = self.shadow.live[addr]
+            if index is None:
+                setattr(config, name, value)
+            else:
+                getattr(config, name)[index] = value
+        self._xoff_changed()
 
     def on_beat(self, beat, serial=None):
         """One accepted enqueue beat; returns the events it caused, in order."""
@@ -291,23 +658,44 @@ class RefModel:
                         length=beat.length, ect=beat.ect)
         self.next_pid += 1
         self.packets[packet.pid] = packet
-        self._charge(packet)
+        verdict = self.verdict
+        packet.lossless = verdict.lossless
+        ingress_free = self.pool_free()[1]
+        self._charge(packet, verdict)
+        self._xoff_admitted(packet.group, ingress_free)
+        packet.pending_drop = verdict.maybe_drop
+        packet.probability = verdict.probability
+        if verdict.ecn == ECN_MARK:
+            outcome = self._ecn_certain(verdict.ecn, verdict.probability, packet, verdict.ecn_near)
+            if outcome is None:
+                packet.ecn_pending = (verdict.ecn, verdict.probability)
+                packet.ce = None
+            else:
+                packet.ce = int(outcome)
+                if outcome:
+                    self._event(ECN_MARK)
         return packet
 
-    def _charge(self, packet):
-        """Whole packet at its decision: reserved up to the queue minimum, the rest shared."""
+    def _charge(self, packet, verdict):
+        """Whole packet at its decision: reserved up to the queue minimum, the rest shared
+        or, for a lossless packet that failed its group check, headroom."""
         occ = self.occ
-        cells = packet.ncells
-        room = max(0, self.config.queue_min[packet.queue] - occ.queue_resv[packet.queue])
-        resv = min(cells, room)
+        resv = verdict.resv
+        shared = verdict.shared
         packet.queue_resv = resv
-        packet.queue_shared = cells - resv
+        packet.queue_shared = shared
         packet.group_resv = resv
-        packet.group_shared = cells - resv
         occ.queue_resv[packet.queue] += resv
-        occ.queue_shared[packet.queue] += cells - resv
+        occ.queue_shared[packet.queue] += shared
         occ.group_resv[packet.group] += resv
-        occ.group_shared[packet.group] += cells - resv
+        if verdict.headroom:
+            packet.group_headroom = shared
+            occ.group_headroom[packet.group] += shared
+            self.peak_headroom[packet.group] = max(self.peak_headroom[packet.group],
+                                                   occ.group_headroom[packet.group])
+        else:
+            packet.group_shared = shared
+            occ.group_shared[packet.group] += shared
 
     def _fail(self, open_packet):
         """Reverse the whole charge by cell total and free the cells uncharged (DR-6)."""
@@ -317,6 +705,7 @@ class RefModel:
         for cell in packet.cells:
             self._take(cell, ("packet", packet.pid), None)
         del self.packets[packet.pid]
+        self._xoff_changed()
 
     # Dequeue
 
@@ -375,6 +764,7 @@ class RefModel:
             tag = Tag.unpack(tag)
         group = group_of(tag.src_port, tag.pri)
         self.occ.group_depart(group, tag.resv, 1)
+        self._xoff_changed()
 
     # Queue flush and port down
 
@@ -427,6 +817,7 @@ class RefModel:
             self._take(packet.cells[index], ("packet", packet.pid), None)
             self.occ.group_depart(packet.group, packet.tag(index).resv, 1)
         del self.packets[packet.pid]
+        self._xoff_changed()
         return packet.ncells - first
 
     # Expected observations
@@ -461,4 +852,5 @@ class RefModel:
                 self.occ.group_headroom[group])
 
     def event_counts(self):
-        return [self.events[event] for event in Event] + [self.rel_early, self.credit_early]
+        return ([self.events[event] for event in Event] + [self.rel_early, self.credit_early]
+                + [self.events[LOSSLESS_DROP], self.events[ECN_MARK], self.events[ECN_DROP], self.aged])
