@@ -19,7 +19,7 @@ First review
      - A lossless group alternates between a queue under its minimum, which drains, and a paused queue. Releases of the reserved cells came off the group's shared count, so shared stayed near zero while the paused queue grew, XOFF never fired and the buffer ran dry.
      - high
      - The descriptor records the cells charged as reserved, the dequeue engine tags exactly those cells, and a tagged release comes off reserved. Multicast ingress charges are always shared.
-     - Tagging and the departure rule are built. Reserved charging needs the thresholds, not built yet, so no test sets ``resv`` yet.
+     - ``top.test_thresholds`` (DR-1 case)
    * - DR-2
      - A multicast release reaching its count, a unicast release and a dropped beat free three cells in one cycle into a free list that takes two. A pointer is lost.
      - high
@@ -29,7 +29,7 @@ First review
      - In 2x100G the scheduler picks an aged head. Before the pop lands, the maintenance popper also sees the aged head and pops, removing the next, good packet.
      - high
      - Aging acts only on a queue with no pops in flight.
-     - Aging is not built yet. The in-flight state it will use is built.
+     - ``top.test_aging`` (DR-3 sweep in 2x100G), ``unit.scheduler``
    * - DR-4
      - Maintenance took one slot in four and walked flushed jumbos in the port's own emission slots, so a line-rate class on the same port fell to about 10% during a flush.
      - medium
@@ -39,7 +39,7 @@ First review
      - A multicast packet to eight ports with one replica admitted needs eight counter updates in one cycle, more than the counter RAM's one read-modify-write.
      - medium
      - Per-queue delta registers folded into the counter RAM round robin.
-     - The per-queue counters are not built yet.
+     - ``unit.csr`` (eight queues in one cycle on the event pins). The top-level case needs multicast admission, not built yet.
    * - DR-6
      - A 36-cell packet is charged, then ends after two beats. Only two cells were uncharged, so counters drift up by 34 cells per error.
      - high
@@ -64,12 +64,12 @@ First review
      - A jumbo that crosses the shared limit goes to headroom while shared stays below the limit, so XOFF never fires. A lossy group draining raises the limit and sends XON while lossless headroom is still full.
      - high
      - XOFF holds while headroom is above zero or shared is at or over the limit. XON needs headroom at zero.
-     - The PFC generator is not built yet.
+     - ``top.test_thresholds`` (DR-10 case), ``unit.pfc_gen``, ``top.test_incast``
    * - DR-11
      - Charging every length to both the guarantee and the deficit gives 12.5/12.5 Gb/s instead of 17.5/7.5 for a guaranteed queue.
      - high
      - Each pick carries its tier and the returned length is charged by tier. A minimum DWRR quantum bounds the late-charging error.
-     - Tier tags and charging by the returned length are built, and ``unit.scheduler``'s share tests run through them. No test separates the tiers yet, because the guaranteed tier is not built.
+     - ``top.test_sched_tiers`` (DR-11 case, 17.57 and 7.43 of 25 Gb/s against 17.51 and 7.49), ``top.test_sched_share``, ``unit.scheduler``
    * - DR-12
      - The descriptor FIFO room was counted in packets, so two or three jumbos still left after a pause.
      - medium
@@ -79,7 +79,7 @@ First review
      - At 10 km a 25G source needs about 3,800 cells of headroom with 64-byte frames, so 7:1 incast needs more than the buffer.
      - medium
      - None, a capacity limit. The specification tabulates the covered cable length per frame size and number of lossless groups.
-     - The incast test needs the PFC generator, not built yet.
+     - The headroom table of the specification. ``top.test_incast`` runs jumbo frames from 1 m to 10 km and shows drops with too little headroom; small frames are not run.
 
 Second review
 -------------
@@ -97,12 +97,12 @@ Second review
      - With a small alpha the shared limit of an empty pool can be below the hysteresis (31 cells against 36), so XON needs a negative occupancy and an empty group stays paused for ever.
      - high
      - The shared limit asserts XOFF only while shared occupancy is non-zero, and XON is sent when headroom is zero and shared is zero or below the limit minus the hysteresis. Rule stated in the specification.
-     - The PFC generator is not built yet. The case is in the test plan.
+     - ``top.test_thresholds`` (SR-1 case), ``unit.pfc_gen``
    * - SR-2
      - Reversing a failed packet's recorded charge field by field underflows a counter that departures reclassified while the packet arrived (headroom 16 - 36).
      - high
      - The reversal is by cell total with the departure rules: queue shared before reserved, group reserved by the record and the rest headroom first, then shared.
-     - ``top.test_review_cases``, with concurrent releases and pops. The headroom form needs the thresholds, not built yet.
+     - ``top.test_review_cases``, with concurrent releases and pops, and ``top.test_thresholds`` for the headroom form
    * - SR-3
      - Lossless multicast to eight ports uses up the replica ids with few cells occupied, so packets are dropped with no pause sent.
      - high
@@ -122,4 +122,4 @@ Second review
      - With alpha above 1 a group's limit can exceed the shared pool's free cells, so a jumbo overdraws the pool into headroom and queue minimums, and a negative free count read as unsigned gives a huge limit.
      - high
      - A packet is charged to a shared pool only if its shared cells fit in the pool's free count, taken as zero when negative. Rule stated in the specification.
-     - The thresholds are not built yet. The case is in the test plan.
+     - ``top.test_thresholds`` (SR-6 case)

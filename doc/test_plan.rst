@@ -19,7 +19,15 @@ Unit tests
    * - ``unit.queue_link``
      - One append and one pop per cycle against a model of 64 FIFO queues, every same-queue case (append and pop of one queue with 0, 1, 2 and 3 or more packets, pop right after append), cell-link write and read forwarding, and the three counterexamples of the pipeline model.
    * - ``unit.scheduler``
-     - Picks in flight in 2x100G (a queue with k packets picked exactly k times, maintenance pops counted), the committed-cell limit per mode, paused classes and down ports never picked, maintenance spacing, DWRR shares against an independent fair-share model (128:64, 3:1 with mixed lengths, 1:2:4:8, and the second review's capped 75% case), one pop per cycle in every mode.
+     - Picks in flight in 2x100G (a queue with k packets picked exactly k times, maintenance pops counted), the committed-cell limit per mode, paused classes and down ports never picked, maintenance spacing, DWRR shares against an independent fair-share model (128:64, 3:1 with mixed lengths, 1:2:4:8, and the second review's capped 75% case), one pop per cycle in every mode. Strict classes starving the lower tiers and yielding under pause, guarantee plus weighted excess for mixed guaranteed and DWRR queues, queue and port shaper rates from RATE 213 up, aging pops never taken while a pick of the queue is in flight.
+   * - ``unit.pfc_gen``
+     - The XOFF/XON rule against a model every cycle, with random arrivals and scan answers, refresh periods, quanta and commits; SR-1, DR-10, an arrival meeting a stale scan of its group, refresh while XOFF holds, the XON frame, a lossless mask change in XOFF.
+   * - ``unit.csr``
+     - Every register's reset value, range checks and read-back, shadow and live sets and COMMIT, the per-queue counters against a model of the event pins (multicast decisions on eight queues in one cycle, reads racing updates, the latched high half, the carry into the high word).
+   * - ``unit.mc_replicator``
+     - Unicast passing through, multicast appends of two to eight ports with reservations and cancels, id returns in random order: every replica appended once in append order, no id handed out twice, unicast never delayed, reset in mid-replication.
+   * - ``unit.watchdog``
+     - Timer, storm entry at the timeout, restore, a pop restarting the timer, lossless mask changes, timeout 0 off.
    * - ``unit.port_calendar``
      - Slot sequences per mode and at mode changes, credits against the depth, extra and early credit pulses ignored and flagged, drained status.
    * - ``unit.ram``
@@ -58,6 +66,24 @@ Top-level tests
      - Allocation stability under backpressure and the four-cycle reuse of a released address, a credit and an emission in one cycle, credit depth and DWRR weights written during traffic, ``enq_ready`` while most beats are dropped, ``init_done`` timing, back-to-back APB transfers and ``irq``.
    * - ``test_review_cases``
      - The second review's failed-packet reversal with concurrent departures (SR-2) and the DWRR shares with emptying queues (SR-5).
+   * - ``test_thresholds``
+     - Random threshold settings with bursts to paused queues, every decision, reserved split, tag, statistic, pool use, counter and XOFF bit against the model; DR-1, DR-10, SR-1 (alpha 1/128, and 1/4 under bulk load), SR-2 in its headroom form, SR-6.
+   * - ``test_admission_corners``
+     - A commit that puts a group above its new XOFF level, pointer exhaustion while headroom is in use, alpha changed with the pool full, headroom and pools lowered below their use, and the COMMIT rules (shadow read-back, refused writes, one set per decision, the new set four cycles after the commit).
+   * - ``test_ecn``
+     - Mark and drop ramps against a 4-sigma binomial bound over the ramp and each quarter of it, the ramp edges, a saturated slope.
+   * - ``test_pfc``
+     - XOFF within 8 cycles of the first beat and XON within 72 on every port, refresh period and quanta, XON frames, lossy priorities never shown, mask changes by commit, frame rules under load in 4x50G.
+   * - ``test_incast``
+     - The 7:1 incast target in 8x25G at the cable delays of 1 m, 100 m, 1 km and 10 km with the headroom of the specification's formula: no lossless drop; and a case with headroom below the delay, where drops must be seen.
+   * - ``test_sched_share``
+     - The 2% target in every breakout mode over 50 round periods, a guaranteed and a DWRR queue with different weights and random lengths. The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1``.
+   * - ``test_sched_tiers``
+     - Strict classes starving the lower tiers, highest class first, a paused strict class blocking nothing; guarantees ahead of DWRR and not carried over; DR-11.
+   * - ``test_shapers``
+     - Queue and port shapers at 10 Mb/s, 1 Gb/s, 10 Gb/s and line rate against the document's bound, commits that apply a rate and refill, shaped queues holding back nothing else.
+   * - ``test_aging``
+     - Aging settings through commit, removal between the limit and its bound with ``CNT_AGED``, DR-3 in 2x100G, aging beside a line-rate class, multi-cell heads with pointer conservation, eight classes of one port aging together, aging meeting a flush.
 
 The cases of the cell ownership model that the built design can show are tests of their own in ``test_ownership_cases``: a second failure while the walker is busy with a partial chain (``enq_ready`` holds the beat), and cells returned the cycle after they leave with only a few cells in circulation, which needs every link read before the cell is freed. The pipeline model's three counterexamples are directed cases of ``unit.queue_link``.
 
@@ -72,23 +98,15 @@ These cases come from the reviews and the requirements' corner cases. Each becom
 
    * - Case
      - Test to add
-   * - SR-1
-     - An empty lossless group with a shared limit below the hysteresis gets XON after draining, with alpha 1/128 and with alpha 1/4 under bulk load.
-   * - SR-2, headroom form
-     - A lossless group at its shared limit takes a 36-cell packet into headroom, 20 older cells are released during its beats, and it fails at its last beat: headroom ends at 0 and shared 20 lower.
    * - SR-3
      - Lossless multicast to eight paused ports up to the replica-id limit: XOFF is sent before ids run out and no lossless packet is dropped.
    * - SR-4
      - Lossy broadcast at 37.2 Mpps to seven ports with 260 Mpps of lossless unicast: no lossless packet is lost and ``enq_ready`` does not stall the unicast sources.
-   * - SR-6
-     - A lossy group with alpha 8 and 5 shared cells free offered a 36-cell frame: the frame is dropped, and a long-cable XOFF still finds all programmed headroom.
-   * - DR-3
-     - In 2x100G, aging a queue whose head was just picked never removes the packet behind it.
    * - DR-5
      - A multicast packet to eight ports with one replica admitted updates eight counters in one cycle, with an APB read of them in the same burst.
-   * - DR-10, DR-13
-     - 7:1 incast into one lossless class with no drop for every cable delay from 1 m to 10 km whose headroom is programmed, with jumbo and small frames.
+   * - DR-13, small frames
+     - The 7:1 incast with 64-byte frames at the cable lengths the headroom table says fit; ``test_incast`` runs jumbo frames only.
    * - Ownership model cases
-     - Aging of a queue with a pick in flight, the tag of a multicast packet's partial chain, a replica appended to a port that is down, and a port taken down mid-packet with reserved cells (the hand-over must carry the cell's index so ``resv`` stays right).
+     - The tag of a multicast packet's partial chain, a replica appended to a port that is down, and a port taken down mid-packet with reserved cells (the hand-over must carry the cell's index so ``resv`` stays right).
    * - Requirements' corner cases
-     - Thresholds rewritten while a group sits above its new XOFF level, pointer exhaustion while headroom is in use, alpha changed with the shared pool full, a multicast packet whose last port goes down mid-replication, a pause storm on one class alongside line-rate lossy traffic.
+     - A multicast packet whose last port goes down mid-replication, a pause storm on one class alongside line-rate lossy traffic.
