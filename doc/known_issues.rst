@@ -11,32 +11,42 @@ None at present.
 Features not built yet
 ----------------------
 
-- PFC generator: the ``pfc_*`` outputs stay zero, so no lossless guarantee holds yet (DR-10, DR-13, SR-1).
-- Multicast replicator and replica ids: packets with more than one mask bit are dropped and counted (SR-3, SR-4).
-- Admission thresholds (queue minimums, dynamic shared limits, headroom) and ECN marking: every check passes, every cell is charged as shared and ``enq_ect`` is not looked at (SR-6).
-- Strict-priority and guaranteed-rate tiers and the shapers of the scheduler (DR-11 is built only for the DWRR tier).
-- Head-of-queue aging (DR-3), per-queue enqueue, drop and mark counters and watermarks (DR-5), shadow threshold registers with commit, and the pause-storm watchdog.
+- Multicast admission: packets with more than one mask bit are still dropped and counted as multicast. The replicator, replica ids and their return are built and carry all unicast traffic, but admission reserves nothing yet (SR-3, SR-4).
+- Admission's side of the per-queue counters and the pause-storm watchdog: the counters count only aged packets and packets removed in a pause storm, and packets to a queue in a storm are still admitted. Queue and group watermarks are not built.
 
 Checks not in CI yet
 --------------------
 
 - Coverage is measured by ``make coverage`` and reported, not gated. The 90% line and branch gate is not applied.
-- No SymbiYosys proofs and no mutant table exist yet.
+- No SymbiYosys proofs exist yet.
 - ``make pnr`` (layout of the reduced build) and the equivalence check of its netlist are not built yet.
+- The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1 make top-test_sched_share`` (about 19 minutes of simulation), not in CI. CI reports it as skipped.
 
 Weaknesses
 ----------
 
-- The top-level model sees pops only through the per-queue packet counts read at quiet points, because pops are not visible at the ports. Once thresholds make the order of charges and pops matter, it needs a tolerance or pop events.
+- The dynamic limits use the pool use after a decision's own-cycle charge but before its own-cycle departures, so a limit can be lower than exact by the alpha-scaled cells that leave in that cycle. It can only drop a packet that an exact limit would admit. The interface document states it.
+- The ECN ramp is checked only statistically, and the LFSR sequence itself is not checked. The interface leaves open which rule applies when ``ECN_KMAX`` is below ``ECN_KMIN``, and no test sets that.
+- Under load the threshold tests resolve decisions within 360 cells of a ramp edge or the headroom limit at the ports instead of predicting them, so those runs check consistency rather than each decision. The directed cases hold egress and check every decision.
+- The incast link partner delivers each frame's beats back to back instead of spread at line rate, and ``test_incast`` runs jumbo frames only. Small frames need far more headroom per group (see the specification's table).
+- The 512-cycle aging bound holds for one aged queue of a port at a time. A port takes one maintenance pop in eight of its slots, so in 8x25G eight aged classes of one port leave 64 cycles apart.
+- Aging is not tested on a port that is down, where the port's drain removes the same packets.
+- A 16-bit timestamp means a head that waited more than 32,768 ticks while its class had aging off looks young once aging is turned on. When ``AGE_TICK`` changes at a commit, packets already queued are judged in ticks of mixed length.
+- Under a slow port shaper, a DWRR queue that was not yet backlogged when its port stepped to a new sub-round waits for the next round. At a port rate of 200 Mb/s one queue got nothing for 300,000 cycles in the unit test.
+- A guaranteed queue can overrun its credit by about three picks, which is carried as overdraft into the next period.
+- Short-term shaper accuracy: buckets are refilled round robin, so a bucket trails an ideal one by up to one refill (2,083 bytes for a 100 Gb/s queue), and a shaped queue can go negative by about three small packets before its charges land. The long-run rate is exact.
+- The replicator's side FIFO holds 16 multicast packets, far less than a pause round trip of small lossless multicast frames. This needs a RAM-based FIFO or per-group reservations before lossless multicast can be covered (SR-3, SR-4).
+- Raising ``PFC_QUANTA`` and ``PFC_REFRESH`` in one commit can let the partner's pause expire, because the partner keeps the last frame's quanta. The specification gives the order that avoids it.
+- Watchdog removals are counted as maintenance pops whose queue was in a storm two cycles earlier, the scheduler's gap between drain sample and pop. The checker uses the same rule, so it would not see a change of that gap.
+- About 26,000 flops hold the shadow and live register sets, a large share of the block's area.
+- The top-level model sees pops only through the per-queue packet counts read at quiet points, because pops are not visible at the ports.
 - The same-queue test cannot prove at the ports that the enqueue and the pop met in one cycle. It sweeps the last beat over a window around the credit return, which covers the collision by the stated latencies.
-- The DWRR shares are checked as plus or minus 2 points over 30,000 to 60,000 cycles in the unit test, not per 50-round window. The top-level case of the second review runs about 5 rounds at the minimum quantum, not 50: fifty rounds are about 1.4 million cycles, some 15 minutes of simulation.
+- The DWRR shares are checked in CI over 50 round periods with weights up to 2; the weights 128 and 64 case over 50 rounds runs outside CI (see above).
 - Admission decisions in the cycles right after a ``PORT_ENABLE`` write are not tested.
 - With lengths charged on return, a queue can overrun its deficit by up to two packets in 2x100G.
 - The maintenance walker frees a multi-cell item at one cell every two cycles, because it reads each cell's link before freeing it.
-- A counted internal release (a flushed multicast cell) waits while counted egress releases use the release-count pipeline every cycle. Multicast is not built, so no such release exists yet.
 - ``egr_cell``, ``egr_len``, ``egr_tc``, ``egr_ce``, ``egr_tag`` and the maintenance release data are unknown while their valid is low, until the first descriptor has been loaded. The valids, ``egr_sop`` and ``egr_eop`` are known from reset.
-- A statistics read returns its data through a small multiplexer from the owning unit's registers rather than from a register of the CSR block.
-- The queue link manager's refill path goes from the packet link RAM output into all 64 queue table entries in one stage. It meets the clock in a trial synthesis of the unit, which is not the layout.
-- ``port.queues_empty`` will not see packets held in the future replicator.
-- One planted fault in the queue link manager (deciding a link write on the count before a same-cycle pop) only adds a write to a word that is never read again, so no test can catch it. It is equivalent and would need a waiver if drawn as a mutant.
+- A statistics read returns its data through a small multiplexer from the owning unit's registers rather than from a register of the CSR block, and ``prdata`` is an OR of three registered words after flops.
+- The queue link manager's refill path goes from the packet link RAM output into all 64 queue table entries in one stage. It meets the clock in synthesis, which is not the layout.
+- One planted fault in the queue link manager (deciding a link write on the count before a same-cycle pop) only adds a write to a word that is never read again, so no test can catch it.
 - The ownership model has no clock, so DR-2, RAM latency, forwarding and the one-in-eight shares are checked only by simulation. Credits are fixed at one per port in it, so DR-9 is not model-checked.
