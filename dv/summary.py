@@ -21,7 +21,8 @@ def collect(results, check):
     status = results / f"{check}.status"
     report = results / f"{check}.xml"
     if status.exists():
-        yield check, status.read_text().strip() == "pass"
+        text = status.read_text().strip()
+        yield check, None if text == "skipped" else text == "pass"
     elif report.exists():
         try:
             cases = ElementTree.parse(report).getroot().iter("testcase")

@@ -11,8 +11,14 @@ MUTANT_RUN      = python3 dv/mutants/run.py --table $(MUTANT_TABLE) --build $(MU
 MUTANT_ROWS  := $(shell python3 dv/mutants/run.py --table $(MUTANT_TABLE) --list)
 MUTANT_IDS   := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
 
-.PHONY: mutants
+.PHONY: mutants mutant-proofs
 mutants: $(addprefix mutant-,$(MUTANT_IDS))
+
+# Survivors with an equivalence proof, each proof up to an hour, outside CI
+MUTANT_PROVED := $(basename $(notdir $(wildcard dv/mutants/M*.eqy)))
+mutant-proofs:
+	mkdir -p $(RESULTS)
+	$(MUTANT_RUN) --proofs --results $(RESULTS) $(MUTANT_PROVED)
 
 # A failed reference is recorded in its folder and fails every row of its test
 mutant-reference-%:

@@ -74,10 +74,10 @@ def proved_equivalent(args, row, folder):
         return False
     (folder / "gold").mkdir(exist_ok=True)
     shutil.copy2(args.source / row["file"], folder / "gold")
-    command = ["eqy", "-f", "-d", "build/eqy", str(config)]
+    command = ["eqy", "-f", "-j", "2", "-d", "build/eqy", str(config)]
     try:
         result = subprocess.run(command, cwd=folder, stdout=subprocess.DEVNULL, stderr=subprocess.DEVNULL,
-                                env=dict(os.environ, TMPDIR="/tmp"), timeout=args.timeout)
+                                env=dict(os.environ, TMPDIR="/tmp"), timeout=args.proof_timeout)
     except subprocess.TimeoutExpired:
         return False
     return result.returncode == 0
@@ -108,6 +108,10 @@ def mutant(args, row):
     outcome = unit_test(folder, row["test"], args.seed, args.timeout)
     if outcome == "fail":
         return f"killed by unit.{row['test']}, log in {folder}/build/unit/{row['test']}.log"
+    has_proof = Path(__file__).with_name(f"{row['id']}.eqy").exists()
+    if outcome == "pass" and has_proof and not args.proofs:
+        return (f"proof not run, survived unit.{row['test']}; its equivalence proof "
+                f"dv/mutants/{row['id']}.eqy runs with make mutant-proofs")
     if outcome == "pass" and proved_equivalent(args, row, folder):
         return f"equivalent, proved by dv/mutants/{row['id']}.eqy, survived unit.{row['test']}"
     if outcome == "pass":
@@ -128,6 +132,8 @@ def main():
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per run")
     parser.add_argument("--reference", help="run the unmutated unit test of this name")
     parser.add_argument("--list", action="store_true", help="print id:test for every row")
+    parser.add_argument("--proofs", action="store_true", help="run the equivalence proofs of survivors")
+    parser.add_argument("--proof-timeout", type=int, default=3600, help="wall-clock seconds per proof")
     args = parser.parse_args()
     rows = read_rows(args.table)
 
@@ -148,8 +154,13 @@ def main():
     for row in wanted:
         outcome = mutant(args, row)
         (results / f"mutant.{row['id']}.outcome").write_text(outcome + "\n")
-        (results / f"mutant.{row['id']}.status").write_text(
-            ("pass" if outcome.startswith(("killed", "equivalent")) else "fail") + "\n")
+        if outcome.startswith(("killed", "equivalent")):
+            status = "pass"
+        elif outcome.startswith("proof not run"):
+            status = "skipped"
+        else:
+            status = "fail"
+        (results / f"mutant.{row['id']}.status").write_text(status + "\n")
         print(f"mutant {row['id']}: {outcome}")
     return 0
 

@@ -407,6 +407,10 @@ module tb_csr;
 
   // Tests
   task automatic test_reset_values();
+    read_expect(INT_STATUS, 0);
+    read_expect(INT_ENABLE, 0);
+    if (irq) fail("irq after reset");
+    for (int unsigned i = 0; i < 17; i++) read_expect(COUNTER_BASE + 4 * i, 0);
     for (int s = 0; s < NUM_SETTINGS; s++) begin
       for (int unsigned i = 0; i < table_of[s].count; i++) begin
         shadow_model[s][i] = table_of[s].reset;
@@ -756,7 +760,7 @@ module tb_csr;
 
   // Event pins, driven on every falling edge while traffic is on. Mode 0 is random, mode 1
   // puts every event on one queue with the longest length, mode 2 sends decisions to eight
-  // queues at once.
+  // queues at once, and mode 3 only pops one queue by maintenance with the storm bits kept.
   task automatic drive_events();
     tier_e tiers[4];
     tiers = '{TIER_MAINT, TIER_AGE, TIER_DWRR, TIER_STRICT};
@@ -774,7 +778,9 @@ module tb_csr;
         queue.pop_valid = 1'b0;
         continue;
       end
-      if ($urandom_range(63) == 0) wd.storm[$urandom_range(NUM_QUEUES-1)] ^= 1'b1;
+      if (traffic_mode != 3 && $urandom_range(63) == 0) begin
+        wd.storm[$urandom_range(NUM_QUEUES-1)] ^= 1'b1;
+      end
       case (traffic_mode)
         1: begin
           qevent.dec_valid = 1'b1;
@@ -814,6 +820,13 @@ module tb_csr;
           qevent.fail_len = random_len();
           queue.pop_valid = 1'b0;
           eight_queue_decisions++;
+        end
+        3: begin
+          qevent.dec_valid = 1'b0;
+          qevent.fail_valid = 1'b0;
+          queue.pop_valid = 1'b1;
+          queue.pop_queue = queue_t'(hot_queue);
+          queue.pop_tier = TIER_MAINT;
         end
         default: begin
           qevent.dec_valid = $urandom_range(1);
@@ -954,6 +967,24 @@ module tb_csr;
     if (eight_queue_decisions < 100 || storm_removals == 0) fail("counter traffic missed a case");
   endtask
 
+  // Maintenance pops from the first cycle after reset, with no queue in a storm, are flushes
+  // and count nothing
+  task automatic test_reset_flush();
+    wd.storm = '0;
+    hot_queue = $urandom_range(NUM_QUEUES - 1);
+    traffic_mode = 3;
+    traffic_on = 1'b1;
+    rst_n = 1'b0;
+    idle(2);
+    rst_n = 1'b1;
+    idle(8);
+    traffic_on = 1'b0;
+    traffic_mode = 0;
+    idle(4);
+    read_expect(INT_STATUS, 0);
+    for (int unsigned k = 0; k < NUM_KINDS; k++) read_counter(hot_queue, k);
+  endtask
+
   initial begin
     psel = 1'b0;
     penable = 1'b0;
@@ -988,6 +1019,7 @@ module tb_csr;
     rst_n = 1'b1;
     @(negedge clk);
     test_reset_values();
+    test_reset_flush();
 
     $display("PASS tb_csr, %0d transfers, NUM_CELLS %0d", checks, NUM_CELLS);
     $finish;

@@ -4,6 +4,7 @@ module tb_mc_replicator;
 
   localparam int unsigned REPLICA_W = $clog2(NUM_REPLICAS);
   localparam int unsigned REPLICA_COUNT_W = $clog2(NUM_PORTS + 1);
+  localparam int unsigned ID_COUNT_W = $clog2(NUM_REPLICAS + 1);
   localparam int unsigned SIDE_DEPTH = 16;
   localparam int unsigned SLOT_COUNT_W = $clog2(SIDE_DEPTH + 1);
   localparam int unsigned RETURN_DELAY = 2;
@@ -461,7 +462,7 @@ module tb_mc_replicator;
            port.repl_idle
            ));
     end
-    if (u_dut.id_free_count !== ($bits(u_dut.id_free_count))'(NUM_REPLICAS)) begin
+    if (u_dut.id_free_count !== ID_COUNT_W'(NUM_REPLICAS)) begin
       fail($sformatf("%s: %0d ids free of %0d", when, u_dut.id_free_count, NUM_REPLICAS));
     end
   endfunction

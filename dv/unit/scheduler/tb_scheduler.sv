@@ -102,6 +102,11 @@ module tb_scheduler;
   int unsigned                  emit_cycles;
   int unsigned                  window_cycles;
 
+  // Classes and tiers of each port's picks in order, while logging
+  logic                         log_picks;
+  int unsigned                  picked_class    [ NUM_PORTS] [        $];
+  tier_e                        picked_tier     [ NUM_PORTS] [        $];
+
   // Values driven in the next cycle
   logic                         next_done_valid;
   queue_t                       next_done_queue;
@@ -199,6 +204,10 @@ module tb_scheduler;
     pop_cycles = 0;
     emit_cycles = 0;
     window_cycles = 0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      picked_class[p].delete();
+      picked_tier[p].delete();
+    end
   endtask
 
   // Inputs seen in this cycle
@@ -328,6 +337,10 @@ module tb_scheduler;
       fail($sformatf("pop of queue %0d with tier %0d", q, queue.pop_tier));
     end
 
+    if (log_picks) begin
+      picked_class[p].push_back(q % NUM_CLASSES);
+      picked_tier[p].push_back(queue.pop_tier);
+    end
     len = lens[q].pop_front();
     queued_cells[q] -= cells_in(len);
     pops[q]++;
@@ -543,6 +556,7 @@ module tb_scheduler;
     port.up = '0;
     egress.drain = '0;
     egress.maint_room = 1'b1;
+    log_picks = 1'b0;
     clear_stats();
     repeat (3) @(negedge clk);
     rst_n   = 1'b1;
@@ -1303,6 +1317,91 @@ module tb_scheduler;
     $display("aging: ok");
   endtask
 
+  // Picks of one tier on one port, each of the class that follows the last one picked
+  task automatic expect_rotation(input string name, input int unsigned p, input tier_e tier,
+                                 input int unsigned classes[3], input int unsigned picks);
+    int unsigned order[$];
+    for (int unsigned i = 0; i < picked_class[p].size(); i++) begin
+      if (picked_tier[p][i] == tier) order.push_back(picked_class[p][i]);
+    end
+    if (order.size() < picks) begin
+      fail($sformatf("%s: %0d picks of port %0d, expected %0d or more", name, order.size(), p,
+                     picks));
+    end
+    for (int unsigned i = 1; i < picks; i++) begin
+      int want;
+      want = -1;
+      foreach (classes[c]) begin
+        if (classes[c] == order[i-1]) want = int'(classes[(c+1)%3]);
+      end
+      if (want < 0 || order[i] != want) begin
+        fail($sformatf("%s: pick %0d of port %0d is class %0d after class %0d, expected class %0d",
+                       name, i, p, order[i], order[i-1], want));
+      end
+    end
+  endtask
+
+  // Three equal backlogged queues of a port, all with credit, are served in turn: port 0
+  // by DWRR and port 1 by its guarantees
+  task automatic test_round_robin();
+    int unsigned dwrr_classes[3] = '{0, 3, 5};
+    int unsigned guar_classes[3] = '{1, 2, 6};
+    start(MODE_2X100G);
+    foreach (dwrr_classes[i]) begin
+      feed[dwrr_classes[i]] = FEED_BACKLOG;
+      feed_depth[dwrr_classes[i]] = 8;
+      feed[NUM_CLASSES+guar_classes[i]] = FEED_BACKLOG;
+      feed_depth[NUM_CLASSES+guar_classes[i]] = 8;
+      sched_cfg.guar_bytes[NUM_CLASSES+guar_classes[i]] = GUAR_W'(100000);
+    end
+    commit();
+    run(100);
+    log_picks = 1'b1;
+    port.up = 8'h03;
+    run(400);
+    log_picks = 1'b0;
+    expect_rotation("DWRR queues", 0, TIER_DWRR, dwrr_classes, 48);
+    expect_rotation("guaranteed queues", 1, TIER_GUAR, guar_classes, 48);
+    foreach (dwrr_classes[i]) begin
+      feed[dwrr_classes[i]] = FEED_NONE;
+      feed[NUM_CLASSES+guar_classes[i]] = FEED_NONE;
+    end
+    wait_all_popped(5000);
+    expect_all_popped();
+    $display("round robin: ok");
+  endtask
+
+  // A queue left with a deficit of one byte still has credit. Class 0 sends frames of
+  // (quantum - 1) / 7 bytes beside class 1 with single cells, both of weight 128, so after
+  // seven frames class 0 keeps one byte and its eighth frame goes in the same sub-round,
+  // long before class 1 spends its quantum. In 8x25G a port's slots are eight cycles apart
+  // and every length is charged before the port's next pick, so no pick overruns.
+  task automatic test_deficit_boundary();
+    int unsigned len;
+    int unsigned waited;
+    start(MODE_8X25G);
+    len = (MIN_QUANTUM_BYTES - 1) / 7;
+    if (7 * len != MIN_QUANTUM_BYTES - 1) fail("frame length does not leave one byte");
+    cfg.dwrr_weight[0] = WEIGHT_W'(127);
+    cfg.dwrr_weight[1] = WEIGHT_W'(127);
+    add_packets(0, 8, len);
+    feed[1] = FEED_BACKLOG;
+    feed_depth[1] = 8;
+    run(40);
+    port.up = 8'h01;
+    waited = 0;
+    while (pops[1] < 24 && waited < 20000) begin
+      @(negedge clk);
+      waited++;
+    end
+    expect_count("picks of class 1", pops[1], 24);
+    expect_count("frames of class 0 by the 24th pick of class 1", pops[0], 8);
+    feed[1] = FEED_NONE;
+    wait_all_popped(5000);
+    expect_all_popped();
+    $display("one-byte deficit: ok");
+  endtask
+
   localparam int unsigned WEIGHTS_128_64[NUM_CLASSES] = '{128, 64, 0, 0, 0, 0, 0, 0};
   localparam int unsigned WEIGHTS_3_1[NUM_CLASSES] = '{0, 3, 0, 0, 0, 0, 1, 0};
   localparam int unsigned WEIGHTS_1_2_4_8[NUM_CLASSES] = '{1, 2, 4, 8, 0, 0, 0, 0};
@@ -1351,6 +1450,8 @@ module tb_scheduler;
     test_port_shaper(4267, 64, 8, 2000, 300000);
     test_port_shaper(426667, 18432, 256, 4000, 100000);
     test_aging();
+    test_round_robin();
+    test_deficit_boundary();
     $display("PASS tb_scheduler");
     $finish;
   end
