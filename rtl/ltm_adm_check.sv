@@ -28,10 +28,11 @@ module ltm_adm_check
     input logic [PKT_CELLS_W-1:0] g_add_shared,
     input logic [PKT_CELLS_W-1:0] g_add_headroom,
 
-    // Pool use now, the charge landing and the shared cells leaving this cycle
+    // Pool use now, the charge landing and the shared cells leaving this cycle. The egress
+    // terms cover every queue of a multicast packet.
     input occ_t                   egress_use,
-    input logic [PKT_CELLS_W-1:0] egress_add,
-    input logic [  PKT_CELLS_W:0] egress_leave,
+    input logic [PKT_CELLS_W+3:0] egress_add,
+    input logic [PKT_CELLS_W+3:0] egress_leave,
     input occ_t                   ingress_use,
     input logic [PKT_CELLS_W-1:0] ingress_add,
     input logic [  PKT_CELLS_W:0] ingress_leave,
@@ -40,6 +41,7 @@ module ltm_adm_check
     output logic [PKT_CELLS_W-1:0] resv,
     output logic [PKT_CELLS_W-1:0] over,
     output logic                   headroom,
+    output logic                   group_fits,
     output occ_t                   seen_g_shared,
     output occ_t                   seen_g_headroom,
     output occ_t                   seen_ingress_use
@@ -209,6 +211,9 @@ module ltm_adm_check
       end
     end
   end
+
+  // Group outcome alone, for a multicast packet, which is always split whole
+  assign group_fits = split_none || group_ok || (lossless && head_ok);
 
   // Counts the decision sees, for the PFC arrival
   assign seen_g_shared = occ_t'(g_shared_after[g_borrow]);

@@ -1,8 +1,10 @@
 // Decision stage of admission, which holds the open packet and acts on each beat.
 // A first beat is admitted and charged for the whole packet, or dropped with its event.
+// A multicast packet keeps the ports whose queues passed, goes as unicast with one port
+// kept, and with two or more reserves its replica ids and a FIFO slot here.
 // Later beats of an admitted packet write cell links and the last one appends the packet.
-// A packet that breaks the stream rules after admission is reversed whole and its linked
-// cells leave as a partial chain.
+// A packet that breaks the stream rules after admission is reversed whole, its linked
+// cells leave as a partial chain and its reservation is cancelled.
 module ltm_adm_decide
   import ltm_pkg::*;
 (
@@ -10,43 +12,53 @@ module ltm_adm_decide
     input logic rst_n,
 
     // Beat from the threshold stage
-    input  logic                     beat_valid,
-    input  cell_t                    beat_cell,
-    input  logic                     beat_sop,
-    input  logic                     beat_eop,
-    input  queue_t                   beat_queue,
-    input  port_t                    beat_src_port,
-    input  logic   [      PRI_W-1:0] beat_pri,
-    input  logic   [      LEN_W-1:0] beat_len,
-    input  logic   [PKT_CELLS_W-1:0] beat_cells,
-    input  logic   [   ADM_EV_W-1:0] beat_drop_event,
-    input  logic                     beat_fits,
-    input  logic                     beat_lossless,
-    input  logic   [PKT_CELLS_W-1:0] beat_resv,
-    input  logic   [PKT_CELLS_W-1:0] beat_over,
-    input  logic                     beat_headroom,
-    input  logic                     beat_ecn_mark,
-    input  logic                     beat_ecn_drop,
-    input  logic   [       TS_W-1:0] now,
-    output logic                     commit,
+    input  logic                    beat_valid,
+    input  cell_t                   beat_cell,
+    input  logic                    beat_sop,
+    input  logic                    beat_eop,
+    input  logic  [    CLASS_W-1:0] beat_class,
+    input  port_t                   beat_src_port,
+    input  logic  [      PRI_W-1:0] beat_pri,
+    input  logic  [      LEN_W-1:0] beat_len,
+    input  logic  [PKT_CELLS_W-1:0] beat_cells,
+    input  logic  [   ADM_EV_W-1:0] beat_drop_event,
+    input  logic                    beat_fits,
+    input  logic                    beat_lossless,
+    input  logic  [PKT_CELLS_W-1:0] beat_resv,
+    input  logic  [PKT_CELLS_W-1:0] beat_over,
+    input  logic                    beat_headroom,
+    input  logic                    beat_ecn_mark,
+    input  logic                    beat_ecn_drop,
+    input  logic  [  NUM_PORTS-1:0] beat_ports,
+    input  logic                    beat_mcast,
+    input  logic  [  NUM_PORTS-1:0] beat_queue_ok,
+    input  logic                    beat_group_fits,
+    input  logic  [  NUM_PORTS-1:0] beat_storm,
+    input  logic  [       TS_W-1:0] now,
+    output logic                    commit,
 
     // Charge of the new packet and reversal of the failed one, both on commit
-    output logic                     charge_valid,
-    output queue_t                   charge_queue,
-    output logic   [    GROUP_W-1:0] charge_group,
-    output logic   [PKT_CELLS_W-1:0] charge_resv,
-    output logic   [PKT_CELLS_W-1:0] charge_over,
-    output logic                     charge_headroom,
-    output logic                     reverse_valid,
-    output queue_t                   reverse_queue,
-    output logic   [    GROUP_W-1:0] reverse_group,
-    output logic   [PKT_CELLS_W-1:0] reverse_cells,
-    output logic   [PKT_CELLS_W-1:0] reverse_resv,
-    output logic   [PKT_CELLS_W-1:0] reverse_over,
+    output logic                   charge_valid,
+    output logic [  NUM_PORTS-1:0] charge_ports,
+    output logic [    CLASS_W-1:0] charge_class,
+    output logic [    GROUP_W-1:0] charge_group,
+    output logic [PKT_CELLS_W-1:0] charge_resv,
+    output logic [PKT_CELLS_W-1:0] charge_over,
+    output logic                   charge_headroom,
+    output logic [PKT_CELLS_W+3:0] charge_egress,
+    output logic                   reverse_valid,
+    output logic [  NUM_PORTS-1:0] reverse_ports,
+    output logic [    CLASS_W-1:0] reverse_class,
+    output logic [    GROUP_W-1:0] reverse_group,
+    output logic [PKT_CELLS_W-1:0] reverse_cells,
+    output logic [PKT_CELLS_W-1:0] reverse_resv,
+    output logic [PKT_CELLS_W-1:0] reverse_over,
 
     ltm_link_if.src    link,
     ltm_release_if.src drop_rel,
     ltm_chain_if.src   chain,
+    ltm_replica_if.adm replica,
+    ltm_qevent_if.adm  qevent,
 
     output logic [ ADM_EV_W-1:0] event_pulse,
     // Ports with an admitted packet open here or being appended
@@ -56,46 +68,105 @@ module ltm_adm_decide
   localparam int unsigned DROP_W = CELL_W + TAG_W;
   localparam int unsigned CHAIN_W = CELL_W + PKT_CELLS_W + TAG_W;
 
+  localparam int unsigned REPLICA_COUNT_W = $clog2(NUM_PORTS + 1);
+
   typedef logic [PKT_CELLS_W-1:0] cells_t;
+  typedef logic [PKT_CELLS_W+3:0] pool_cells_t;
+  typedef logic [REPLICA_COUNT_W-1:0] replica_count_t;
+
+  function automatic port_t lowest_port(input logic [NUM_PORTS-1:0] ports);
+    lowest_port = '0;
+    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+      if (ports[p]) lowest_port = port_t'(p);
+    end
+  endfunction
+
+  function automatic replica_count_t ones(input logic [NUM_PORTS-1:0] ports);
+    ones = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      ones = ones + replica_count_t'(ports[p]);
+    end
+  endfunction
 
   // Open packet record
-  logic               open;
-  logic               admitted;
-  queue_t             rec_queue;
-  port_t              rec_src_port;
-  logic   [PRI_W-1:0] rec_pri;
-  logic   [LEN_W-1:0] rec_len;
-  cells_t             rec_cells;
-  cells_t             rec_beats;
-  logic               rec_at_last;
-  cells_t             rec_resv;
-  cells_t             rec_over;
-  cell_t              rec_head;
-  cell_t              rec_prev;
-  logic   [ TS_W-1:0] rec_timestamp;
-  logic               rec_ce;
+  logic                           open;
+  logic                           admitted;
+  queue_t                         rec_queue;
+  logic           [NUM_PORTS-1:0] rec_ports;
+  logic                           rec_multi;
+  replica_count_t                 rec_count;
+  port_t                          rec_src_port;
+  logic           [    PRI_W-1:0] rec_pri;
+  logic           [    LEN_W-1:0] rec_len;
+  cells_t                         rec_cells;
+  cells_t                         rec_beats;
+  logic                           rec_at_last;
+  cells_t                         rec_resv;
+  cells_t                         rec_over;
+  cell_t                          rec_head;
+  cell_t                          rec_prev;
+  logic           [     TS_W-1:0] rec_timestamp;
+  logic                           rec_ce;
+
+  // Ports, storm drops and replica checks of a first beat
+  logic           [NUM_PORTS-1:0] storm_ports;
+  logic           [NUM_PORTS-1:0] open_ports;
+  logic                           storm_all;
+  logic           [NUM_PORTS-1:0] mc_kept;
+  replica_count_t                 mc_count;
+  logic                           mc_single;
+  logic                           mc_room;
+  logic                           mc_pass;
+  logic                           uc_pass;
+  logic           [NUM_PORTS-1:0] kept_ports;
+  queue_t                         kept_queue;
+  logic                           multi;
+  pool_cells_t                    mc_egress;
+
+  assign storm_ports = beat_ports & beat_storm;
+  assign open_ports = beat_ports & ~beat_storm;
+  assign storm_all = open_ports == '0;
+  assign mc_kept = open_ports & (beat_lossless ? '1 : beat_queue_ok);
+  assign mc_count = ones(mc_kept);
+  assign mc_single = mc_count == replica_count_t'(1);
+  assign mc_room = mc_count <= replica.available && replica.slots != '0;
+  assign mc_pass = beat_group_fits && mc_count != '0 && (mc_single || mc_room);
+  assign uc_pass = beat_fits && !beat_ecn_drop;
+  assign kept_ports = beat_mcast ? mc_kept : open_ports;
+  assign kept_queue = {lowest_port(kept_ports), beat_class};
+  assign multi = beat_mcast && !mc_single;
+
+  // Egress pool charge of every kept queue, summed beside the replica count
+  always_comb begin
+    mc_egress = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      mc_egress = mc_egress + (mc_kept[p] ? pool_cells_t'(beat_cells) : '0);
+    end
+  end
 
   // Beat classification
-  logic               checked;
-  logic               admit;
-  logic               first_fail;
-  logic               sop_inside;
-  logic               more;
-  logic               more_admitted;
-  cells_t             beats_next;
-  logic               last_beat;
-  logic               complete;
-  logic               count_fail;
-  logic               no_sop;
-  logic               append;
-  logic               need_drop;
-  logic               need_chain;
+  logic   checked;
+  logic   reached;
+  logic   admit;
+  logic   first_fail;
+  logic   sop_inside;
+  logic   more;
+  logic   more_admitted;
+  cells_t beats_next;
+  logic   last_beat;
+  logic   complete;
+  logic   count_fail;
+  logic   no_sop;
+  logic   append;
+  logic   need_drop;
+  logic   need_chain;
 
-  logic               drop_ready;
-  logic               chain_ready;
+  logic   drop_ready;
+  logic   chain_ready;
 
   assign checked = beat_sop && beat_drop_event == '0;
-  assign admit = checked && beat_fits && !beat_ecn_drop;
+  assign reached = checked && !storm_all;
+  assign admit = reached && (beat_mcast ? mc_pass : uc_pass);
   assign first_fail = admit && (beat_eop != (beat_cells == PKT_CELLS_W'(1'b1)));
   assign sop_inside = beat_sop && open && admitted;
 
@@ -115,14 +186,17 @@ module ltm_adm_decide
 
   // Charge and reversal
   assign charge_valid = beat_valid && admit && !first_fail;
-  assign charge_queue = beat_queue;
+  assign charge_ports = kept_ports;
+  assign charge_class = beat_class;
   assign charge_group = {beat_src_port, beat_pri};
   assign charge_resv = beat_resv;
   assign charge_over = beat_over;
   assign charge_headroom = beat_headroom;
+  assign charge_egress = beat_mcast ? mc_egress : pool_cells_t'(beat_over);
 
   assign reverse_valid = beat_valid && need_chain;
-  assign reverse_queue = rec_queue;
+  assign reverse_ports = rec_ports;
+  assign reverse_class = rec_queue[CLASS_W-1:0];
   assign reverse_group = {rec_src_port, rec_pri};
   assign reverse_cells = rec_cells;
   assign reverse_resv = rec_resv;
@@ -146,7 +220,10 @@ module ltm_adm_decide
   always_ff @(posedge clk) begin
     if (commit) begin
       if (beat_sop) begin
-        rec_queue     <= beat_queue;
+        rec_queue     <= kept_queue;
+        rec_ports     <= kept_ports;
+        rec_multi     <= multi;
+        rec_count     <= mc_count;
         rec_src_port  <= beat_src_port;
         rec_pri       <= beat_pri;
         rec_len       <= beat_len;
@@ -167,27 +244,36 @@ module ltm_adm_decide
     end
   end
 
-  // Link writes and appends
-  desc_t append_desc;
+  // Link writes and appends. A multicast append names its kept ports in the mask and its
+  // class in the queue.
+  desc_t                 append_desc;
+  logic  [NUM_PORTS-1:0] append_mask;
 
   always_comb begin
     append_desc = '0;
+    append_mask = '0;
     if (beat_sop) begin
       append_desc.head       = beat_cell;
       append_desc.len        = beat_len;
       append_desc.src_port   = beat_src_port;
       append_desc.pri        = beat_pri;
+      append_desc.mcast      = multi;
+      append_desc.rcount_m1  = multi ? RCOUNT_W'(mc_count - 1'b1) : '0;
       append_desc.resv_cells = beat_resv;
       append_desc.ce         = beat_ecn_mark;
       append_desc.timestamp  = now;
+      if (multi) append_mask = kept_ports;
     end else begin
       append_desc.head       = rec_head;
       append_desc.len        = rec_len;
       append_desc.src_port   = rec_src_port;
       append_desc.pri        = rec_pri;
+      append_desc.mcast      = rec_multi;
+      append_desc.rcount_m1  = rec_multi ? RCOUNT_W'(rec_count - 1'b1) : '0;
       append_desc.resv_cells = rec_resv;
       append_desc.ce         = rec_ce;
       append_desc.timestamp  = rec_timestamp;
+      if (rec_multi) append_mask = rec_ports;
     end
   end
 
@@ -205,10 +291,27 @@ module ltm_adm_decide
     if (commit) begin
       link.link_cell <= rec_prev;
       link.link_next <= beat_cell;
-      link.app_queue <= beat_sop ? beat_queue : rec_queue;
+      link.app_queue <= beat_sop ? kept_queue : rec_queue;
       link.app_node  <= {1'b0, append_desc.head};
       link.app_desc  <= append_desc;
+      link.app_mask  <= append_mask;
     end
+  end
+
+  // Replica reservation at the decision, and its cancel one cycle after a failure
+  assign replica.reserve_valid = commit && charge_valid && multi;
+  assign replica.reserve_count = mc_count;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      replica.cancel_valid <= 1'b0;
+    end else begin
+      replica.cancel_valid <= commit && reverse_valid && rec_multi;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    replica.cancel_count <= rec_count;
   end
 
   // Uncharged releases of dropped beats
@@ -277,12 +380,28 @@ module ltm_adm_decide
   // Events, one bit per cause
   logic [ADM_EV_W-1:0] event_next;
 
+  logic                lossless_drop;
+  logic                threshold_drop;
+
+  always_comb begin
+    if (beat_mcast) begin
+      lossless_drop  = reached && !beat_group_fits && beat_lossless;
+      threshold_drop = reached && !beat_lossless && (!beat_group_fits || mc_count == '0);
+    end else begin
+      lossless_drop  = reached && !beat_fits && beat_lossless;
+      threshold_drop = reached && !beat_fits && !beat_lossless;
+    end
+  end
+
   always_comb begin
     event_next = beat_sop ? beat_drop_event : '0;
     event_next[EV_ADMIT] = admit;
-    event_next[EV_THRESHOLD] = checked && !beat_fits && !beat_lossless;
-    event_next[EV_LOSSLESS] = checked && !beat_fits && beat_lossless;
-    event_next[EV_ECN_DROP] = checked && beat_fits && beat_ecn_drop;
+    event_next[EV_WD_DROP] = checked && storm_ports != '0;
+    event_next[EV_THRESHOLD] = threshold_drop;
+    event_next[EV_LOSSLESS] = lossless_drop;
+    event_next[EV_MCAST] = reached && beat_mcast && beat_group_fits && mc_count != '0 &&
+        !mc_single && !mc_room;
+    event_next[EV_ECN_DROP] = reached && !beat_mcast && beat_fits && beat_ecn_drop;
     event_next[EV_ECN_MARK] = admit && beat_ecn_mark;
     event_next[EV_SOP_INSIDE] = sop_inside;
     event_next[EV_CELL_COUNT] = first_fail || count_fail;
@@ -297,14 +416,107 @@ module ltm_adm_decide
     end
   end
 
-  // Busy ports for the idle report
+  // Per-queue counter events, in the cycle of the packet's event pulse. A first beat that
+  // fails its cell count counts as admitted and then as failed, like a later failure.
+  typedef struct packed {
+    logic [CLASS_W-1:0]   class_of;
+    logic [NUM_PORTS-1:0] ports;
+    logic [LEN_W-1:0]     len;
+  } failure_t;
+
+  logic        [NUM_PORTS-1:0] decided_kept;
+  drop_cause_e                 decided_cause;
+
+  assign decided_kept = admit ? kept_ports : '0;
+
+  always_comb begin
+    if (beat_drop_event != '0 || storm_ports != '0) begin
+      decided_cause = DROP_OTHER;
+    end else if (lossless_drop) begin
+      decided_cause = DROP_LOSSLESS;
+    end else begin
+      decided_cause = DROP_THRESHOLD;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      qevent.dec_valid <= 1'b0;
+    end else begin
+      qevent.dec_valid <= commit && beat_sop && beat_ports != '0;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (commit && beat_sop) begin
+      qevent.dec_class   <= beat_class;
+      qevent.dec_kept    <= decided_kept;
+      qevent.dec_dropped <= beat_ports & ~decided_kept;
+      qevent.dec_cause   <= decided_cause;
+      qevent.dec_len     <= beat_len;
+      qevent.dec_ce      <= admit && beat_ecn_mark;
+    end
+  end
+
+  // Failures. A first beat that fails while it also ends the open packet gives two in one
+  // cycle, so its own report waits one cycle. No packet is open after it, so the next
+  // cycle brings no failure of an open packet and the wait never grows.
+  logic     open_fail;
+  logic     first_fail_on;
+  logic     fail_waiting;
+  failure_t fail_waiting_record;
+  failure_t open_record;
+  failure_t first_record;
+  failure_t fail_record;
+
+  assign open_fail = commit && need_chain;
+  assign first_fail_on = commit && first_fail;
+  assign open_record = '{class_of: rec_queue[CLASS_W-1:0], ports: rec_ports, len: rec_len};
+  assign first_record = '{class_of: beat_class, ports: kept_ports, len: beat_len};
+
+  always_comb begin
+    if (fail_waiting) begin
+      fail_record = fail_waiting_record;
+    end else if (open_fail) begin
+      fail_record = open_record;
+    end else begin
+      fail_record = first_record;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      fail_waiting      <= 1'b0;
+      qevent.fail_valid <= 1'b0;
+    end else begin
+      fail_waiting      <= first_fail_on && (fail_waiting || open_fail);
+      qevent.fail_valid <= fail_waiting || open_fail || first_fail_on;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (first_fail_on) begin
+      fail_waiting_record <= first_record;
+    end
+    if (fail_waiting || open_fail || first_fail_on) begin
+      qevent.fail_class <= fail_record.class_of;
+      qevent.fail_ports <= fail_record.ports;
+      qevent.fail_len   <= fail_record.len;
+    end
+  end
+
+  // Busy ports for the idle report, every port of a multicast packet
   always_comb begin
     busy_ports = '0;
     if (open && admitted) begin
-      busy_ports[port_of_queue(rec_queue)] = 1'b1;
+      busy_ports = rec_ports;
     end
     if (link.app_valid) begin
-      busy_ports[port_of_queue(link.app_queue)] = 1'b1;
+      if (link.app_mask != '0) begin
+        busy_ports = busy_ports | link.app_mask;
+      end else begin
+        busy_ports[port_of_queue(link.app_queue)] = 1'b1;
+      end
     end
   end
 

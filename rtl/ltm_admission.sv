@@ -1,9 +1,10 @@
 // Admission and accounting, a three-stage pipeline with one beat per cycle.
-// S1 parses a beat, finds its queue, group and the drop causes of the first beat, takes the
-// packet's settings from the live set and starts its ECN ramp from the queue's cell count.
-// S2 makes the threshold checks on counts that already include this cycle's updates and
-// multiplies out the ramp. S3 decides, charges and drives the outputs. While S3 stalls, S2
-// rereads the counts every cycle.
+// S1 parses a beat, finds its queue, group, the ports it goes to and the drop causes of the
+// first beat, takes the packet's settings from the live set and starts its ECN ramp from the
+// queue's cell count. S2 makes the threshold checks, including one queue check per port for
+// a multicast packet, on counts that already include this cycle's updates and multiplies
+// out the ramp. S3 decides, charges and drives the outputs. While S3 stalls, S2 rereads the
+// counts every cycle.
 module ltm_admission
   import ltm_pkg::*;
 (
@@ -30,6 +31,9 @@ module ltm_admission
            ltm_thresh_if.adm                    thresh,
            ltm_pfc_if.adm                       pfc,
            ltm_age_if.adm                       age,
+           ltm_replica_if.adm                   replica,
+           ltm_qevent_if.adm                    qevent,
+           ltm_wd_if.adm                        wd,
            ltm_cfg_if.adm                       cfg
 );
 
@@ -77,33 +81,39 @@ module ltm_admission
   } ramp_t;
 
   typedef struct packed {
-    cell_t                 ptr;
-    logic                  sop;
-    logic                  eop;
-    queue_t                dest;
-    port_t                 src_port;
-    logic [PRI_W-1:0]      pri;
-    logic [LEN_W-1:0]      len;
-    cells_t                cells;
-    logic [NUM_QUEUES-1:0] dest_sel;
-    logic [NUM_GROUPS-1:0] group_sel;
-    logic                  ect;
-    logic [ADM_EV_W-1:0]   drop_event;
-    setting_t              setting;
+    cell_t                  ptr;
+    logic                   sop;
+    logic                   eop;
+    queue_t                 dest;
+    logic [NUM_PORTS-1:0]   ports;
+    logic                   mcast;
+    logic [NUM_CLASSES-1:0] class_sel;
+    alpha_t [NUM_PORTS-1:0] mc_alpha;
+    port_t                  src_port;
+    logic [PRI_W-1:0]       pri;
+    logic [LEN_W-1:0]       len;
+    cells_t                 cells;
+    logic [NUM_QUEUES-1:0]  dest_sel;
+    logic [NUM_GROUPS-1:0]  group_sel;
+    logic                   ect;
+    logic [ADM_EV_W-1:0]    drop_event;
+    setting_t               setting;
   } parsed_beat_t;
 
   typedef struct packed {
-    parsed_beat_t beat;
-    ramp_t        ramp;
-    logic         fits;
-    cells_t       resv;
-    cells_t       over;
-    logic         headroom;
-    logic         ecn_mark;
-    logic         ecn_drop;
-    occ_t         seen_g_shared;
-    occ_t         seen_g_headroom;
-    occ_t         seen_ingress_use;
+    parsed_beat_t         beat;
+    ramp_t                ramp;
+    logic                 fits;
+    cells_t               resv;
+    cells_t               over;
+    logic                 headroom;
+    logic                 group_fits;
+    logic [NUM_PORTS-1:0] queue_ok;
+    logic                 ecn_mark;
+    logic                 ecn_drop;
+    occ_t                 seen_g_shared;
+    occ_t                 seen_g_headroom;
+    occ_t                 seen_ingress_use;
   } checked_beat_t;
 
   function automatic ramp_t ramp_of(input occ_t count, input occ_t kmin, input occ_t kmax);
@@ -187,22 +197,28 @@ module ltm_admission
       .out_data (raw)
   );
 
-  // S1 parse
-  parsed_beat_t parsed;
-  port_t        mask_port;
-  logic         mask_multi;
-  group_t       parsed_group;
-  occ_t         parsed_count;
-  ramp_t        parsed_ramp;
+  // S1 parse. Ports that are down leave a multicast mask here, and a packet with one
+  // port left goes on as unicast.
+  parsed_beat_t                 parsed;
+  logic         [NUM_PORTS-1:0] up_ports;
+  logic         [NUM_PORTS-1:0] addressed;
+  logic                         fanout;
+  port_t                        mask_port;
+  group_t                       parsed_group;
+  occ_t                         parsed_count;
+  ramp_t                        parsed_ramp;
+
+  assign up_ports  = raw.port_mask & port.up;
+  assign addressed = (up_ports != '0) ? up_ports : raw.port_mask;
+  assign fanout    = (up_ports & (up_ports - 1'b1)) != '0;
 
   always_comb begin
     mask_port = '0;
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      if (raw.port_mask[p]) mask_port = mask_port | port_t'(p);
+    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+      if (addressed[p]) mask_port = port_t'(p);
     end
   end
 
-  assign mask_multi   = (raw.port_mask & (raw.port_mask - 1'b1)) != '0;
   assign parsed_group = {raw.src_port, raw.pri};
 
   always_comb begin
@@ -211,6 +227,9 @@ module ltm_admission
     parsed.sop                     = raw.sop;
     parsed.eop                     = raw.eop;
     parsed.dest                    = {mask_port, raw.tc};
+    parsed.ports                   = addressed;
+    parsed.mcast                   = fanout;
+    parsed.class_sel[raw.tc]       = 1'b1;
     parsed.src_port                = raw.src_port;
     parsed.pri                     = raw.pri;
     parsed.len                     = raw.len;
@@ -223,9 +242,7 @@ module ltm_admission
         parsed.drop_event[EV_BAD_LEN] = 1'b1;
       end else if (raw.port_mask == '0) begin
         parsed.drop_event[EV_EMPTY_MASK] = 1'b1;
-      end else if (mask_multi) begin
-        parsed.drop_event[EV_MCAST] = 1'b1;
-      end else if (!port.up[mask_port]) begin
+      end else if (up_ports == '0) begin
         parsed.drop_event[EV_PORT_DOWN] = 1'b1;
       end else if (raw.discard) begin
         parsed.drop_event[EV_DISCARD] = 1'b1;
@@ -246,6 +263,16 @@ module ltm_admission
     parsed.setting.ecn_slope    = thresh.ecn_slope[parsed.dest];
     parsed.setting.ecn_enable   = thresh.ecn_enable[parsed.dest];
     parsed.setting.ecn_drop     = thresh.ecn_drop[parsed.dest];
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      parsed.mc_alpha[p] = thresh.q_alpha[{port_t'(p), raw.tc}];
+    end
+
+    // Multicast takes no queue minimum and no ECN ramp
+    if (fanout) begin
+      parsed.setting.q_min      = '0;
+      parsed.setting.ecn_enable = 1'b0;
+      parsed.setting.ecn_drop   = 1'b0;
+    end
   end
 
   assign parsed_ramp = ramp_of(parsed_count, parsed.setting.ecn_kmin, parsed.setting.ecn_kmax);
@@ -290,45 +317,58 @@ module ltm_admission
 
   // S2 threshold checks and ECN draws
   typedef logic [PKT_CELLS_W:0] leave_t;
+  typedef logic [PKT_CELLS_W+3:0] pool_cells_t;
 
-  leave_t        ahead_q_leave;
-  cells_t        ahead_q_add_resv;
-  cells_t        ahead_q_add_shared;
-  occ_t          ahead_g_shared;
-  occ_t          ahead_g_headroom;
-  leave_t        ahead_g_leave;
-  cells_t        ahead_g_add_shared;
-  cells_t        ahead_g_add_headroom;
-  leave_t        hold_q_leave;
-  occ_t          hold_g_shared;
-  occ_t          hold_g_headroom;
-  leave_t        hold_g_leave;
-  occ_t          egress_use;
-  occ_t          ingress_use;
-  cells_t        ahead_e_add;
-  leave_t        ahead_e_leave;
-  cells_t        ahead_i_add;
-  leave_t        ahead_i_leave;
-  leave_t        hold_e_leave;
-  leave_t        hold_i_leave;
+  leave_t                        ahead_q_leave;
+  cells_t                        ahead_q_add_resv;
+  cells_t                        ahead_q_add_shared;
+  occ_t                          ahead_g_shared;
+  occ_t                          ahead_g_headroom;
+  leave_t                        ahead_g_leave;
+  cells_t                        ahead_g_add_shared;
+  cells_t                        ahead_g_add_headroom;
+  leave_t                        hold_q_leave;
+  occ_t                          hold_g_shared;
+  occ_t                          hold_g_headroom;
+  leave_t                        hold_g_leave;
+  occ_t                          egress_use;
+  occ_t                          ingress_use;
+  pool_cells_t                   ahead_e_add;
+  pool_cells_t                   ahead_e_leave;
+  cells_t                        ahead_i_add;
+  leave_t                        ahead_i_leave;
+  pool_cells_t                   hold_e_leave;
+  leave_t                        hold_i_leave;
+  occ_t                          ahead_mc_shared        [NUM_PORTS];
+  leave_t                        ahead_mc_leave         [NUM_PORTS];
+  cells_t                        ahead_mc_add_shared    [NUM_PORTS];
+  occ_t                          hold_mc_shared         [NUM_PORTS];
+  leave_t                        hold_mc_leave          [NUM_PORTS];
+  cells_t                        hold_mc_add_shared     [NUM_PORTS];
+  alpha_t                        ahead_mc_alpha         [NUM_PORTS];
+  alpha_t                        hold_mc_alpha          [NUM_PORTS];
+  logic          [NUM_PORTS-1:0] ahead_queue_ok;
+  logic          [NUM_PORTS-1:0] hold_queue_ok;
+  logic                          ahead_group_fits;
+  logic                          hold_group_fits;
 
-  checked_beat_t s2;
-  checked_beat_t ahead_checked;
-  checked_beat_t hold_checked;
-  logic          ahead_fits;
-  cells_t        ahead_resv;
-  cells_t        ahead_over;
-  logic          ahead_headroom;
-  occ_t          ahead_seen_g_shared;
-  occ_t          ahead_seen_g_headroom;
-  occ_t          ahead_seen_ingress_use;
-  logic          hold_fits;
-  cells_t        hold_resv;
-  cells_t        hold_over;
-  logic          hold_headroom;
-  occ_t          hold_seen_g_shared;
-  occ_t          hold_seen_g_headroom;
-  occ_t          hold_seen_ingress_use;
+  checked_beat_t                 s2;
+  checked_beat_t                 ahead_checked;
+  checked_beat_t                 hold_checked;
+  logic                          ahead_fits;
+  cells_t                        ahead_resv;
+  cells_t                        ahead_over;
+  logic                          ahead_headroom;
+  occ_t                          ahead_seen_g_shared;
+  occ_t                          ahead_seen_g_headroom;
+  occ_t                          ahead_seen_ingress_use;
+  logic                          hold_fits;
+  cells_t                        hold_resv;
+  cells_t                        hold_over;
+  logic                          hold_headroom;
+  occ_t                          hold_seen_g_shared;
+  occ_t                          hold_seen_g_headroom;
+  occ_t                          hold_seen_ingress_use;
 
   ltm_adm_check u_ahead_check (
       .cells           (s1.cells),
@@ -359,6 +399,7 @@ module ltm_admission
       .resv            (ahead_resv),
       .over            (ahead_over),
       .headroom        (ahead_headroom),
+      .group_fits      (ahead_group_fits),
       .seen_g_shared   (ahead_seen_g_shared),
       .seen_g_headroom (ahead_seen_g_headroom),
       .seen_ingress_use(ahead_seen_ingress_use)
@@ -393,9 +434,45 @@ module ltm_admission
       .resv            (hold_resv),
       .over            (hold_over),
       .headroom        (hold_headroom),
+      .group_fits      (hold_group_fits),
       .seen_g_shared   (hold_seen_g_shared),
       .seen_g_headroom (hold_seen_g_headroom),
       .seen_ingress_use(hold_seen_ingress_use)
+  );
+
+  // Replica queue checks
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      ahead_mc_alpha[p]     = s1.mc_alpha[p];
+      hold_mc_alpha[p]      = s2.beat.mc_alpha[p];
+      hold_mc_add_shared[p] = '0;
+    end
+  end
+
+  ltm_adm_mcast_check u_ahead_mcast_check (
+      .cells       (s1.cells),
+      .q_alpha     (ahead_mc_alpha),
+      .egress_pool (s1.setting.egress_pool),
+      .q_shared    (ahead_mc_shared),
+      .q_leave     (ahead_mc_leave),
+      .q_add_shared(ahead_mc_add_shared),
+      .egress_use  (egress_use),
+      .egress_add  (ahead_e_add),
+      .egress_leave(ahead_e_leave),
+      .queue_ok    (ahead_queue_ok)
+  );
+
+  ltm_adm_mcast_check u_hold_mcast_check (
+      .cells       (s2.beat.cells),
+      .q_alpha     (hold_mc_alpha),
+      .egress_pool (s2.beat.setting.egress_pool),
+      .q_shared    (hold_mc_shared),
+      .q_leave     (hold_mc_leave),
+      .q_add_shared(hold_mc_add_shared),
+      .egress_use  (egress_use),
+      .egress_add  ('0),
+      .egress_leave(hold_e_leave),
+      .queue_ok    (hold_queue_ok)
   );
 
   // Free-running draw. S2 compares against the next value, which is the one of the
@@ -429,6 +506,8 @@ module ltm_admission
         resv: ahead_resv,
         over: ahead_over,
         headroom: ahead_headroom,
+        group_fits: ahead_group_fits,
+        queue_ok: ahead_queue_ok,
         ecn_mark: s1.ect && s1.setting.ecn_enable && ahead_hit,
         ecn_drop: !s1.ect && !s1.setting.lossless && s1.setting.ecn_drop && ahead_hit,
         seen_g_shared: ahead_seen_g_shared,
@@ -446,6 +525,8 @@ module ltm_admission
         resv: hold_resv,
         over: hold_over,
         headroom: hold_headroom,
+        group_fits: hold_group_fits,
+        queue_ok: hold_queue_ok,
         ecn_mark: s2.beat.ect && s2.beat.setting.ecn_enable && hold_hit,
         ecn_drop:
         !
@@ -475,20 +556,30 @@ module ltm_admission
     s2 <= s2_ready ? ahead_checked : hold_checked;
   end
 
-  // S3 decision and outputs
-  logic                   charge_valid;
-  queue_t                 charge_queue;
-  group_t                 charge_group;
-  cells_t                 charge_resv;
-  cells_t                 charge_over;
-  logic                   charge_headroom;
-  logic                   reverse_valid;
-  queue_t                 reverse_queue;
-  group_t                 reverse_group;
-  cells_t                 reverse_cells;
-  cells_t                 reverse_resv;
-  cells_t                 reverse_over;
-  logic   [NUM_PORTS-1:0] busy_ports;
+  // S3 decision and outputs, storm state taken in the decision cycle
+  logic                        charge_valid;
+  logic        [NUM_PORTS-1:0] charge_ports;
+  logic        [  CLASS_W-1:0] charge_class;
+  group_t                      charge_group;
+  cells_t                      charge_resv;
+  cells_t                      charge_over;
+  logic                        charge_headroom;
+  pool_cells_t                 charge_egress;
+  logic                        reverse_valid;
+  logic        [NUM_PORTS-1:0] reverse_ports;
+  logic        [  CLASS_W-1:0] reverse_class;
+  group_t                      reverse_group;
+  cells_t                      reverse_cells;
+  cells_t                      reverse_resv;
+  cells_t                      reverse_over;
+  logic        [NUM_PORTS-1:0] busy_ports;
+  logic        [NUM_PORTS-1:0] storm_ports;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      storm_ports[p] = wd.storm[{port_t'(p), s2.beat.dest[CLASS_W-1:0]}];
+    end
+  end
 
   ltm_adm_decide u_decide (
       .clk            (clk),
@@ -497,7 +588,7 @@ module ltm_admission
       .beat_cell      (s2.beat.ptr),
       .beat_sop       (s2.beat.sop),
       .beat_eop       (s2.beat.eop),
-      .beat_queue     (s2.beat.dest),
+      .beat_class     (s2.beat.dest[CLASS_W-1:0]),
       .beat_src_port  (s2.beat.src_port),
       .beat_pri       (s2.beat.pri),
       .beat_len       (s2.beat.len),
@@ -510,16 +601,24 @@ module ltm_admission
       .beat_headroom  (s2.headroom),
       .beat_ecn_mark  (s2.ecn_mark),
       .beat_ecn_drop  (s2.ecn_drop),
+      .beat_ports     (s2.beat.ports),
+      .beat_mcast     (s2.beat.mcast),
+      .beat_queue_ok  (s2.queue_ok),
+      .beat_group_fits(s2.group_fits),
+      .beat_storm     (storm_ports),
       .now            (age.now),
       .commit         (commit),
       .charge_valid   (charge_valid),
-      .charge_queue   (charge_queue),
+      .charge_ports   (charge_ports),
+      .charge_class   (charge_class),
       .charge_group   (charge_group),
       .charge_resv    (charge_resv),
       .charge_over    (charge_over),
       .charge_headroom(charge_headroom),
+      .charge_egress  (charge_egress),
       .reverse_valid  (reverse_valid),
-      .reverse_queue  (reverse_queue),
+      .reverse_ports  (reverse_ports),
+      .reverse_class  (reverse_class),
       .reverse_group  (reverse_group),
       .reverse_cells  (reverse_cells),
       .reverse_resv   (reverse_resv),
@@ -527,6 +626,8 @@ module ltm_admission
       .link           (link),
       .drop_rel       (drop_rel),
       .chain          (chain),
+      .replica        (replica),
+      .qevent         (qevent),
       .event_pulse    (cfg.adm_event),
       .busy_ports     (busy_ports)
   );
@@ -537,13 +638,16 @@ module ltm_admission
       .rst_n               (rst_n),
       .commit              (commit),
       .charge_valid        (charge_valid),
-      .charge_queue        (charge_queue),
+      .charge_ports        (charge_ports),
+      .charge_class        (charge_class),
       .charge_group        (charge_group),
       .charge_resv         (charge_resv),
       .charge_over         (charge_over),
       .charge_headroom     (charge_headroom),
+      .charge_egress       (charge_egress),
       .reverse_valid       (reverse_valid),
-      .reverse_queue       (reverse_queue),
+      .reverse_ports       (reverse_ports),
+      .reverse_class       (reverse_class),
       .reverse_group       (reverse_group),
       .reverse_cells       (reverse_cells),
       .reverse_resv        (reverse_resv),
@@ -564,6 +668,10 @@ module ltm_admission
       .ahead_g_leave       (ahead_g_leave),
       .ahead_g_add_shared  (ahead_g_add_shared),
       .ahead_g_add_headroom(ahead_g_add_headroom),
+      .ahead_class_sel     (s1.class_sel),
+      .ahead_mc_shared     (ahead_mc_shared),
+      .ahead_mc_leave      (ahead_mc_leave),
+      .ahead_mc_add_shared (ahead_mc_add_shared),
       .hold_queue          (s2.beat.dest),
       .hold_group          ({s2.beat.src_port, s2.beat.pri}),
       .hold_queue_sel      (s2.beat.dest_sel),
@@ -574,6 +682,9 @@ module ltm_admission
       .hold_g_shared       (hold_g_shared),
       .hold_g_headroom     (hold_g_headroom),
       .hold_g_leave        (hold_g_leave),
+      .hold_class_sel      (s2.beat.class_sel),
+      .hold_mc_shared      (hold_mc_shared),
+      .hold_mc_leave       (hold_mc_leave),
       .egress_use          (egress_use),
       .ingress_use         (ingress_use),
       .ahead_e_add         (ahead_e_add),
@@ -589,11 +700,15 @@ module ltm_admission
       .scan_headroom       (pfc.scan_headroom),
       .stat_queue          (cfg.stat_queue),
       .stat_group          (cfg.stat_group),
+      .stat_q_mark_clear   (cfg.stat_q_mark_clear),
+      .stat_g_mark_clear   (cfg.stat_g_mark_clear),
       .stat_q_resv         (cfg.stat_q_resv),
       .stat_q_shared       (cfg.stat_q_shared),
       .stat_g_resv         (cfg.stat_g_resv),
       .stat_g_shared       (cfg.stat_g_shared),
-      .stat_g_headroom     (cfg.stat_g_headroom)
+      .stat_g_headroom     (cfg.stat_g_headroom),
+      .stat_q_watermark    (cfg.stat_q_watermark),
+      .stat_g_watermark    (cfg.stat_g_watermark)
   );
 
   assign thresh.egress_used  = egress_use;
@@ -624,21 +739,18 @@ module ltm_admission
   // Idle report, from first beats that can still be admitted and admitted packets in S3
   logic [NUM_PORTS-1:0] pending;
 
-  function automatic logic [NUM_PORTS-1:0] admissible_port(input logic valid, input logic sop,
-                                                           input logic [ADM_EV_W-1:0] drop_event,
-                                                           input queue_t dest);
-    admissible_port = '0;
-    if (valid && sop && drop_event == '0) begin
-      admissible_port[port_of_queue(dest)] = 1'b1;
-    end
+  function automatic logic [NUM_PORTS-1:0] admissible_ports(input logic valid, input logic sop,
+                                                            input logic [ADM_EV_W-1:0] drop_event,
+                                                            input logic [NUM_PORTS-1:0] ports);
+    return (valid && sop && drop_event == '0) ? ports : '0;
   endfunction
 
-  assign pending = admissible_port(
-      raw_valid, parsed.sop, parsed.drop_event, parsed.dest
-  ) | admissible_port(
-      s1_valid, s1.sop, s1.drop_event, s1.dest
-  ) | admissible_port(
-      s2_valid, s2.beat.sop, s2.beat.drop_event, s2.beat.dest
+  assign pending = admissible_ports(
+      raw_valid, parsed.sop, parsed.drop_event, parsed.ports
+  ) | admissible_ports(
+      s1_valid, s1.sop, s1.drop_event, s1.ports
+  ) | admissible_ports(
+      s2_valid, s2.beat.sop, s2.beat.drop_event, s2.beat.ports
   ) | busy_ports;
 
   always_ff @(posedge clk) begin

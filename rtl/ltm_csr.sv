@@ -76,7 +76,7 @@ module ltm_csr
   localparam logic [1:0] FIELD_G_RESV = 2'd0;
   localparam logic [1:0] FIELD_G_SHARED = 2'd1;
   localparam logic [1:0] FIELD_G_HEADROOM = 2'd2;
-  localparam logic [1:0] FIELD_UNUSED = 2'd3;
+  localparam logic [1:0] FIELD_WATERMARK = 2'd3;
 
   typedef enum logic [4:0] {
     REG_NONE,
@@ -169,9 +169,9 @@ module ltm_csr
       end else if (paddr[15:8] == PAGE_POOL) begin
         if (paddr[7:2] == WORD_COMMIT) kind = REG_COMMIT;
       end else if (paddr[15:10] == WINDOW_Q_STAT) begin
-        if (stat_field != FIELD_UNUSED) kind = REG_Q_STAT;
+        kind = REG_Q_STAT;
       end else if (paddr[15:10] == WINDOW_G_STAT) begin
-        if (stat_field != FIELD_UNUSED) kind = REG_G_STAT;
+        kind = REG_G_STAT;
       end
     end
   end
@@ -324,6 +324,23 @@ module ltm_csr
     end
   end
 
+  // Watermark clear, in the access cycle in which the owner registers the value
+  logic q_mark_clear_q;
+  logic g_mark_clear_q;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      q_mark_clear_q <= 1'b0;
+      g_mark_clear_q <= 1'b0;
+    end else begin
+      q_mark_clear_q <= setup && !pwrite && kind == REG_Q_STAT && stat_field == FIELD_WATERMARK;
+      g_mark_clear_q <= setup && !pwrite && kind == REG_G_STAT && stat_field == FIELD_WATERMARK;
+    end
+  end
+
+  assign cfg.stat_q_mark_clear = q_mark_clear_q;
+  assign cfg.stat_g_mark_clear = g_mark_clear_q;
+
   // Statistics select, held until the next statistics access
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -408,6 +425,7 @@ module ltm_csr
         FIELD_G_RESV:     stat_value = cfg.stat_g_resv;
         FIELD_G_SHARED:   stat_value = cfg.stat_g_shared;
         FIELD_G_HEADROOM: stat_value = cfg.stat_g_headroom;
+        FIELD_WATERMARK:  stat_value = cfg.stat_g_watermark;
         default:          stat_value = '0;
       endcase
     end else begin
@@ -415,6 +433,7 @@ module ltm_csr
         FIELD_Q_PACKETS: stat_value = cfg.stat_q_packets;
         FIELD_Q_RESV:    stat_value = cfg.stat_q_resv;
         FIELD_Q_SHARED:  stat_value = cfg.stat_q_shared;
+        FIELD_WATERMARK: stat_value = cfg.stat_q_watermark;
         default:         stat_value = '0;
       endcase
     end

@@ -49,3 +49,4 @@ rtl/ltm_mc_replicator.sv
 rtl/ltm_csr_counters.sv
 rtl/ltm_csr_wd_set.sv
 rtl/ltm_watchdog.sv
+rtl/ltm_adm_mcast_check.sv

@@ -130,29 +130,11 @@ module ltm_top
       .thresh       (thresh.adm),
       .pfc          (pfc.adm),
       .age          (age.adm),
+      .replica      (replica.adm),
+      .qevent       (qevent.adm),
+      .wd           (wd.adm),
       .cfg          (cfg.adm)
   );
-
-  // Admission admits no multicast yet, so its appends are unicast and it
-  // reserves nothing
-  assign adm_link.app_mask = '0;
-  assign replica.reserve_valid = 1'b0;
-  assign replica.reserve_count = '0;
-  assign replica.cancel_valid = 1'b0;
-  assign replica.cancel_count = '0;
-
-  // Admission reports no per-queue counter events yet
-  assign qevent.dec_valid = 1'b0;
-  assign qevent.dec_class = '0;
-  assign qevent.dec_kept = '0;
-  assign qevent.dec_dropped = '0;
-  assign qevent.dec_cause = DROP_THRESHOLD;
-  assign qevent.dec_len = '0;
-  assign qevent.dec_ce = 1'b0;
-  assign qevent.fail_valid = 1'b0;
-  assign qevent.fail_class = '0;
-  assign qevent.fail_ports = '0;
-  assign qevent.fail_len = '0;
 
   // Multicast replicator
   ltm_mc_replicator u_mc_replicator (

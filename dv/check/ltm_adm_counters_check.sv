@@ -1,4 +1,5 @@
-// Admission counters: no decrement beyond its count, no count beyond the buffer, exact pool use
+// Admission counters: no decrement beyond its count, no count beyond the buffer, exact pool
+// use, watermarks never below the count
 module ltm_adm_counters_check
   import ltm_pkg::*;
 (
@@ -6,7 +7,8 @@ module ltm_adm_counters_check
     input logic                     rst_n,
     input logic                     commit,
     input logic                     reverse_valid,
-    input queue_t                   reverse_queue,
+    input logic   [  NUM_PORTS-1:0] reverse_ports,
+    input logic   [    CLASS_W-1:0] reverse_class,
     input logic   [    GROUP_W-1:0] reverse_group,
     input logic   [PKT_CELLS_W-1:0] reverse_cells,
     input logic   [PKT_CELLS_W-1:0] reverse_resv,
@@ -23,7 +25,9 @@ module ltm_adm_counters_check
     input occ_t                     g_shared     [NUM_GROUPS],
     input occ_t                     g_headroom   [NUM_GROUPS],
     input occ_t                     egress_use,
-    input occ_t                     ingress_use
+    input occ_t                     ingress_use,
+    input occ_t                     q_mark       [NUM_QUEUES],
+    input occ_t                     g_mark       [NUM_GROUPS]
 );
   default clocking cb @(posedge clk);
   endclocking
@@ -47,7 +51,9 @@ module ltm_adm_counters_check
       group_over[g] = 0;
     end
     if (reverse_on) begin
-      queue_sub[reverse_queue] += int'(reverse_cells);
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (reverse_ports[p]) queue_sub[{port_t'(p), reverse_class}] += int'(reverse_cells);
+      end
       group_resv[reverse_group] += int'(reverse_resv);
       group_over[reverse_group] += int'(reverse_over);
     end
@@ -99,5 +105,23 @@ module ltm_adm_counters_check
 
   a_ingress_use_sum :
   assert property (int'(ingress_use) == group_shared_sum);
+
+  // A watermark is never below the count of its own cycle
+  logic mark_low;
+
+  always_comb begin
+    mark_low = 1'b0;
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      if (int'(q_mark[q]) < int'(q_resv[q]) + int'(q_shared[q])) mark_low = 1'b1;
+    end
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      if (int'(g_mark[g]) < int'(g_resv[g]) + int'(g_shared[g]) + int'(g_headroom[g])) begin
+        mark_low = 1'b1;
+      end
+    end
+  end
+
+  a_mark_covers_count :
+  assert property (!mark_low);
 
 endmodule

@@ -16,7 +16,9 @@ module ltm_adm_decide_check
     input logic [PKT_CELLS_W-1:0] rec_cells,
     input logic [PKT_CELLS_W-1:0] charge_over,
     input logic [PKT_CELLS_W-1:0] charge_resv,
-    input logic [PKT_CELLS_W-1:0] beat_cells
+    input logic [PKT_CELLS_W-1:0] beat_cells,
+    input logic                   fail_waiting,
+    input logic                   open_fail
 );
   default clocking cb @(posedge clk);
   endclocking
@@ -54,5 +56,9 @@ module ltm_adm_decide_check
 
   a_charge_whole :
   assert property (commit && charge_valid |-> charge_resv + charge_over == beat_cells);
+
+  // A failure report that waits never meets the failure of an open packet
+  a_fail_wait_alone :
+  assert property (fail_waiting |-> !open_fail);
 
 endmodule

@@ -24,8 +24,24 @@ bind ltm_admission ltm_admission_check u_admission_check (
     .app_valid      (link.app_valid),
     .app_node       (link.app_node),
     .app_desc       (link.app_desc),
+    .app_mask       (link.app_mask),
+    .reserve_valid  (replica.reserve_valid),
+    .reserve_count  (replica.reserve_count),
+    .cancel_valid   (replica.cancel_valid),
+    .cancel_count   (replica.cancel_count),
+    .available      (replica.available),
+    .slots          (replica.slots),
+    .dec_valid      (qevent.dec_valid),
+    .dec_kept       (qevent.dec_kept),
+    .dec_dropped    (qevent.dec_dropped),
+    .fail_valid     (qevent.fail_valid),
+    .fail_ports     (qevent.fail_ports),
     .commit         (commit),
     .charge_valid   (charge_valid),
+    .charge_ports   (charge_ports),
+    .charge_class   (charge_class),
+    .mcast          (s2.beat.mcast),
+    .mc_alpha       (hold_mc_alpha),
     .charge_headroom(charge_headroom),
     .charge_resv    (charge_resv),
     .charge_over    (charge_over),
@@ -42,8 +58,8 @@ bind ltm_admission ltm_admission_check u_admission_check (
     .ingress_pool   (s2.beat.setting.ingress_pool),
     .ecn_enable     (s2.beat.setting.ecn_enable),
     .ecn_drop_enable(s2.beat.setting.ecn_drop),
-    .q_resv_now     (u_counters.q_resv[charge_queue]),
-    .q_shared_now   (u_counters.q_shared[charge_queue]),
+    .q_resv_all     (u_counters.q_resv),
+    .q_shared_all   (u_counters.q_shared),
     .g_shared_now   (u_counters.g_shared[charge_group]),
     .g_headroom_now (u_counters.g_headroom[charge_group]),
     .egress_use     (egress_use),
@@ -66,7 +82,9 @@ bind ltm_adm_decide ltm_adm_decide_check u_decide_check (
     .rec_cells    (rec_cells),
     .charge_over  (charge_over),
     .charge_resv  (charge_resv),
-    .beat_cells   (beat_cells)
+    .beat_cells   (beat_cells),
+    .fail_waiting (fail_waiting),
+    .open_fail    (open_fail)
 );
 
 bind ltm_adm_counters ltm_adm_counters_check u_counters_check (
@@ -74,7 +92,8 @@ bind ltm_adm_counters ltm_adm_counters_check u_counters_check (
     .rst_n        (rst_n),
     .commit       (commit),
     .reverse_valid(reverse_valid),
-    .reverse_queue(reverse_queue),
+    .reverse_ports(reverse_ports),
+    .reverse_class(reverse_class),
     .reverse_group(reverse_group),
     .reverse_cells(reverse_cells),
     .reverse_resv (reverse_resv),
@@ -91,5 +110,7 @@ bind ltm_adm_counters ltm_adm_counters_check u_counters_check (
     .g_shared     (g_shared),
     .g_headroom   (g_headroom),
     .egress_use   (egress_use),
-    .ingress_use  (ingress_use)
+    .ingress_use  (ingress_use),
+    .q_mark       (q_mark),
+    .g_mark       (g_mark)
 );

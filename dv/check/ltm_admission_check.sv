@@ -1,4 +1,5 @@
-// Admission ports: enqueue, release and chain handshakes, link and append contents
+// Admission ports: enqueue, release and chain handshakes, link and append contents,
+// replica reservations and per-queue counter events
 module ltm_admission_check
   import ltm_pkg::*;
 (
@@ -26,10 +27,30 @@ module ltm_admission_check
     input logic                    app_valid,
     input node_t                   app_node,
     input desc_t                   app_desc,
+    input logic  [  NUM_PORTS-1:0] app_mask,
+
+    // Replica reservations
+    input logic       reserve_valid,
+    input logic [3:0] reserve_count,
+    input logic       cancel_valid,
+    input logic [3:0] cancel_count,
+    input logic [3:0] available,
+    input logic [4:0] slots,
+
+    // Per-queue counter events
+    input logic                 dec_valid,
+    input logic [NUM_PORTS-1:0] dec_kept,
+    input logic [NUM_PORTS-1:0] dec_dropped,
+    input logic                 fail_valid,
+    input logic [NUM_PORTS-1:0] fail_ports,
 
     // Decision stage: the charge, the packet's settings and the counts it was decided on
     input logic                     commit,
     input logic                     charge_valid,
+    input logic   [  NUM_PORTS-1:0] charge_ports,
+    input logic   [    CLASS_W-1:0] charge_class,
+    input logic                     mcast,
+    input alpha_t                   mc_alpha       [ NUM_PORTS],
     input logic                     charge_headroom,
     input logic   [PKT_CELLS_W-1:0] charge_resv,
     input logic   [PKT_CELLS_W-1:0] charge_over,
@@ -46,8 +67,8 @@ module ltm_admission_check
     input occ_t                     ingress_pool,
     input logic                     ecn_enable,
     input logic                     ecn_drop_enable,
-    input occ_t                     q_resv_now,
-    input occ_t                     q_shared_now,
+    input occ_t                     q_resv_all     [NUM_QUEUES],
+    input occ_t                     q_shared_all   [NUM_QUEUES],
     input occ_t                     g_shared_now,
     input occ_t                     g_headroom_now,
     input occ_t                     egress_use,
@@ -114,8 +135,44 @@ module ltm_admission_check
   assert property (app_valid |-> !$isunknown({app_node, app_desc}));
 
   a_app_unicast :
-  assert property (app_valid |-> app_node == {1'b0, app_desc.head} && !app_desc.mcast &&
-                   app_desc.rcount_m1 == '0);
+  assert property (app_valid && app_mask == '0 |-> app_node == {1'b0, app_desc.head} &&
+                   !app_desc.mcast && app_desc.rcount_m1 == '0);
+
+  a_app_multicast :
+  assert property (app_valid && app_mask != '0 |-> app_desc.mcast && $countones(
+      app_mask
+  ) >= 2 && int'(app_desc.rcount_m1) == $countones(
+      app_mask
+  ) - 1 && app_desc.resv_cells == '0);
+
+  // Reservations: within the counts, at most one per cycle, each ended once
+  a_reserve_room :
+  assert property (reserve_valid |-> reserve_count >= 4'd2 && reserve_count <= 4'd8 &&
+                   reserve_count <= available && slots != '0);
+
+  a_cancel_count :
+  assert property (cancel_valid |-> cancel_count >= 4'd2 && cancel_count <= 4'd8);
+
+  int reserved_open;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      reserved_open <= 0;
+    end else begin
+      reserved_open <= reserved_open + int'(reserve_valid) - int'(cancel_valid) -
+          int'(app_valid && app_mask != '0);
+    end
+  end
+
+  a_reserved_open :
+  assert property (reserved_open >= 0 && reserved_open <= 2);
+
+  // Counter events
+  a_dec_disjoint :
+  assert property (dec_valid |-> (dec_kept & dec_dropped) == '0 && (dec_kept | dec_dropped) != '0);
+
+  a_fail_ports :
+  assert property (fail_valid |-> fail_ports != '0);
 
   a_app_len :
   assert property (app_valid |-> app_desc.len != '0 && app_desc.len <= LEN_W'(MAX_PKT_BYTES));
@@ -126,10 +183,25 @@ module ltm_admission_check
   // Thresholds, on the counts at the start of the decision cycle
   logic charge_on;
   logic shared_on;
-  int   egress_free;
-  int   ingress_free;
+  int egress_free;
+  int ingress_free;
 
+  logic unicast_on;
+  queue_t charge_queue;
+  occ_t q_resv_now;
+  occ_t q_shared_now;
+
+  always_comb begin
+    charge_queue = '0;
+    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+      if (charge_ports[p]) charge_queue = {port_t'(p), charge_class};
+    end
+  end
+
+  assign q_resv_now = q_resv_all[charge_queue];
+  assign q_shared_now = q_shared_all[charge_queue];
   assign charge_on = commit && charge_valid;
+  assign unicast_on = charge_on && !mcast;
   assign shared_on = charge_on && !charge_headroom && charge_over != '0;
   assign egress_free = int'(egress_pool) - int'(egress_use);
   assign ingress_free = int'(ingress_pool) - int'(ingress_use);
@@ -141,12 +213,18 @@ module ltm_admission_check
   assert property (charge_on && charge_headroom |->
                    int'(g_headroom_now) + int'(charge_over) <= int'(g_headroom_size));
 
+  a_charge_ports :
+  assert property (charge_on |-> charge_ports != '0 && (mcast || $onehot(charge_ports)));
+
+  a_mcast_shared :
+  assert property (charge_on && mcast |-> charge_resv == '0);
+
   a_resv_within_min :
-  assert property (charge_on && charge_resv != '0 |->
+  assert property (unicast_on && charge_resv != '0 |->
                    int'(q_resv_now) + int'(charge_resv) <= int'(q_min));
 
   a_resv_first :
-  assert property (charge_on && charge_over != '0 |->
+  assert property (unicast_on && charge_over != '0 |->
                    int'(q_resv_now) + int'(charge_resv) >= int'(q_min));
 
   a_shared_within_ingress_free :
@@ -156,8 +234,25 @@ module ltm_admission_check
   assert property (shared_on && !lossless |-> int'(charge_over) <= egress_free);
 
   a_queue_limit :
-  assert property (shared_on && !lossless && q_alpha <= ALPHA_MAX |->
+  assert property (shared_on && !mcast && !lossless && q_alpha <= ALPHA_MAX |->
                    (int'(q_shared_now) + int'(charge_over)) * 128 <= egress_free * (1 << q_alpha));
+
+  // Every kept replica of a lossy multicast packet is within its own queue's limit
+  logic replica_over;
+
+  always_comb begin
+    replica_over = 1'b0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (charge_ports[p] && mc_alpha[p] <= ALPHA_MAX &&
+          (int'(q_shared_all[{port_t'(p), charge_class}]) + int'(charge_over)) * 128 >
+          egress_free * (1 << mc_alpha[p])) begin
+        replica_over = 1'b1;
+      end
+    end
+  end
+
+  a_replica_limit :
+  assert property (shared_on && mcast && !lossless |-> !replica_over);
 
   a_group_limit :
   assert property (shared_on && g_alpha <= ALPHA_MAX |->

@@ -97,8 +97,7 @@ module ltm_csr_check
   logic       stat_read;
   logic       counter_low_read;
 
-  assign stat_read = !pwrite && paddr[1:0] == 2'b00 && paddr[15:11] == 5'b00010
-      && paddr[3:2] != 2'd3;
+  assign stat_read = !pwrite && paddr[1:0] == 2'b00 && paddr[15:11] == 5'b00010;
   assign counter_low_read = !pwrite && paddr[1:0] == 2'b00 && paddr[15:12] == 4'h3
       && paddr[5:3] != 3'd7 && !paddr[2];
 

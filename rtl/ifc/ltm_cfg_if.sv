@@ -5,10 +5,10 @@ interface ltm_cfg_if;
   // Ports and credits
   breakout_e                  mode;
   logic      [ NUM_PORTS-1:0] port_enable;
-  logic      [  CREDIT_W-1:0] credit_depth    [ NUM_PORTS];
+  logic      [  CREDIT_W-1:0] credit_depth      [ NUM_PORTS];
 
   // DWRR, weight field holds weight minus one
-  logic      [  WEIGHT_W-1:0] dwrr_weight     [NUM_QUEUES];
+  logic      [  WEIGHT_W-1:0] dwrr_weight       [NUM_QUEUES];
   logic      [ QUANTUM_W-1:0] dwrr_quantum;
 
   // Queue flush command, one cycle pulse
@@ -41,6 +41,13 @@ interface ltm_cfg_if;
   occ_t                       stat_g_shared;
   occ_t                       stat_g_headroom;
 
+  // Highest cell count since the last watermark read, and the read's strobe, which sets
+  // the selected watermark to the current count
+  occ_t                       stat_q_watermark;
+  occ_t                       stat_g_watermark;
+  logic                       stat_q_mark_clear;
+  logic                       stat_g_mark_clear;
+
   // Queue link statistics
   occ_t                       stat_q_packets;
 
@@ -60,6 +67,8 @@ interface ltm_cfg_if;
       output flush_queue,
       output stat_queue,
       output stat_group,
+      output stat_q_mark_clear,
+      output stat_g_mark_clear,
       input init_done,
       input free_count,
       input pool_empty,
@@ -74,6 +83,8 @@ interface ltm_cfg_if;
       input stat_g_resv,
       input stat_g_shared,
       input stat_g_headroom,
+      input stat_q_watermark,
+      input stat_g_watermark,
       input stat_q_packets,
       input age_event,
       input pfc_xoff
@@ -100,12 +111,16 @@ interface ltm_cfg_if;
       input init_done,
       input stat_queue,
       input stat_group,
+      input stat_q_mark_clear,
+      input stat_g_mark_clear,
       output adm_event,
       output stat_q_resv,
       output stat_q_shared,
       output stat_g_resv,
       output stat_g_shared,
-      output stat_g_headroom
+      output stat_g_headroom,
+      output stat_q_watermark,
+      output stat_g_watermark
   );
 
   modport qlink(input stat_queue, output stat_q_packets);
