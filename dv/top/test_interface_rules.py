@@ -437,7 +437,7 @@ def drop_stream(rng, factory, flushed_port, flushed_tc):
         elif pick < 0.9:
             yield factory.packet(100, port_mask=0)
         else:
-            yield factory.packet(100, port_mask=0b11)
+            yield factory.packet(100, port_mask=0b1100)
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")

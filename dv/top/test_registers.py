@@ -11,8 +11,8 @@ from ltm_env.thresholds import Admission
 
 UNMAPPED = [0x0001, 0x0002, 0x001C, 0x0028, 0x002C, 0x0038, 0x00FC, 0x0144, 0x01FC, 0x0220,
             0x02FC, 0x0340, 0x03FC, 0x0540, 0x05FC, 0x0704, 0x071C, 0x0740, 0x07FC, 0x0C68,
-            0x0C6C, 0x0FFC, 0x100C, 0x13FC, 0x140C, 0x17FC, 0x1810, 0x1FFC, 0x2014, 0x20FC,
-            0x2B00, 0x2FFC, 0x3038, 0x303C, 0x3FFC, 0x4000, 0x8000, 0xFFFC, 0x2002, 0x0C61, 0x3002]
+            0x0C6C, 0x0FFC, 0x1810, 0x1FFC, 0x2014, 0x20FC, 0x2B00, 0x2FFC, 0x3038, 0x303C,
+            0x3FFC, 0x4000, 0x8000, 0xFFFC, 0x2002, 0x0C61, 0x3002]
 
 # Shadowed registers at their bounds: (address, value); the register rules decide the outcome
 SHADOW_BOUNDS = [
@@ -109,7 +109,9 @@ async def access_rules(dut):
                        (regs.INGRESS_USED, "INGRESS_USED"), (regs.PFC_XOFF_LO, "PFC_XOFF_LO"),
                        (regs.PFC_XOFF_HI, "PFC_XOFF_HI"), (regs.counter(regs.CNT_LOSSLESS_DROP), "CNT_LOSSLESS_DROP"),
                        (regs.counter(regs.CNT_AGED), "CNT_AGED"), (regs.counter(regs.CNT_WD_DROP), "CNT_WD_DROP"),
-                       (regs.WD_STATUS_LO, "WD_STATUS_LO"), (regs.queue_counter(7, 3)[0], "Q_DROP_BYTES7_LO"),
+                       (regs.WD_STATUS_LO, "WD_STATUS_LO"), (regs.WD_STATUS_HI, "WD_STATUS_HI"),
+                       (regs.queue_counter(7, 3)[0], "Q_DROP_BYTES7_LO"), (regs.q_watermark(5), "Q_WATERMARK5"),
+                       (regs.g_watermark(9), "G_WATERMARK9"),
                        (regs.queue_counter(63, 6)[1], "Q_DROP_OTHER63_HI")]:
         await write_check(addr, 0x1, True, name=name)
 

@@ -8,7 +8,7 @@ from ltm_env.scoreboard import ScoreboardError
 from ltm_env.traffic import PacketFactory
 
 A, C, N, I = Event.ADMIT, Event.CELL_COUNT, Event.NO_SOP, Event.SOP_INSIDE
-L, E, M, P, D = Event.BAD_LEN, Event.EMPTY_MASK, Event.MCAST, Event.PORT_DOWN, Event.DISCARD
+L, E, P, D = Event.BAD_LEN, Event.EMPTY_MASK, Event.PORT_DOWN, Event.DISCARD
 
 
 def cases(factory):
@@ -34,8 +34,9 @@ def cases(factory):
         ("bad length wins over empty mask and discard", good(0, port_mask=0, discard=1) + good(64),
          [L, A]),
         ("empty mask", good(500, port_mask=0) + good(64), [E, A]),
-        ("multicast mask", good(500, port_mask=0b11) + good(64), [M, A]),
-        ("multicast wins over port down", good(300, port_mask=0b110) + good(64), [M, A]),
+        ("multicast mask with no port in the mode", good(500, port_mask=0b1100) + good(64), [P, A]),
+        ("multicast mask with its ports down or outside the mode", good(300, port_mask=0b110)
+         + good(64), [P, A]),
         ("port disabled", good(700, port=1) + good(64), [P, A]),
         ("port outside the mode", good(700, port=5) + good(64), [P, A]),
         ("port down wins over discard", good(64, port=1, discard=1) + good(64), [P, A]),

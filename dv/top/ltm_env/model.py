@@ -5,7 +5,7 @@ enqueue beats, emitted cells, releases, register writes). It has no simulator
 dependency, so it can be exercised on its own.
 """
 from collections import Counter, deque
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 from . import regs
 from .params import (MAX_PKT_BYTES, NUM_GROUPS, NUM_PORTS, NUM_PRIS, NUM_QUEUES,
@@ -389,7 +389,12 @@ class RefModel:
         if beat.port_mask == 0:
             return Event.EMPTY_MASK
         if bin(beat.port_mask).count("1") > 1:
-            return Event.MCAST
+            # Ports that are down leave the mask first; this model replicates nothing, so a
+            # mask with two ports left needs the multicast model (multicast.McastModel)
+            if not any(beat.port_mask >> port & 1 and self.config.port_up(port)
+                       for port in range(NUM_PORTS)):
+                return Event.PORT_DOWN
+            raise ModelError("a multicast mask with two ports up needs the multicast model")
         port = beat.port_mask.bit_length() - 1
         if not self.config.port_up(port):
             return Event.PORT_DOWN
@@ -608,6 +613,12 @@ class RefModel:
     def on_beat(self, beat, serial=None):
         """One accepted enqueue beat; returns the events it caused, in order."""
         events = []
+        # A multicast mask left with one port up is a unicast packet to that port
+        if beat.sop and 0 < beat.length <= MAX_PKT_BYTES and bin(beat.port_mask).count("1") > 1:
+            ports = [port for port in range(NUM_PORTS)
+                     if beat.port_mask >> port & 1 and self.config.port_up(port)]
+            if len(ports) == 1:
+                beat = replace(beat, port_mask=1 << ports[0])
         if beat.sop:
             if self.open is not None:
                 if self.open.decision == Event.ADMIT:

@@ -54,12 +54,16 @@ WD_TIMEOUT = 0x1800
 WD_STATUS_LO = 0x1804
 WD_STATUS_HI = 0x1808
 WD_RESTORE = 0x180C
+WD_MAX = (1 << 24) - 1
 
 # Per-queue 48-bit counters, low word then high word
 QUEUE_COUNTER_BASE = 0x3000
 QUEUE_COUNTER_STRIDE = 64
 QUEUE_COUNTER_NAMES = ["Q_ENQ_PKTS", "Q_ENQ_BYTES", "Q_MARK_PKTS", "Q_DROP_BYTES", "Q_DROP_THRESHOLD",
                        "Q_DROP_LOSSLESS", "Q_DROP_OTHER"]
+
+# Watermarks, kept beside the statistics
+WATERMARK_OFFSET = 0xC
 
 # Commit, pools and admission thresholds (shadowed)
 COMMIT = 0x2000
@@ -135,6 +139,16 @@ def queue_counter(queue, index):
     """Low and high word of per-queue counter index (0 to 6) of a queue."""
     low = QUEUE_COUNTER_BASE + QUEUE_COUNTER_STRIDE * queue + 8 * index
     return low, low + 4
+
+
+def q_watermark(queue):
+    """Q_WATERMARK, in the word after the queue's statistics."""
+    return QUEUE_STATS_BASE + STATS_STRIDE * queue + WATERMARK_OFFSET
+
+
+def g_watermark(group):
+    """G_WATERMARK, in the word after the group's statistics."""
+    return GROUP_STATS_BASE + STATS_STRIDE * group + WATERMARK_OFFSET
 
 
 def q_min(queue):
@@ -262,6 +276,10 @@ def register_list(num_cells=FULL_NUM_CELLS):
     for group in range(NUM_GROUPS):
         for offset, name in zip(group_stats(group), ("G_RESV_CELLS", "G_SHARED_CELLS", "G_HEADROOM_CELLS")):
             regs.append(Register(f"{name}{group}", offset, "RO", 0, stats=True))
+    for queue in range(NUM_QUEUES):
+        regs.append(Register(f"Q_WATERMARK{queue}", q_watermark(queue), "RO", 0, stats=True))
+    for group in range(NUM_GROUPS):
+        regs.append(Register(f"G_WATERMARK{group}", g_watermark(group), "RO", 0, stats=True))
 
     def shadow(name, addr, reset, high):
         regs.append(Register(name, addr, "RW", reset, shadowed=True, high=high))
@@ -305,8 +323,8 @@ def register_list(num_cells=FULL_NUM_CELLS):
         shadow(f"AGE_LIMIT{tc}", age_limit(tc), 0, 32767)
 
     # Pause-storm watchdog and per-queue counters
-    shadow("WD_TIMEOUT", WD_TIMEOUT, 0, (1 << 24) - 1)
-    shadow("WD_RESTORE", WD_RESTORE, 0, (1 << 24) - 1)
+    shadow("WD_TIMEOUT", WD_TIMEOUT, 0, WD_MAX)
+    shadow("WD_RESTORE", WD_RESTORE, 0, WD_MAX)
     regs.append(Register("WD_STATUS_LO", WD_STATUS_LO, "RO", 0))
     regs.append(Register("WD_STATUS_HI", WD_STATUS_HI, "RO", 0))
     for queue in range(NUM_QUEUES):
