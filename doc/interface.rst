@@ -179,27 +179,35 @@ Each packet gets one decision, made at its first beat. The first rule that appli
    * - empty port mask
      - empty mask
      - dropped
-   * - more than one mask bit (multicast, not built yet)
-     - multicast
-     - dropped
-   * - egress port disabled or outside the breakout mode
+   * - no port of the mask enabled and inside the breakout mode
      - port down
      - dropped
    * - ``enq_discard``
      - discard
      - dropped
-   * - lossy packet that fails a shared-pool check (see Admission thresholds)
+   * - every remaining port's queue (port x 8 + ``enq_tc``) in a pause storm
+     - watchdog drop
+     - dropped
+   * - lossy packet that fails a shared-pool check (for a multicast packet, its group check)
      - threshold
      - dropped
    * - lossless packet that fails its group's shared check and does not fit in the group's headroom
      - lossless drop
      - dropped
-   * - lossy packet, not ECN-capable, on its queue's ECN ramp with ECN drop enabled, and the draw falls below the ramp's probability
+   * - lossy unicast packet, not ECN-capable, on its queue's ECN ramp with ECN drop enabled, and the draw falls below the ramp's probability
      - ECN drop
+     - dropped
+   * - multicast packet none of whose replicas passes its queue check
+     - threshold
+     - dropped
+   * - multicast packet keeping two or more replicas, with fewer free replica ids than replicas or no free replica FIFO entry
+     - multicast
      - dropped
    * - otherwise
      - admitted, and ECN mark if marked
      - charged and queued
+
+Ports that are disabled or outside the breakout mode leave a multicast mask first, and so do ports whose queue is in a pause storm, before the threshold rules. A packet that loses at least one port to a storm also counts as a watchdog drop. A mask left with one port is a unicast packet to that port. Multicast is described in its own section below.
 
 A dropped packet is never charged. Its cells are freed as its beats arrive, up to its last beat or the next first beat, and its beat count is not checked.
 
@@ -345,6 +353,25 @@ Every queue and every port has a token bucket. The bucket gains ``RATE`` / 65536
 One unit of ``RATE`` is 2^-16 bytes per cycle, 46.875 kb/s at 384 MHz, so ``RATE`` = round(bits per second / 46,875). 10 Mb/s is 213 (0.16% low) and 200 Gb/s is 4,266,667. A shaped queue with a backlog that no other tier holds back sends ``BURST`` + ``RATE`` x T / 65536 bytes in T cycles, give or take one maximum packet.
 
 ``rx_pause`` is sampled once into a register, and from the next cycle no new packet of a paused class is picked. Packets already picked still leave, because cells of different classes share the port's descriptor FIFO in order. A pick is only made while the port's committed cells (picked and not yet emitted, the frame in progress included) are fewer than 4, 3 or 2 in 2x100G, 4x50G and 8x25G. So the frames of a class that leave after its pause were all picked before it, and add up to fewer than that limit plus one frame: with jumbo frames, the frame in progress and one more (DR-12). That fits in the two maximum frames that headroom allows for the block's own response.
+
+Multicast
+---------
+
+A packet whose ``enq_port_mask`` has two or more bits set is multicast. Admission first takes out of the mask every port that is disabled or outside the breakout mode, and every port whose queue is in a pause storm. A packet with no port left is dropped, and a packet with one port left is handled as a unicast packet to that port, with its queue minimum and ECN ramp.
+
+The packet is then checked once for its ingress group with all of its n cells shared, because a multicast packet never uses queue minimums or reserved cells (DR-1). The outcomes are those of a unicast packet: a lossy packet that fails the group check is dropped (threshold), and a lossless one goes to headroom or is dropped (lossless drop). Each remaining port p then gets a replica in queue p x 8 + ``enq_tc``. A lossy packet keeps the replica only if that queue's check passes for n shared cells (q_shared + n <= limit(``Q_ALPHA[q]``, F_e) and n <= F_e, each queue judged on its own counts). A lossless packet keeps every replica. With R replicas kept:
+
+* R = 0: the packet is dropped (threshold).
+* R = 1: the packet is queued as a unicast packet to that queue, with all its cells shared and ``mcast`` clear in its tags.
+* R >= 2: the packet needs R free replica ids and one free entry of the replica FIFO, both reserved at its decision. If either is short, the packet is dropped and counted as a multicast drop (``CNT_MCAST``, ``INT_STATUS.MCAST``).
+
+An admitted multicast packet is charged once to its group (n cells, shared or headroom) and n shared cells to each kept queue. A multicast packet with two or more ports left takes no ECN ramp: it is never marked and never ECN-dropped. The egress pool is charged n cells for each kept replica, and each replica is checked against the same free count, so the egress pool's use can exceed its size by up to (R - 1) x n cells through one packet.
+
+The replicas wait in a FIFO of 16 multicast packets and are appended to their queues in port order, lowest port first, one per cycle, in cycles without a unicast append, so they can follow unicast packets that arrived later on the same queue; queue order is append order. Each replica holds one of ``NUM_REPLICAS`` replica ids (4,096, or 512 in the reduced build) from its append until it is popped by a pick, a flush, aging or port down. Replication never holds ``enq_ready`` low. Each replica leaves from its queue like a unicast packet, on every cell with ``mcast`` set and ``rcount_m1`` = R - 1 in its tag. The egress side returns every cell of every replica, and a cell is freed, and leaves its group, at its R-th release. A replica that is flushed, aged or removed by port down is released internally, cell by cell, with the same tag, so a packet whose last port goes down mid-replication is freed exactly once.
+
+A port is not drained while the replicator still holds a replica for it.
+
+The lossless protections of SR-3 and SR-4 are not built: replica ids are not accounted per lossless group, and a full replica FIFO sends no XOFF, so a lossless multicast packet that finds no replica id or FIFO entry is dropped and counted as a multicast drop.
 
 Aging
 -----

@@ -6,13 +6,13 @@ Each entry gives one line and its reason. An entry that starts with a test name 
 Failing tests
 -------------
 
-None at present.
+- ``top.test_multicast_sr.sr3_lossless_multicast_to_paused_ports``: the SR-3 protection (replica ids of lossless multicast accounted per group with an XOFF limit) is not built, so lossless broadcasts to paused ports are dropped as multicast drops once the replica ids run out and no XOFF is sent.
+- ``top-vl.test_multicast_sr.sr3_lossless_multicast_to_paused_ports``: the same test under Verilator, same reason.
 
 Features not built yet
 ----------------------
 
-- Multicast admission: packets with more than one mask bit are still dropped and counted as multicast. The replicator, replica ids and their return are built and carry all unicast traffic, but admission reserves nothing yet (SR-3, SR-4).
-- Admission's side of the per-queue counters and the pause-storm watchdog: the counters count only aged packets and packets removed in a pause storm, and packets to a queue in a storm are still admitted. Queue and group watermarks are not built.
+- The lossless protections of multicast (SR-3, SR-4): replica ids are not accounted per lossless group, and a full replica FIFO sends no XOFF. A lossless multicast packet that finds no replica id or FIFO entry is dropped and counted as a multicast drop.
 
 Checks not in CI yet
 --------------------

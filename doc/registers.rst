@@ -165,7 +165,7 @@ Bit  Name             Set by
 4    BAD_LEN          A length of 0 or over 9,216 bytes
 5    EMPTY_MASK       An empty port mask
 6    PORT_DOWN        A packet to a port that is disabled or outside the mode
-7    MCAST            A multicast packet, which this build does not replicate
+7    MCAST            A multicast packet dropped for lack of replica ids or FIFO room
 8    CREDIT_OVER      An egress credit returned with nothing outstanding, any port
 9    REL_EARLY        A release ignored because it came before ``init_done``
 10   CREDIT_EARLY     A credit ignored because it came before ``init_done``
@@ -193,7 +193,8 @@ Index  Offset  Name                Counts
 5      0x0114  CNT_EMPTY_MASK      Empty port masks
 6      0x0118  CNT_PORT_DOWN       Packets to a port that is down
 7      0x011C  CNT_DISCARD         Packets with ``enq_discard``
-8      0x0120  CNT_MCAST           Multicast packets dropped
+8      0x0120  CNT_MCAST           Multicast packets dropped for lack of replica
+                                   ids or replica FIFO room
 9      0x0124  CNT_THRESHOLD       Packets dropped by an admission threshold
 10     0x0128  CNT_REL_EARLY       Releases ignored before ``init_done``
 11     0x012C  CNT_CREDIT_EARLY    Credit pulses ignored before ``init_done``
@@ -257,6 +258,7 @@ Offset  Name             Value
 +0x0    Q_PACKETS        Packets in the queue
 +0x4    Q_RESV_CELLS     Cells counted against the queue minimum
 +0x8    Q_SHARED_CELLS   Cells counted against the shared pool
++0xC    Q_WATERMARK      Highest cell count since the last read
 ======  ===============  =========================================
 
 Priority group g (0 to 63, g = ingress port x 8 + priority) has its slot at
@@ -268,9 +270,13 @@ Offset  Name               Value
 +0x0    G_RESV_CELLS       Cells charged as reserved
 +0x4    G_SHARED_CELLS     Cells charged to the shared pool
 +0x8    G_HEADROOM_CELLS   Cells charged to headroom
++0xC    G_WATERMARK        Highest cell count since the last read
 ======  =================  =========================================
 
-Offset +0xC of every slot is unmapped.
+A watermark is the highest count (for a queue reserved plus shared cells, for a
+group reserved, shared and headroom cells) reached since the last read of that
+word. A read returns it and sets it to the current count, and reset sets it to
+zero.
 
 Shadow registers and commit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -411,9 +417,6 @@ round-robin pass folds one queue per cycle into the counter RAM, so a multicast
 packet that updates eight queues in one cycle loses nothing (DR-5). A read takes
 its queue's fold slot and adds the pending delta.
 
-Until admission reports its decisions to the counters, only aged packets and
-packets removed in a pause storm are counted.
-
 Pause-storm watchdog
 ~~~~~~~~~~~~~~~~~~~~
 
@@ -446,7 +449,4 @@ does not back up into the ingress groups. The storm ends in the cycle after the
 ``WD_RESTORE``-th cycle in a row whose ``rx_pause`` bit of the cycle before was
 low, so 0 and 1 both end it after the first such cycle. A class removed from
 ``LOSSLESS`` leaves the storm at once.
-
-Until admission reads the storm state, new packets to a queue in a storm are
-still admitted.
 

@@ -64,8 +64,11 @@ Units
      - ``ltm_dequeue``
      - descriptor FIFOs, read address registers, maintenance walker, flushes
    * - Configuration and status
-     - ``ltm_csr``
-     - APB registers, error status, event counters, interrupt
+     - ``ltm_csr``, ``ltm_csr_adm_set``, ``ltm_csr_sched_set``, ``ltm_csr_wd_set``, ``ltm_csr_counters``
+     - APB registers, shadow and live settings, error status, event counters, per-queue counters, interrupt
+   * - Pause-storm watchdog
+     - ``ltm_watchdog``
+     - a timer per port and lossless class, storm state
    * - PFC generator
      - ``ltm_pfc_gen``
      - XOFF state per priority group, group scan, pause vectors, refresh timers
@@ -74,7 +77,7 @@ Units
      - timestamp tick, judges of queue heads, aged-queue flags
    * - Multicast replicator
      - ``ltm_mc_replicator``
-     - unicast pass-through, side FIFO of multicast packets, replica ids (admission of multicast not built yet)
+     - unicast pass-through, side FIFO of multicast packets, replica ids
 
 The units talk through SystemVerilog interfaces (``rtl/ifc``), each with a modport per unit that uses it. ``ltm_top`` has flat ports and holds nothing but the instances and the interfaces.
 
@@ -133,6 +136,8 @@ Enqueue path
 The ingress pipeline takes free addresses from the allocation port, writes the cells and then sends one enqueue beat per cell. Admission is a three-stage pipeline with a skid register on its input. The first stage follows the open packet and checks the beat, finds the queue from the port mask and class and the ingress group from the source port and priority. The second reads the queue's and the group's counters, with the charges of the packets ahead of it forwarded, and compares them with the thresholds. The third decides, charges the whole packet at once and records the charge, which rides with the packet's later beats.
 
 A packet's settings are read from the live register set as its first beat enters the first stage and ride with the beat, so a decision never mixes two sets and a commit needs no handshake with admission. The second stage forms the queue and group counts that the decision will see, with the charge, reversal and departures landing in the same cycle, and evaluates every limit, pool-free and headroom compare at once for both outcomes of a pool borrow and both cases of the reserved split, so only selects follow the sums. A dynamic limit is written as count x 128 <= free x 2^c, one sum and a compare. The limits use the pool use after the cycle's charge but before its departures, which keeps a multiplexer and a sum off the tightest path in the block; for one decision a limit can be lower than exact by the cells that leave in that cycle, so it can only drop a packet that an exact limit would admit. The pool-free checks, the reserved split and headroom are exact. Two counters, E and I, keep the shared use of the egress and ingress pools beside the per-queue and per-group counters.
+
+Multicast takes the ports that are down, and those whose queue is in a pause storm, out of the mask in the first stage, and checks the packet's group once with all its cells shared. The second stage checks the queue of the packet's class on every port in parallel, each on its own forwarded counts, so the replica checks add compares beside the unicast ones and no adder in series. A charge or reversal names a port mask and a class, so up to eight queues charged in one cycle are forwarded exactly. The decision stage keeps the replicas whose queues passed (all of them for a lossless packet), sends a packet with one kept replica as unicast, and for two or more reserves R replica ids and one replica FIFO entry against the replicator's registered counts in its decision cycle. A multicast packet that fails before its append is reversed on every kept queue in one step, and its reservation is cancelled one cycle later.
 
 The ECN ramp position is taken from the queue count in the first stage, multiplied out in the second and compared in the decision cycle with a 16-bit LFSR, so the count that sets the probability is two cycles old. The third stage stamps the descriptor with the aging timestamp and reports each admitted packet's group to the PFC generator with its counts after the charge.
 
@@ -198,6 +203,18 @@ Queue flush and port down
 Flushes, port down and the partial chains of failed packets share one maintenance popper and one maintenance walker in the dequeue engine. The popper is part of the scheduler's pipeline: in a slot of the queue's own port it pops in place of a pick, at most once in eight slots of a port that is up and in every slot of a port that is down, so pop spacing still follows the calendar and a line-rate queue on the same port keeps its rate (DR-4). The walker has its own cell-link read, used in cycles the port walkers leave free, with one cycle in eight guaranteed, and it frees cells on the internal release port in cycles the drops leave free, again with one in eight guaranteed.
 
 Port down is a state (DR-7). While a port is disabled its queues are drained by maintenance pops, its descriptor FIFO and the rest of a half-sent packet go to the walker, new packets for it are dropped at admission and anything that reaches it later is freed too. Credits are left alone (DR-9): the egress side returns one credit for each entry it discards. The calendar reports the port drained once its queues, descriptor FIFO, walker, picks in flight and admitted packets in the enqueue path are all empty and its outstanding credits are zero. Until then the registers refuse to re-enable it or to change the breakout mode.
+
+Multicast replication
+~~~~~~~~~~~~~~~~~~~~~
+
+The replicator sits between admission and the queue link manager. Unicast appends pass through in their cycle, and each multicast packet waits in a 16-packet side FIFO in flops, from which one replica is appended, lowest port first, in every cycle without a unicast append, each under its own id from a second instance of the free-list module holding ``NUM_REPLICAS`` ids. The dequeue engine returns an id when its replica node is popped, by a pick or by maintenance. The release counts of the cell pool free each cell at its R-th release, and a flushed or aged replica releases its cells with the same tag through the maintenance walker, so the count still reaches R. The side FIFO is far smaller than a pause round trip of small lossless multicast frames, which is why SR-3 and SR-4 need more than this design has (see the rules below).
+
+Counters and watchdog
+~~~~~~~~~~~~~~~~~~~~~
+
+Admission reports each decision with its kept and dropped ports, its cause and its length, one cycle after the decision. The per-queue counters keep seven 48-bit counts per queue in one 64 x 336-bit RAM tiled from the register-file macros. Each event is added to a small delta register of its queue, wide enough for 128 cycles of events, and a pass folds one queue per cycle into the RAM by read-modify-write with forwarding of the row written the cycle before, while a counter read takes the pass's slot for its own queue and returns the fold's sum after three wait states (DR-5). Queue and group watermarks are flops beside admission's counters, updated from the counters' next values.
+
+The pause-storm watchdog keeps a 24-bit timer per port and lossless class that counts the cycles in which the class is paused, its queue holds a packet and nothing of it is popped. A queue whose timer reaches ``WD_TIMEOUT`` is in a storm: the dequeue engine drains it by maintenance pops like a flushed queue, admission drops its new packets before the threshold rules, and the storm ends once its pause has been clear for ``WD_RESTORE`` cycles.
 
 Aging
 ~~~~~
