@@ -20,11 +20,19 @@ Checks not in CI yet
 - Coverage is measured by ``make coverage`` and reported, not gated. The 90% line and branch gate is not applied.
 - No SymbiYosys proofs exist yet.
 - ``make pnr`` (layout of the reduced build) and the equivalence check of its netlist are not built yet.
+- The equivalence proofs of mutants M26 and M29 take about 24 and 14 minutes, so ``make mutant-proofs`` runs them outside CI (both proved equivalent at their last run), and CI reports the two rows as skipped.
+- ``make check`` takes about 13 minutes on 8 cores, over the ten minutes aimed at.
 - The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1 make top-test_sched_share`` (about 19 minutes of simulation), not in CI. CI reports it as skipped.
 
 Weaknesses
 ----------
 
+- A multicast packet that loses ports both to a pause storm and to queue thresholds reports all its dropped ports with one cause, other, to the per-queue counters.
+- A multicast packet with two or more ports left takes no ECN ramp, and each of its replicas is checked against the same egress free count, so the egress pool's use can exceed its size by up to (R - 1) x n cells through one packet. The interface document states both.
+- The synthesized netlist meets 384 MHz with 122 ps, but the layout estimate of the same run leaves only 47 ps, on the path from admission's check stage into the queue watermarks.
+- ``ltm_admission.sv`` is about 760 lines, over the 600 lines of logic at which a module is split, and admission has no unit testbench of its own.
+- The 48-bit counter wrap and a latched high half that is not zero are tested only in the register block's unit testbench, which presets a counter row through the RAM model.
+- While ``WD_TIMEOUT`` is 0 a watchdog timer holds its count, so raising the timeout from 0 under a long pause fires a storm after the new timeout, measured from the commit.
 - The dynamic limits use the pool use after a decision's own-cycle charge but before its own-cycle departures, so a limit can be lower than exact by the alpha-scaled cells that leave in that cycle. It can only drop a packet that an exact limit would admit. The interface document states it.
 - The ECN ramp is checked only statistically, and the LFSR sequence itself is not checked. The interface leaves open which rule applies when ``ECN_KMAX`` is below ``ECN_KMIN``, and no test sets that.
 - Under load the threshold tests resolve decisions within 360 cells of a ramp edge or the headroom limit at the ports instead of predicting them, so those runs check consistency rather than each decision. The directed cases hold egress and check every decision.
