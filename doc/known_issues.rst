@@ -21,7 +21,7 @@ Checks not in CI yet
 - No SymbiYosys proofs exist yet.
 - ``make pnr`` (layout of the reduced build) and the equivalence check of its netlist are not built yet.
 - The equivalence proofs of mutants M26 and M29 take about 24 and 14 minutes, so ``make mutant-proofs`` runs them outside CI (both proved equivalent at their last run), and CI reports the two rows as skipped.
-- ``make check`` takes about 13 minutes on 8 cores, over the ten minutes aimed at.
+- ``make check`` takes about 13 minutes on 8 cores (``.ci/run`` runs it with one job per core), over the ten minutes aimed at.
 - The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1 make top-test_sched_share`` (about 19 minutes of simulation), not in CI. CI reports it as skipped.
 
 Weaknesses
