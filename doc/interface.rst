@@ -200,7 +200,13 @@ Each packet gets one decision, made at its first beat. The first rule that appli
    * - multicast packet none of whose replicas passes its queue check
      - threshold
      - dropped
-   * - multicast packet keeping two or more replicas, with fewer free replica ids than replicas or no free replica FIFO entry
+   * - lossy multicast packet keeping two or more replicas, without room for their replica ids in its group
+     - multicast
+     - dropped
+   * - lossless multicast packet without room for its replica ids in its group's shared ids or id headroom
+     - lossless drop
+     - dropped
+   * - multicast packet keeping two or more replicas, with fewer free replica ids in the block than replicas
      - multicast
      - dropped
    * - otherwise
@@ -296,11 +302,11 @@ Priority flow control
 
 Every priority group (ingress port, priority) has an XOFF state, which is reset to XON. It is evaluated on every packet admitted to the group, in its decision cycle, with the counts after its charge, and by a scan that visits each group once every 64 cycles. With L the group's dynamic shared limit (no limit for code 15):
 
-* XOFF while g_headroom > 0, or while g_shared > 0 and g_shared >= L;
-* XON when g_headroom = 0 and either g_shared = 0 or g_shared + ``G_XON_HYST[g]`` < L;
+* XOFF while g_headroom > 0, or while g_shared > 0 and g_shared >= L, or while h_g > 0, or while i_g > 0 and room_g < 8;
+* XON when g_headroom = 0, h_g = 0, either g_shared = 0 or g_shared + ``G_XON_HYST[g]`` < L, and either i_g = 0 or room_g >= 16;
 * otherwise the state is kept.
 
-An empty group therefore always returns to XON, even when its limit is below its hysteresis (SR-1). Only priorities set in ``LOSSLESS`` of the port request pause.
+Here h_g, i_g and room_g are the group's replica id counts (see Replica ids). An empty group therefore always returns to XON, even when its limit is below its hysteresis (SR-1). The id terms pause a group once its shared ids have no room for one more packet to eight ports and release it when there is room for two. Only priorities set in ``LOSSLESS`` of the port request pause.
 
 .. list-table::
    :header-rows: 1
@@ -363,15 +369,32 @@ The packet is then checked once for its ingress group with all of its n cells sh
 
 * R = 0: the packet is dropped (threshold).
 * R = 1: the packet is queued as a unicast packet to that queue, with all its cells shared and ``mcast`` clear in its tags.
-* R >= 2: the packet needs R free replica ids and one free entry of the replica FIFO, both reserved at its decision. If either is short, the packet is dropped and counted as a multicast drop (``CNT_MCAST``, ``INT_STATUS.MCAST``).
+* R >= 2: the packet needs R replica ids, charged to its group by the rules below. A lossy packet whose group has no room for them is dropped and counted as a multicast drop (``CNT_MCAST``, ``INT_STATUS.MCAST``), and a lossless one is dropped and counted as a lossless drop (``CNT_LOSSLESS_DROP``).
 
 An admitted multicast packet is charged once to its group (n cells, shared or headroom) and n shared cells to each kept queue. A multicast packet with two or more ports left takes no ECN ramp: it is never marked and never ECN-dropped. The egress pool is charged n cells for each kept replica, and each replica is checked against the same free count, so the egress pool's use can exceed its size by up to (R - 1) x n cells through one packet.
 
-The replicas wait in a FIFO of 16 multicast packets and are appended to their queues in port order, lowest port first, one per cycle, in cycles without a unicast append, so they can follow unicast packets that arrived later on the same queue; queue order is append order. Each replica holds one of ``NUM_REPLICAS`` replica ids (4,096, or 512 in the reduced build) from its append until it is popped by a pick, a flush, aging or port down. Replication never holds ``enq_ready`` low. Each replica leaves from its queue like a unicast packet, on every cell with ``mcast`` set and ``rcount_m1`` = R - 1 in its tag. The egress side returns every cell of every replica, and a cell is freed, and leaves its group, at its R-th release. A replica that is flushed, aged or removed by port down is released internally, cell by cell, with the same tag, so a packet whose last port goes down mid-replication is freed exactly once.
+The replicas wait in a FIFO of ``NUM_REPLICAS`` / 2 multicast packets (4,096, or 512 in the reduced build) and are appended to their queues in port order, lowest port first, one per cycle, in cycles without a unicast append, so they can follow unicast packets that arrived later on the same queue; queue order is append order. Every packet in the FIFO holds at least two replica ids, except the one being appended, which holds at least one, so the FIFO cannot fill before the ids run out and only the id rules below decide admission (SR-4). Replication never holds ``enq_ready`` low. Each replica leaves from its queue like a unicast packet, on every cell with ``mcast`` set and ``rcount_m1`` = R - 1 in its tag. The egress side returns every cell of every replica, and a cell is freed, and leaves its group, at its R-th release. A replica that is flushed, aged or removed by port down is released internally, cell by cell, with the same tag, so a packet whose last port goes down mid-replication is freed exactly once.
 
 A port is not drained while the replicator still holds a replica for it.
 
-The lossless protections of SR-3 and SR-4 are not built: replica ids are not accounted per lossless group, and a full replica FIFO sends no XOFF, so a lossless multicast packet that finds no replica id or FIFO entry is dropped and counted as a multicast drop.
+Replica ids
+~~~~~~~~~~~
+
+The block has ``NUM_REPLICAS`` replica ids (8,192, or 1,024 in the reduced build). A multicast packet with R >= 2 kept replicas takes R of them at its decision, and each replica gives its id back when it is popped from its queue by a pick, a flush, aging, a pause storm or port down. A packet that fails after its decision gives all R back at once. Ids are accounted per priority group the way cells are (SR-3). For group g, take
+
+* i_g, the ids of g charged to the shared id pool (``G_MC_IDS_USED.SHARED``), and h_g, the ids of g charged to its id headroom (``G_MC_IDS_USED.HEADROOM``);
+* U, the shared ids of all groups (``MC_IDS_USED``);
+* room_g = min(``G_MC_IDS.LIMIT[g]`` - i_g, ``MC_ID_POOL`` - U), taken as 0 when negative.
+
+A packet of group g that needs R ids is charged to the shared id pool (i_g and U grow by R) when R <= room_g. Otherwise a lossless packet is charged to the group's id headroom (h_g grows by R) when h_g + R <= ``G_MC_IDS.HEADROOM[g]``. Otherwise the packet is dropped by the rule above. It is also dropped as a multicast drop, lossless or not, when fewer than R ids are free in the block, which can only happen when the partition below is broken. A returned id leaves the group's id headroom first and then its shared count, so the headroom is restored first.
+
+A decision sees the id charges of every decision before it and the ids given back by failed packets. Ids given back by pops in the last three cycles before the decision may still be counted as held, so a packet can go to headroom, or be dropped, where an exact count would have taken it into the shared id pool.
+
+Ids take part in the XOFF rule of the packet's group (see Priority flow control), so a lossless group that sends multicast is paused before its shared ids run out, and its id headroom takes the packets of the round trip. The ids are partitioned by software:
+
+   ``MC_ID_POOL`` + sum over the lossless groups of ``G_MC_IDS.HEADROOM`` <= ``NUM_REPLICAS``
+
+While it holds, a lossless multicast packet within its id headroom is never dropped for lack of ids. A lossless group needs id headroom for the multicast packets that can arrive during its pause round trip times the replicas each takes, at most eight. The specification gives the sizing. The reset values (``MC_ID_POOL`` and every ``G_MC_IDS.LIMIT`` at ``NUM_REPLICAS``, every id headroom 0) leave lossy multicast limited only by the free ids.
 
 Aging
 -----

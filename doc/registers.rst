@@ -24,7 +24,7 @@ t+2                               access, ``pready`` high
 
 The block answers with ``pslverr`` in these cases:
 
-- the address is unmapped, which includes 0x4000 and above and a non-zero
+- the address is unmapped, which includes 0x5000 and above and a non-zero
   ``paddr[1:0]``
 - a write to a read-only register
 - a write whose ``pstrb`` is not ``4'b1111``
@@ -65,8 +65,8 @@ Range              Contents                                     State
 0x1800 - 0x1FFF    Pause-storm watchdog (shadowed) and status   in use
 0x2000 - 0x2FFF    Commit, pools and admission thresholds       in use
                    (shadowed)
-0x3000 - 0x3FFF    Per-queue enqueue, drop and mark counters    in use
-0x4000 - 0xFFFF    Unassigned                                   unmapped
+0x3000 - 0x4FFF    Per-queue enqueue, drop and mark counters    in use
+0x5000 - 0xFFFF    Unassigned                                   unmapped
 =================  ===========================================  ==========
 
 Inside a range that is in use, an offset not listed below is unmapped.
@@ -165,7 +165,7 @@ Bit  Name             Set by
 4    BAD_LEN          A length of 0 or over 9,216 bytes
 5    EMPTY_MASK       An empty port mask
 6    PORT_DOWN        A packet to a port that is disabled or outside the mode
-7    MCAST            A multicast packet dropped for lack of replica ids or FIFO room
+7    MCAST            A multicast drop (lack of replica ids)
 8    CREDIT_OVER      An egress credit returned with nothing outstanding, any port
 9    REL_EARLY        A release ignored because it came before ``init_done``
 10   CREDIT_EARLY     A credit ignored because it came before ``init_done``
@@ -193,8 +193,8 @@ Index  Offset  Name                Counts
 5      0x0114  CNT_EMPTY_MASK      Empty port masks
 6      0x0118  CNT_PORT_DOWN       Packets to a port that is down
 7      0x011C  CNT_DISCARD         Packets with ``enq_discard``
-8      0x0120  CNT_MCAST           Multicast packets dropped for lack of replica
-                                   ids or replica FIFO room
+8      0x0120  CNT_MCAST           Multicast drops, packets dropped for lack of
+                                   replica ids
 9      0x0124  CNT_THRESHOLD       Packets dropped by an admission threshold
 10     0x0128  CNT_REL_EARLY       Releases ignored before ``init_done``
 11     0x012C  CNT_CREDIT_EARLY    Credit pulses ignored before ``init_done``
@@ -305,6 +305,8 @@ Offset                       Name          Access  Reset       Description
 0x2008                       INGRESS_POOL  RW      NUM_CELLS   Ingress shared pool size in cells
 0x200C                       EGRESS_USED   RO      live        Shared cells of all queues
 0x2010                       INGRESS_USED  RO      live        Shared cells of all groups
+0x2014                       MC_ID_POOL    RW      NUM_REP     Shared replica id pool size in ids
+0x2018                       MC_IDS_USED   RO      live        Shared replica ids of all groups
 0x2100 + 4 x q (q 0-63)      Q_MIN         RW      0           Reserved minimum of queue q in cells
 0x2200 + 4 x q               Q_ALPHA       RW      15          Alpha code of queue q
 0x2300 + 4 x g (g 0-63)      G_ALPHA       RW      15          Alpha code of group g
@@ -316,6 +318,8 @@ Offset                       Name          Access  Reset       Description
 0x260C + 16 x q              ECN_SLOPE     RW      0           Probability per cell, in 1/65536
 0x2A00 + 4 x q               ECN_CTRL      RW      0           Bit 0 ENABLE marks ECN-capable packets,
                                                                bit 1 DROP drops lossy ones that are not
+0x2B00 + 4 x g               G_MC_IDS      RW      NUM_REP     Replica id limit and id headroom of group g
+0x2C00 + 4 x g               G_MC_IDS_USED RO      live        Replica ids held by group g
 ===========================  ============  ======  ==========  ===========================================
 
 Group g is ingress port g / 8, priority g mod 8. Writing ``COMMIT`` with bit 0
@@ -325,6 +329,16 @@ clear does nothing, and ``COMMIT`` reads as zero without an error.
 10 (alpha 1/128 to 8) or 15 (no limit). ``ECN_PMAX`` and ``ECN_SLOPE`` take 0
 to 65535. ``ECN_CTRL`` is a bit mask. The use registers hold their counts in
 the low 15 bits (12 bits in the reduced build).
+
+The replica id registers count ids, from 0 to ``NUM_REPLICAS`` (8,192, or 1,024
+in the reduced build, shown as NUM_REP in the table). ``MC_ID_POOL`` and
+``MC_IDS_USED`` hold their count in bits 13:0. ``G_MC_IDS`` holds the group's
+shared id limit in ``LIMIT`` (bits 13:0, reset ``NUM_REPLICAS``) and its id
+headroom in ``HEADROOM`` (bits 29:16, reset 0). A write with a field above
+``NUM_REPLICAS`` or any other bit set is refused. ``G_MC_IDS_USED`` is read-only
+and shows the group's ids in the shared pool in ``SHARED`` (bits 13:0) and in
+its id headroom in ``HEADROOM`` (bits 29:16). It is read like a statistic, with
+one wait state. The interface document gives the rules the ids follow.
 
 PFC settings
 ~~~~~~~~~~~~
@@ -378,8 +392,8 @@ A rate takes 0 (unshaped) to 16,777,215 and a bucket size 1 to 1,048,575.
 Per-queue counters
 ~~~~~~~~~~~~~~~~~~
 
-Each queue q has seven 48-bit counters in a 64-byte slot at 0x3000 + 64 x q.
-Offsets +0x38 and +0x3C of each slot are unmapped.
+Each queue q has eleven 48-bit counters in a 128-byte slot at 0x3000 + 128 x q.
+Offsets +0x58 to +0x7C of each slot are unmapped.
 
 ======  ==================  ===================================================
 Offset  Name                Counts
@@ -387,21 +401,40 @@ Offset  Name                Counts
 +0x00   Q_ENQ_PKTS          Packets admitted to the queue
 +0x08   Q_ENQ_BYTES         Their bytes (``enq_len``)
 +0x10   Q_MARK_PKTS         Admitted packets with an ECN mark
-+0x18   Q_DROP_BYTES        Bytes of every packet counted in the three below
-+0x20   Q_DROP_THRESHOLD    Packets dropped by a threshold, an ECN drop or a
-                            lack of multicast resources
-+0x28   Q_DROP_LOSSLESS     Lossless packets dropped with full headroom
-+0x30   Q_DROP_OTHER        Packets dropped for a stream error, ``enq_discard``,
-                            a port that is down, aging or a pause storm
++0x18   Q_MARK_BYTES        Their bytes
++0x20   Q_DROP_BYTES        Bytes of every packet counted in the six below
++0x28   Q_DROP_THRESHOLD    Packets dropped by a threshold, an ECN drop or,
+                            for lossy multicast, a lack of replica ids
++0x30   Q_DROP_LOSSLESS     Lossless packets dropped with full headroom, of
+                            cells or of replica ids
++0x38   Q_DROP_STREAM       Packets dropped for a bad length or
+                            ``enq_discard``, and admitted packets that broke
+                            the stream rules later
++0x40   Q_DROP_PORT_DOWN    Packets to the queue while its port was down, and
+                            packets removed from the queue by the port's drain
++0x48   Q_DROP_AGED         Aged packets removed from the queue
++0x50   Q_DROP_STORM        Packets dropped at admission or removed from the
+                            queue because the queue was in a pause storm
 ======  ==================  ===================================================
 
-A multicast replica counts in each of its queues. A drop is counted on the
+A multicast replica counts in each of its queues, and a multicast packet
+counts once in the queue of every port in its mask. A drop is counted on the
 queue the packet was addressed to, so a packet with an empty mask or without a
-first beat is counted only by the event counters. A packet that fails after its
-decision counts as admitted at its decision and as dropped (other) when it
-fails. An aged packet counts as dropped (other) at its removal, and so does a
-packet popped by maintenance while its queue is in a pause storm. Packets
-removed by ``QUEUE_FLUSH`` are not counted.
+first beat is counted only by the event counters. Each addressed queue counts a
+dropped packet under one cause. A port that is disabled or outside the breakout
+mode counts it as port down whatever else is wrong with the packet. The other
+ports of a multicast packet count it as a stream drop for a bad length or
+``enq_discard``, as a storm drop if their queue is in a pause storm, and
+otherwise under the threshold or lossless cause that dropped the packet. A
+packet that fails after its decision counts as admitted at its decision and as
+a stream drop when it fails, on every queue it was admitted to.
+
+A packet removed from a queue by a maintenance pop is counted by the state of
+its queue at the pop: an aged packet as aged, a packet removed while its port
+is down as port down, and otherwise one removed while its queue is in a pause
+storm as a storm drop. Packets removed by ``QUEUE_FLUSH`` from a queue whose
+port is up and which is not in a storm are not counted, and neither are
+packets already scheduled toward a port when it goes down.
 
 A counter is read as two words, the low word at its offset and the high word at
 offset + 4. A read of a low word takes exactly three wait states and latches the

@@ -10,6 +10,10 @@ CLOCK_HZ = 384e6
 REACTION_CYCLES = 8
 CABLE_NS_PER_M = 5.0
 
+NUM_REPLICAS = 8192
+MAX_REPLICAS = 8
+ID_POOL = 512
+
 PREFETCH = 16
 DESCRIPTORS = 5
 CREDIT_DEPTH = 16
@@ -33,6 +37,30 @@ def headroom(gbps, frame, delay):
     wire = bytes_per_cycle(gbps) * (REACTION_CYCLES + delay) + MAX_FRAME + WIRE_OVERHEAD
     frames = math.ceil(wire / (frame + WIRE_OVERHEAD) - 1e-9)
     return frames * math.ceil(frame / CELL_BYTES) + MAX_FRAME_CELLS
+
+
+def frames_in_round_trip(gbps, frame, delay):
+    """Frames a lossless group can receive after its XOFF decision, the partner's last one
+    included."""
+    wire = bytes_per_cycle(gbps) * (REACTION_CYCLES + delay) + MAX_FRAME + WIRE_OVERHEAD
+    return math.ceil(wire / (frame + WIRE_OVERHEAD) - 1e-9) + 1
+
+
+def id_headroom(gbps, delay):
+    """Replica ids a lossless group takes after its XOFF decision, 64-byte frames to eight ports."""
+    return MAX_REPLICAS * frames_in_round_trip(gbps, 64, delay)
+
+
+def print_table(header, rows):
+    widths = [max(len(r[i]) for r in rows + [header]) for i in range(len(header))]
+    rule = "  ".join("=" * w for w in widths)
+    print(rule)
+    print("  ".join(h.ljust(w) for h, w in zip(header, widths)).rstrip())
+    print(rule)
+    for row in rows:
+        print("  ".join(c.ljust(w) for c, w in zip(row, widths)).rstrip())
+    print(rule)
+    print()
 
 
 def free_for_headroom(ports):
@@ -59,15 +87,21 @@ def main():
             incast = 7 * headroom(25, frame, delay)
             row.append(f"{incast:,}" + ("" if incast <= free_for_headroom(8) else ", no"))
             rows.append(row)
-    widths = [max(len(r[i]) for r in rows + [header]) for i in range(len(header))]
-    rule = "  ".join("=" * w for w in widths)
-    print(rule)
-    print("  ".join(h.ljust(w) for h, w in zip(header, widths)).rstrip())
-    print(rule)
-    for row in rows:
-        print("  ".join(c.ljust(w) for c, w in zip(row, widths)).rstrip())
-    print(rule)
-    print()
+    print_table(header, rows)
+
+    id_header = ["Cable", "Delay"]
+    for gbps, _ in MODES:
+        id_header += [f"{gbps}G ids", "Groups"]
+    id_rows = []
+    for metres, name in CABLES:
+        delay = delay_cycles(metres)
+        row = [name, f"{delay:,}"]
+        for gbps, _ in MODES:
+            ids = id_headroom(gbps, delay)
+            row += [f"{ids:,}", str((NUM_REPLICAS - ID_POOL) // ids)]
+        id_rows.append(row)
+    print_table(id_header, id_rows)
+
     for gbps, ports in MODES:
         print(f"{gbps}G: {bytes_per_cycle(gbps):.3f} bytes per cycle, "
               f"{free_for_headroom(ports):,} cells free for headroom with {ports} ports")

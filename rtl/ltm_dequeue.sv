@@ -114,7 +114,7 @@ module ltm_dequeue
 
   // Ids of popped replica nodes go back to the replicator
   assign replica.return_valid = queue.done_valid && queue.done_node[NODE_W-1];
-  assign replica.return_id = queue.done_node[replica.REPLICA_W-1:0];
+  assign replica.return_id = queue.done_node[REPLICA_W-1:0];
 
   // Port walkers
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port

@@ -17,7 +17,6 @@ module ltm_mc_replicator
 
   localparam int unsigned SIDE_DEPTH = replica.SIDE_DEPTH;
   localparam int unsigned SLOT_COUNT_W = replica.SLOT_COUNT_W;
-  localparam int unsigned REPLICA_W = replica.REPLICA_W;
   localparam int unsigned REPLICA_COUNT_W = replica.REPLICA_COUNT_W;
   localparam int unsigned ID_COUNT_W = $clog2(NUM_REPLICAS + 1);
   localparam int unsigned PENDING_W = $clog2(SIDE_DEPTH + 1);

@@ -4,16 +4,20 @@ package ltm_pkg;
   // Buffer size, the reduced build is used for layout
 `ifdef LTM_REDUCED
   localparam int unsigned NUM_CELLS = 2048;
-  localparam int unsigned NUM_REPLICAS = 512;
+  localparam int unsigned NUM_REPLICAS = 1024;
 `else
   localparam int unsigned NUM_CELLS = 16384;
-  localparam int unsigned NUM_REPLICAS = 4096;
+  localparam int unsigned NUM_REPLICAS = 8192;
 `endif
 
   localparam int unsigned CELL_W = $clog2(NUM_CELLS);
   localparam int unsigned NODE_W = CELL_W + 1;
   localparam int unsigned NUM_NODES = NUM_CELLS + NUM_REPLICAS;
   localparam int unsigned OCC_W = CELL_W + 1;
+
+  // Replica ids: an id, and a count of ids from 0 to NUM_REPLICAS
+  localparam int unsigned REPLICA_W = $clog2(NUM_REPLICAS);
+  localparam int unsigned IDS_W = REPLICA_W + 1;
 
   // Ports, classes, queues and priority groups
   localparam int unsigned NUM_PORTS = 8;
@@ -77,6 +81,7 @@ package ltm_pkg;
   typedef logic [QUEUE_W-1:0] queue_t;
   typedef logic [PORT_W-1:0] port_t;
   typedef logic [OCC_W-1:0] occ_t;
+  typedef logic [IDS_W-1:0] ids_t;
   typedef logic [GROUP_W-1:0] group_t;
   typedef logic [ALPHA_W-1:0] alpha_t;
   typedef logic [PROB_W-1:0] prob_t;
@@ -142,13 +147,6 @@ package ltm_pkg;
   } adm_event_e;
 
   localparam int unsigned ADM_EV_W = 14;
-
-  // Drop causes of the per-queue counters
-  typedef enum logic [1:0] {
-    DROP_THRESHOLD = 2'd0,
-    DROP_LOSSLESS  = 2'd1,
-    DROP_OTHER     = 2'd2
-  } drop_cause_e;
 
   function automatic logic [PKT_CELLS_W-1:0] cells_of_len(input logic [LEN_W-1:0] len);
     logic [LEN_W-1:0] rounded;

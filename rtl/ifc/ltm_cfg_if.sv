@@ -40,6 +40,8 @@ interface ltm_cfg_if;
   occ_t                       stat_g_resv;
   occ_t                       stat_g_shared;
   occ_t                       stat_g_headroom;
+  ids_t                       stat_g_ids;
+  ids_t                       stat_g_id_headroom;
 
   // Highest cell count since the last watermark read, and the read's strobe, which sets
   // the selected watermark to the current count
@@ -83,6 +85,8 @@ interface ltm_cfg_if;
       input stat_g_resv,
       input stat_g_shared,
       input stat_g_headroom,
+      input stat_g_ids,
+      input stat_g_id_headroom,
       input stat_q_watermark,
       input stat_g_watermark,
       input stat_q_packets,
@@ -119,6 +123,8 @@ interface ltm_cfg_if;
       output stat_g_resv,
       output stat_g_shared,
       output stat_g_headroom,
+      output stat_g_ids,
+      output stat_g_id_headroom,
       output stat_q_watermark,
       output stat_g_watermark
   );

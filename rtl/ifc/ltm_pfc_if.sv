@@ -10,11 +10,20 @@ interface ltm_pfc_if;
   occ_t   arr_headroom;
   occ_t   arr_limit;
 
+  // Replica ids of the group after the charge: shared, room left in the shared ids
+  // (min(limit - shared, pool - pool use), 0 when negative) and headroom
+  ids_t   arr_ids;
+  ids_t   arr_id_room;
+  ids_t   arr_id_headroom;
+
   // Group the scan asks for, answered in the same cycle from the counter registers
   group_t scan_group;
   occ_t   scan_shared;
   occ_t   scan_headroom;
   occ_t   scan_limit;
+  ids_t   scan_ids;
+  ids_t   scan_id_room;
+  ids_t   scan_id_headroom;
 
   modport adm(
       output arr_valid,
@@ -22,10 +31,16 @@ interface ltm_pfc_if;
       output arr_shared,
       output arr_headroom,
       output arr_limit,
+      output arr_ids,
+      output arr_id_room,
+      output arr_id_headroom,
       input scan_group,
       output scan_shared,
       output scan_headroom,
-      output scan_limit
+      output scan_limit,
+      output scan_ids,
+      output scan_id_room,
+      output scan_id_headroom
   );
 
   modport pfc(
@@ -34,9 +49,15 @@ interface ltm_pfc_if;
       input arr_shared,
       input arr_headroom,
       input arr_limit,
+      input arr_ids,
+      input arr_id_room,
+      input arr_id_headroom,
       output scan_group,
       input scan_shared,
       input scan_headroom,
-      input scan_limit
+      input scan_limit,
+      input scan_ids,
+      input scan_id_room,
+      input scan_id_headroom
   );
 endinterface

@@ -1,29 +1,36 @@
-// Per-queue packet events toward the counters, and packets removed from queues
+// Per-queue packet events toward the counters
 interface ltm_qevent_if;
   import ltm_pkg::*;
 
-  // Decision of one packet, one cycle after its decision. Ports of the class that took
-  // the packet and ports that dropped it, with the drop's cause.
-  logic                         dec_valid;
-  logic        [   CLASS_W-1:0] dec_class;
-  logic        [ NUM_PORTS-1:0] dec_kept;
-  logic        [ NUM_PORTS-1:0] dec_dropped;
-  drop_cause_e                  dec_cause;
-  logic        [     LEN_W-1:0] dec_len;
-  logic                         dec_ce;
+  // Decision of one packet, one cycle after its decision. Ports of the class that took the
+  // packet, and the ports that dropped it with one mask per cause. Every port of the packet's
+  // mask is in exactly one of the six masks.
+  logic                 dec_valid;
+  logic [  CLASS_W-1:0] dec_class;
+  logic [NUM_PORTS-1:0] dec_kept;
+  logic [NUM_PORTS-1:0] dec_threshold;
+  logic [NUM_PORTS-1:0] dec_lossless;
+  logic [NUM_PORTS-1:0] dec_stream;
+  logic [NUM_PORTS-1:0] dec_down;
+  logic [NUM_PORTS-1:0] dec_storm;
+  logic [    LEN_W-1:0] dec_len;
+  logic                 dec_ce;
 
-  // Admitted packet that failed before its append, counted as dropped (other) on its queues
-  logic                         fail_valid;
-  logic        [   CLASS_W-1:0] fail_class;
-  logic        [ NUM_PORTS-1:0] fail_ports;
-  logic        [     LEN_W-1:0] fail_len;
+  // Admitted packet that failed before its append, a stream drop on each of its queues
+  logic                 fail_valid;
+  logic [  CLASS_W-1:0] fail_class;
+  logic [NUM_PORTS-1:0] fail_ports;
+  logic [    LEN_W-1:0] fail_len;
 
   modport adm(
       output dec_valid,
       output dec_class,
       output dec_kept,
-      output dec_dropped,
-      output dec_cause,
+      output dec_threshold,
+      output dec_lossless,
+      output dec_stream,
+      output dec_down,
+      output dec_storm,
       output dec_len,
       output dec_ce,
       output fail_valid,
@@ -36,8 +43,11 @@ interface ltm_qevent_if;
       input dec_valid,
       input dec_class,
       input dec_kept,
-      input dec_dropped,
-      input dec_cause,
+      input dec_threshold,
+      input dec_lossless,
+      input dec_stream,
+      input dec_down,
+      input dec_storm,
       input dec_len,
       input dec_ce,
       input fail_valid,

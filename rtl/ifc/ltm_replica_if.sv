@@ -1,28 +1,22 @@
-// Replica ids and side-FIFO slots between admission, the multicast replicator
-// and the dequeue engine
+// Replica ids between admission, the multicast replicator and the dequeue engine
 interface ltm_replica_if;
   import ltm_pkg::*;
 
-  localparam int unsigned REPLICA_W = $clog2(NUM_REPLICAS);
   localparam int unsigned REPLICA_COUNT_W = $clog2(NUM_PORTS + 1);
-  localparam int unsigned SIDE_DEPTH = 16;
-  localparam int unsigned SLOT_COUNT_W = $clog2(SIDE_DEPTH + 1);
 
   // Free ids not reserved, saturating at NUM_PORTS
   logic [REPLICA_COUNT_W-1:0] available;
 
-  // Side-FIFO packet slots neither occupied nor reserved, 0 to SIDE_DEPTH
-  logic [   SLOT_COUNT_W-1:0] slots;
-
-  // Admission reserves R ids (2 to 8) and one slot in the cycle it admits a
-  // multicast packet, and only while R is at most available and slots is not
-  // zero. Both counts are registered and take in a reserve or cancel of cycle t
-  // from t + 1, so a decision needs no forwarding of the one before it.
+  // Admission reserves R ids (2 to 8) in the cycle it admits a multicast packet,
+  // and only while R is at most available. The count is registered and takes in
+  // a reserve or cancel of cycle t from t + 1, so a decision needs no forwarding
+  // of the one before it. The side FIFO holds NUM_REPLICAS / 2 packets, which
+  // the ids cannot outgrow, so it needs no reservation.
   logic                       reserve_valid;
   logic [REPLICA_COUNT_W-1:0] reserve_count;
 
   // A packet that fails after its decision is never appended, so admission
-  // hands back its R ids and its slot in one cancel, in any later cycle. A
+  // hands back its R ids in one cancel, in any later cycle. A
   // reserve and a cancel may come in the same cycle.
   logic                       cancel_valid;
   logic [REPLICA_COUNT_W-1:0] cancel_count;
@@ -33,7 +27,6 @@ interface ltm_replica_if;
 
   modport repl(
       output available,
-      output slots,
       input reserve_valid,
       input reserve_count,
       input cancel_valid,
@@ -44,7 +37,6 @@ interface ltm_replica_if;
 
   modport adm(
       input available,
-      input slots,
       output reserve_valid,
       output reserve_count,
       output cancel_valid,

@@ -21,6 +21,11 @@ interface ltm_thresh_if;
   occ_t                                  g_headroom   [NUM_GROUPS];
   occ_t                                  g_hyst       [NUM_GROUPS];
 
+  // Replica ids: shared id pool, and per group the shared id limit and the id headroom
+  ids_t                                  mc_id_pool;
+  ids_t                                  g_mc_id_limit    [NUM_GROUPS];
+  ids_t                                  g_mc_id_headroom [NUM_GROUPS];
+
   // Per port: lossless priorities, pause quanta and refresh period in cycles
   logic  [  NUM_PRIS-1:0]                lossless     [ NUM_PORTS];
   logic  [  QUANTA_W-1:0]                pfc_quanta   [ NUM_PORTS];
@@ -32,6 +37,7 @@ interface ltm_thresh_if;
   // Shared pool use, for status reads
   occ_t                                  egress_used;
   occ_t                                  ingress_used;
+  ids_t                                  mc_ids_used;
 
   modport csr(
       output egress_pool,
@@ -47,12 +53,16 @@ interface ltm_thresh_if;
       output g_alpha,
       output g_headroom,
       output g_hyst,
+      output mc_id_pool,
+      output g_mc_id_limit,
+      output g_mc_id_headroom,
       output lossless,
       output pfc_quanta,
       output pfc_refresh,
       output commit,
       input egress_used,
-      input ingress_used
+      input ingress_used,
+      input mc_ids_used
   );
 
   modport adm(
@@ -68,10 +78,14 @@ interface ltm_thresh_if;
       input ecn_drop,
       input g_alpha,
       input g_headroom,
+      input mc_id_pool,
+      input g_mc_id_limit,
+      input g_mc_id_headroom,
       input lossless,
       input commit,
       output egress_used,
-      output ingress_used
+      output ingress_used,
+      output mc_ids_used
   );
 
   modport pfc(input g_hyst, input lossless, input pfc_quanta, input pfc_refresh, input commit);
