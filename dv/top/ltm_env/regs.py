@@ -58,9 +58,11 @@ WD_MAX = (1 << 24) - 1
 
 # Per-queue 48-bit counters, low word then high word
 QUEUE_COUNTER_BASE = 0x3000
-QUEUE_COUNTER_STRIDE = 64
-QUEUE_COUNTER_NAMES = ["Q_ENQ_PKTS", "Q_ENQ_BYTES", "Q_MARK_PKTS", "Q_DROP_BYTES", "Q_DROP_THRESHOLD",
-                       "Q_DROP_LOSSLESS", "Q_DROP_OTHER"]
+QUEUE_COUNTER_STRIDE = 128
+QUEUE_COUNTER_NAMES = ["Q_ENQ_PKTS", "Q_ENQ_BYTES", "Q_MARK_PKTS", "Q_MARK_BYTES", "Q_DROP_BYTES",
+                       "Q_DROP_THRESHOLD", "Q_DROP_LOSSLESS", "Q_DROP_STREAM", "Q_DROP_PORT_DOWN",
+                       "Q_DROP_AGED", "Q_DROP_STORM"]
+COUNTER_WINDOW_END = 0x5000
 
 # Watermarks, kept beside the statistics
 WATERMARK_OFFSET = 0xC
@@ -79,6 +81,14 @@ G_XON_HYST_BASE = 0x2500
 ECN_BASE = 0x2600
 ECN_STRIDE = 16
 ECN_CTRL_BASE = 0x2A00
+
+# Replica ids (shadowed settings, live use)
+MC_ID_POOL = 0x2014
+MC_IDS_USED = 0x2018
+G_MC_IDS_BASE = 0x2B00
+G_MC_IDS_USED_BASE = 0x2C00
+MC_IDS_FIELD_MASK = 0x3FFF
+MC_IDS_HEADROOM_SHIFT = 16
 
 ALPHA_MAX_CODE = 10
 ALPHA_NO_LIMIT = 15
@@ -136,7 +146,7 @@ def group_stats(group):
 
 
 def queue_counter(queue, index):
-    """Low and high word of per-queue counter index (0 to 6) of a queue."""
+    """Low and high word of per-queue counter index (0 to 10) of a queue."""
     low = QUEUE_COUNTER_BASE + QUEUE_COUNTER_STRIDE * queue + 8 * index
     return low, low + 4
 
@@ -149,6 +159,20 @@ def q_watermark(queue):
 def g_watermark(group):
     """G_WATERMARK, in the word after the group's statistics."""
     return GROUP_STATS_BASE + STATS_STRIDE * group + WATERMARK_OFFSET
+
+
+def g_mc_ids(group):
+    return G_MC_IDS_BASE + 4 * group
+
+
+def g_mc_ids_value(limit, headroom):
+    """G_MC_IDS word: shared id limit in LIMIT, id headroom in HEADROOM."""
+    return limit | (headroom << MC_IDS_HEADROOM_SHIFT)
+
+
+def g_mc_ids_used(group):
+    """G_MC_IDS_USED: SHARED in bits 13:0, HEADROOM in bits 29:16, read with one wait state."""
+    return G_MC_IDS_USED_BASE + 4 * group
 
 
 def q_min(queue):
