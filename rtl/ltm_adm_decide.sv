@@ -1,13 +1,15 @@
 // Decision stage of admission, which holds the open packet and acts on each beat.
 // A first beat is admitted and charged for the whole packet, or dropped with its event.
 // A multicast packet keeps the ports whose queues passed, goes as unicast with one port
-// kept, and with two or more reserves its replica ids and a FIFO slot here.
+// kept, and with two or more charges its replica ids to its group and reserves them here.
 // Later beats of an admitted packet write cell links and the last one appends the packet.
 // A packet that breaks the stream rules after admission is reversed whole, its linked
-// cells leave as a partial chain and its reservation is cancelled.
+// cells leave as a partial chain and its ids are given back.
 module ltm_adm_decide
   import ltm_pkg::*;
-(
+#(
+    parameter int unsigned COUNT_W = $clog2(NUM_PORTS + 1)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -30,10 +32,13 @@ module ltm_adm_decide
     input  logic                    beat_ecn_mark,
     input  logic                    beat_ecn_drop,
     input  logic  [  NUM_PORTS-1:0] beat_ports,
+    input  logic  [  NUM_PORTS-1:0] beat_down,
     input  logic                    beat_mcast,
     input  logic  [  NUM_PORTS-1:0] beat_queue_ok,
     input  logic                    beat_group_fits,
     input  logic  [  NUM_PORTS-1:0] beat_storm,
+    input  logic  [    COUNT_W-1:0] beat_id_room,
+    input  logic  [    COUNT_W-1:0] beat_id_headroom_room,
     input  logic  [       TS_W-1:0] now,
     output logic                    commit,
 
@@ -46,6 +51,8 @@ module ltm_adm_decide
     output logic [PKT_CELLS_W-1:0] charge_over,
     output logic                   charge_headroom,
     output logic [PKT_CELLS_W+3:0] charge_egress,
+    output logic [    COUNT_W-1:0] charge_ids,
+    output logic                   charge_id_headroom,
     output logic                   reverse_valid,
     output logic [  NUM_PORTS-1:0] reverse_ports,
     output logic [    CLASS_W-1:0] reverse_class,
@@ -53,6 +60,7 @@ module ltm_adm_decide
     output logic [PKT_CELLS_W-1:0] reverse_cells,
     output logic [PKT_CELLS_W-1:0] reverse_resv,
     output logic [PKT_CELLS_W-1:0] reverse_over,
+    output logic [    COUNT_W-1:0] reverse_ids,
 
     ltm_link_if.src    link,
     ltm_release_if.src drop_rel,
@@ -68,11 +76,9 @@ module ltm_adm_decide
   localparam int unsigned DROP_W = CELL_W + TAG_W;
   localparam int unsigned CHAIN_W = CELL_W + PKT_CELLS_W + TAG_W;
 
-  localparam int unsigned REPLICA_COUNT_W = $clog2(NUM_PORTS + 1);
-
   typedef logic [PKT_CELLS_W-1:0] cells_t;
   typedef logic [PKT_CELLS_W+3:0] pool_cells_t;
-  typedef logic [REPLICA_COUNT_W-1:0] replica_count_t;
+  typedef logic [COUNT_W-1:0] replica_count_t;
 
   function automatic port_t lowest_port(input logic [NUM_PORTS-1:0] ports);
     lowest_port = '0;
@@ -116,6 +122,9 @@ module ltm_adm_decide
   replica_count_t                 mc_count;
   logic                           mc_single;
   logic                           mc_room;
+  logic                           id_shared;
+  logic                           id_headroom;
+  logic                           id_ok;
   logic                           mc_pass;
   logic                           uc_pass;
   logic           [NUM_PORTS-1:0] kept_ports;
@@ -129,12 +138,17 @@ module ltm_adm_decide
   assign mc_kept = open_ports & (beat_lossless ? '1 : beat_queue_ok);
   assign mc_count = ones(mc_kept);
   assign mc_single = mc_count == replica_count_t'(1);
-  assign mc_room = mc_count <= replica.available && replica.slots != '0;
-  assign mc_pass = beat_group_fits && mc_count != '0 && (mc_single || mc_room);
+  assign mc_room = mc_count <= replica.available;
+  assign mc_pass = beat_group_fits && mc_count != '0 && (mc_single || (id_ok && mc_room));
   assign uc_pass = beat_fits && !beat_ecn_drop;
   assign kept_ports = beat_mcast ? mc_kept : open_ports;
   assign kept_queue = {lowest_port(kept_ports), beat_class};
   assign multi = beat_mcast && !mc_single;
+
+  // Replica ids: the group's shared ids, else for a lossless packet the group's id headroom
+  assign id_shared = mc_count <= beat_id_room;
+  assign id_headroom = !id_shared && beat_lossless && mc_count <= beat_id_headroom_room;
+  assign id_ok = id_shared || id_headroom;
 
   // Egress pool charge of every kept queue, summed beside the replica count
   always_comb begin
@@ -193,6 +207,8 @@ module ltm_adm_decide
   assign charge_over = beat_over;
   assign charge_headroom = beat_headroom;
   assign charge_egress = beat_mcast ? mc_egress : pool_cells_t'(beat_over);
+  assign charge_ids = multi ? mc_count : '0;
+  assign charge_id_headroom = id_headroom;
 
   assign reverse_valid = beat_valid && need_chain;
   assign reverse_ports = rec_ports;
@@ -201,6 +217,7 @@ module ltm_adm_decide
   assign reverse_cells = rec_cells;
   assign reverse_resv = rec_resv;
   assign reverse_over = rec_over;
+  assign reverse_ids = rec_multi ? rec_count : '0;
 
   // Open packet state
   always_ff @(posedge clk) begin
@@ -382,14 +399,22 @@ module ltm_adm_decide
 
   logic                lossless_drop;
   logic                threshold_drop;
+  logic                mcast_drop;
+  logic                ids_needed;
+
+  // A lossless packet short of ids in its group is a lossless drop before the block's free
+  // ids are looked at, a lossy one is a multicast drop either way
+  assign ids_needed = beat_group_fits && mc_count != '0 && !mc_single;
 
   always_comb begin
     if (beat_mcast) begin
-      lossless_drop  = reached && !beat_group_fits && beat_lossless;
+      lossless_drop = reached && beat_lossless && (!beat_group_fits || (ids_needed && !id_ok));
       threshold_drop = reached && !beat_lossless && (!beat_group_fits || mc_count == '0);
+      mcast_drop = reached && ids_needed && (beat_lossless ? id_ok && !mc_room : !(id_ok && mc_room));
     end else begin
       lossless_drop  = reached && !beat_fits && beat_lossless;
       threshold_drop = reached && !beat_fits && !beat_lossless;
+      mcast_drop     = 1'b0;
     end
   end
 
@@ -399,8 +424,7 @@ module ltm_adm_decide
     event_next[EV_WD_DROP] = checked && storm_ports != '0;
     event_next[EV_THRESHOLD] = threshold_drop;
     event_next[EV_LOSSLESS] = lossless_drop;
-    event_next[EV_MCAST] = reached && beat_mcast && beat_group_fits && mc_count != '0 &&
-        !mc_single && !mc_room;
+    event_next[EV_MCAST] = mcast_drop;
     event_next[EV_ECN_DROP] = reached && !beat_mcast && beat_fits && beat_ecn_drop;
     event_next[EV_ECN_MARK] = admit && beat_ecn_mark;
     event_next[EV_SOP_INSIDE] = sop_inside;
@@ -424,20 +448,17 @@ module ltm_adm_decide
     logic [LEN_W-1:0]     len;
   } failure_t;
 
-  logic        [NUM_PORTS-1:0] decided_kept;
-  drop_cause_e                 decided_cause;
+  // Every port of the packet's mask lands in one cause. Ports that are down count as such
+  // whatever else is wrong, and stream errors come before storms and thresholds.
+  logic [NUM_PORTS-1:0] live_ports;
+  logic                 stream_drop;
+  logic [NUM_PORTS-1:0] decided_kept;
+  logic [NUM_PORTS-1:0] decided_rest;
 
+  assign live_ports   = beat_ports & ~beat_down;
+  assign stream_drop  = beat_drop_event[EV_BAD_LEN] || beat_drop_event[EV_DISCARD];
   assign decided_kept = admit ? kept_ports : '0;
-
-  always_comb begin
-    if (beat_drop_event != '0 || storm_ports != '0) begin
-      decided_cause = DROP_OTHER;
-    end else if (lossless_drop) begin
-      decided_cause = DROP_LOSSLESS;
-    end else begin
-      decided_cause = DROP_THRESHOLD;
-    end
-  end
+  assign decided_rest = stream_drop ? '0 : live_ports & ~beat_storm & ~decided_kept;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -449,12 +470,15 @@ module ltm_adm_decide
 
   always_ff @(posedge clk) begin
     if (commit && beat_sop) begin
-      qevent.dec_class   <= beat_class;
-      qevent.dec_kept    <= decided_kept;
-      qevent.dec_dropped <= beat_ports & ~decided_kept;
-      qevent.dec_cause   <= decided_cause;
-      qevent.dec_len     <= beat_len;
-      qevent.dec_ce      <= admit && beat_ecn_mark;
+      qevent.dec_class     <= beat_class;
+      qevent.dec_kept      <= decided_kept;
+      qevent.dec_threshold <= lossless_drop ? '0 : decided_rest;
+      qevent.dec_lossless  <= lossless_drop ? decided_rest : '0;
+      qevent.dec_stream    <= stream_drop ? live_ports : '0;
+      qevent.dec_down      <= beat_down;
+      qevent.dec_storm     <= stream_drop ? '0 : live_ports & beat_storm;
+      qevent.dec_len       <= beat_len;
+      qevent.dec_ce        <= admit && beat_ecn_mark;
     end
   end
 

@@ -39,6 +39,7 @@ module ltm_admission
 
   typedef logic [PKT_CELLS_W-1:0] cells_t;
   typedef logic [OCC_W+PROB_W-1:0] product_t;
+  typedef logic [$clog2(NUM_PORTS + 1)-1:0] replica_count_t;
 
   localparam prob_t LFSR_TAPS = 16'hB400;
   localparam prob_t LFSR_SEED = 16'h0001;
@@ -71,6 +72,9 @@ module ltm_admission
     prob_t  ecn_slope;
     logic   ecn_enable;
     logic   ecn_drop;
+    ids_t   id_limit;
+    ids_t   id_headroom;
+    ids_t   id_pool;
   } setting_t;
 
   // ECN ramp position of the queue's cell count
@@ -86,6 +90,7 @@ module ltm_admission
     logic                   eop;
     queue_t                 dest;
     logic [NUM_PORTS-1:0]   ports;
+    logic [NUM_PORTS-1:0]   down;
     logic                   mcast;
     logic [NUM_CLASSES-1:0] class_sel;
     alpha_t [NUM_PORTS-1:0] mc_alpha;
@@ -228,6 +233,7 @@ module ltm_admission
     parsed.eop                     = raw.eop;
     parsed.dest                    = {mask_port, raw.tc};
     parsed.ports                   = addressed;
+    parsed.down                    = raw.port_mask & ~port.up;
     parsed.mcast                   = fanout;
     parsed.class_sel[raw.tc]       = 1'b1;
     parsed.src_port                = raw.src_port;
@@ -263,6 +269,9 @@ module ltm_admission
     parsed.setting.ecn_slope    = thresh.ecn_slope[parsed.dest];
     parsed.setting.ecn_enable   = thresh.ecn_enable[parsed.dest];
     parsed.setting.ecn_drop     = thresh.ecn_drop[parsed.dest];
+    parsed.setting.id_limit     = thresh.g_mc_id_limit[parsed_group];
+    parsed.setting.id_headroom  = thresh.g_mc_id_headroom[parsed_group];
+    parsed.setting.id_pool      = thresh.mc_id_pool;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       parsed.mc_alpha[p] = thresh.q_alpha[{port_t'(p), raw.tc}];
     end
@@ -557,23 +566,28 @@ module ltm_admission
   end
 
   // S3 decision and outputs, storm state taken in the decision cycle
-  logic                        charge_valid;
-  logic        [NUM_PORTS-1:0] charge_ports;
-  logic        [  CLASS_W-1:0] charge_class;
-  group_t                      charge_group;
-  cells_t                      charge_resv;
-  cells_t                      charge_over;
-  logic                        charge_headroom;
-  pool_cells_t                 charge_egress;
-  logic                        reverse_valid;
-  logic        [NUM_PORTS-1:0] reverse_ports;
-  logic        [  CLASS_W-1:0] reverse_class;
-  group_t                      reverse_group;
-  cells_t                      reverse_cells;
-  cells_t                      reverse_resv;
-  cells_t                      reverse_over;
-  logic        [NUM_PORTS-1:0] busy_ports;
-  logic        [NUM_PORTS-1:0] storm_ports;
+  logic                           charge_valid;
+  logic           [NUM_PORTS-1:0] charge_ports;
+  logic           [  CLASS_W-1:0] charge_class;
+  group_t                         charge_group;
+  cells_t                         charge_resv;
+  cells_t                         charge_over;
+  logic                           charge_headroom;
+  pool_cells_t                    charge_egress;
+  logic                           reverse_valid;
+  logic           [NUM_PORTS-1:0] reverse_ports;
+  logic           [  CLASS_W-1:0] reverse_class;
+  group_t                         reverse_group;
+  cells_t                         reverse_cells;
+  cells_t                         reverse_resv;
+  cells_t                         reverse_over;
+  logic           [NUM_PORTS-1:0] busy_ports;
+  logic           [NUM_PORTS-1:0] storm_ports;
+  replica_count_t                 charge_ids;
+  logic                           charge_id_headroom;
+  replica_count_t                 reverse_ids;
+  replica_count_t                 id_room;
+  replica_count_t                 id_headroom_room;
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -582,54 +596,60 @@ module ltm_admission
   end
 
   ltm_adm_decide u_decide (
-      .clk            (clk),
-      .rst_n          (rst_n),
-      .beat_valid     (s2_valid),
-      .beat_cell      (s2.beat.ptr),
-      .beat_sop       (s2.beat.sop),
-      .beat_eop       (s2.beat.eop),
-      .beat_class     (s2.beat.dest[CLASS_W-1:0]),
-      .beat_src_port  (s2.beat.src_port),
-      .beat_pri       (s2.beat.pri),
-      .beat_len       (s2.beat.len),
-      .beat_cells     (s2.beat.cells),
-      .beat_drop_event(s2.beat.drop_event),
-      .beat_fits      (s2.fits),
-      .beat_lossless  (s2.beat.setting.lossless),
-      .beat_resv      (s2.resv),
-      .beat_over      (s2.over),
-      .beat_headroom  (s2.headroom),
-      .beat_ecn_mark  (s2.ecn_mark),
-      .beat_ecn_drop  (s2.ecn_drop),
-      .beat_ports     (s2.beat.ports),
-      .beat_mcast     (s2.beat.mcast),
-      .beat_queue_ok  (s2.queue_ok),
-      .beat_group_fits(s2.group_fits),
-      .beat_storm     (storm_ports),
-      .now            (age.now),
-      .commit         (commit),
-      .charge_valid   (charge_valid),
-      .charge_ports   (charge_ports),
-      .charge_class   (charge_class),
-      .charge_group   (charge_group),
-      .charge_resv    (charge_resv),
-      .charge_over    (charge_over),
-      .charge_headroom(charge_headroom),
-      .charge_egress  (charge_egress),
-      .reverse_valid  (reverse_valid),
-      .reverse_ports  (reverse_ports),
-      .reverse_class  (reverse_class),
-      .reverse_group  (reverse_group),
-      .reverse_cells  (reverse_cells),
-      .reverse_resv   (reverse_resv),
-      .reverse_over   (reverse_over),
-      .link           (link),
-      .drop_rel       (drop_rel),
-      .chain          (chain),
-      .replica        (replica),
-      .qevent         (qevent),
-      .event_pulse    (cfg.adm_event),
-      .busy_ports     (busy_ports)
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .beat_valid           (s2_valid),
+      .beat_cell            (s2.beat.ptr),
+      .beat_sop             (s2.beat.sop),
+      .beat_eop             (s2.beat.eop),
+      .beat_class           (s2.beat.dest[CLASS_W-1:0]),
+      .beat_src_port        (s2.beat.src_port),
+      .beat_pri             (s2.beat.pri),
+      .beat_len             (s2.beat.len),
+      .beat_cells           (s2.beat.cells),
+      .beat_drop_event      (s2.beat.drop_event),
+      .beat_fits            (s2.fits),
+      .beat_lossless        (s2.beat.setting.lossless),
+      .beat_resv            (s2.resv),
+      .beat_over            (s2.over),
+      .beat_headroom        (s2.headroom),
+      .beat_ecn_mark        (s2.ecn_mark),
+      .beat_ecn_drop        (s2.ecn_drop),
+      .beat_ports           (s2.beat.ports),
+      .beat_down            (s2.beat.down),
+      .beat_mcast           (s2.beat.mcast),
+      .beat_queue_ok        (s2.queue_ok),
+      .beat_group_fits      (s2.group_fits),
+      .beat_storm           (storm_ports),
+      .beat_id_room         (id_room),
+      .beat_id_headroom_room(id_headroom_room),
+      .now                  (age.now),
+      .commit               (commit),
+      .charge_valid         (charge_valid),
+      .charge_ports         (charge_ports),
+      .charge_class         (charge_class),
+      .charge_group         (charge_group),
+      .charge_resv          (charge_resv),
+      .charge_over          (charge_over),
+      .charge_headroom      (charge_headroom),
+      .charge_egress        (charge_egress),
+      .charge_ids           (charge_ids),
+      .charge_id_headroom   (charge_id_headroom),
+      .reverse_valid        (reverse_valid),
+      .reverse_ports        (reverse_ports),
+      .reverse_class        (reverse_class),
+      .reverse_group        (reverse_group),
+      .reverse_cells        (reverse_cells),
+      .reverse_resv         (reverse_resv),
+      .reverse_over         (reverse_over),
+      .reverse_ids          (reverse_ids),
+      .link                 (link),
+      .drop_rel             (drop_rel),
+      .chain                (chain),
+      .replica              (replica),
+      .qevent               (qevent),
+      .event_pulse          (cfg.adm_event),
+      .busy_ports           (busy_ports)
   );
 
   // Occupancy counters
@@ -713,6 +733,46 @@ module ltm_admission
 
   assign thresh.egress_used  = egress_use;
   assign thresh.ingress_used = ingress_use;
+
+  // Replica ids per group
+  ltm_adm_ids u_ids (
+      .clk                (clk),
+      .rst_n              (rst_n),
+      .commit             (commit),
+      .charge_valid       (charge_valid),
+      .charge_group       (charge_group),
+      .charge_ids         (charge_ids),
+      .charge_id_headroom (charge_id_headroom),
+      .reverse_valid      (reverse_valid),
+      .reverse_group      (reverse_group),
+      .reverse_ids        (reverse_ids),
+      .queue              (queue),
+      .load_ahead         (s2_ready),
+      .ahead_group        ({s1.src_port, s1.pri}),
+      .ahead_group_sel    (s1.group_sel),
+      .ahead_limit        (s1.setting.id_limit),
+      .ahead_headroom_size(s1.setting.id_headroom),
+      .ahead_pool         (s1.setting.id_pool),
+      .hold_group_sel     (s2.beat.group_sel),
+      .hold_limit         (s2.beat.setting.id_limit),
+      .hold_headroom_size (s2.beat.setting.id_headroom),
+      .hold_pool          (s2.beat.setting.id_pool),
+      .room               (id_room),
+      .headroom_room      (id_headroom_room),
+      .arr_ids            (pfc.arr_ids),
+      .arr_id_room        (pfc.arr_id_room),
+      .arr_id_headroom    (pfc.arr_id_headroom),
+      .scan_group         (pfc.scan_group),
+      .scan_limit         (thresh.g_mc_id_limit[pfc.scan_group]),
+      .live_pool          (thresh.mc_id_pool),
+      .scan_ids           (pfc.scan_ids),
+      .scan_id_room       (pfc.scan_id_room),
+      .scan_id_headroom   (pfc.scan_id_headroom),
+      .stat_group         (cfg.stat_group),
+      .stat_ids           (cfg.stat_g_ids),
+      .stat_id_headroom   (cfg.stat_g_id_headroom),
+      .ids_used           (thresh.mc_ids_used)
+  );
 
   // PFC arrival, counts after the charge without this cycle's departures
   occ_t arrival_shared_add;

@@ -50,3 +50,4 @@ rtl/ltm_csr_counters.sv
 rtl/ltm_csr_wd_set.sv
 rtl/ltm_watchdog.sv
 rtl/ltm_adm_mcast_check.sv
+rtl/ltm_adm_ids.sv

@@ -19,10 +19,17 @@ module ltm_pfc_gen
 
   localparam logic [REFRESH_W-1:0] ELAPSED_MAX = '1;
 
+  // Shared id room below which a group pauses, and at which it may resume
+  localparam ids_t ID_ROOM_XOFF = ids_t'(NUM_PORTS);
+  localparam ids_t ID_ROOM_XON = ids_t'(2 * NUM_PORTS);
+
   typedef struct packed {
     occ_t shared;
     occ_t headroom;
     occ_t limit;
+    ids_t ids;
+    ids_t id_room;
+    ids_t id_headroom;
   } counts_t;
 
   typedef struct packed {
@@ -48,15 +55,19 @@ module ltm_pfc_gen
   // limit that large is above every count the group can reach.
   function automatic logic rule_xoff(input counts_t counts);
     logic at_limit;
+    logic short_of_ids;
     at_limit = counts.limit != '1 && counts.shared >= counts.limit;
-    return counts.headroom != '0 || (counts.shared != '0 && at_limit);
+    short_of_ids = counts.ids != '0 && counts.id_room < ID_ROOM_XOFF;
+    return counts.headroom != '0 || (counts.shared != '0 && at_limit) ||
+        counts.id_headroom != '0 || short_of_ids;
   endfunction
 
   function automatic logic rule_xon(input counts_t counts, input occ_t hyst);
     logic [OCC_W:0] with_hyst;
     with_hyst = {1'b0, counts.shared} + {1'b0, hyst};
     return counts.headroom == '0
-           && (counts.shared == '0 || counts.limit == '1 || with_hyst < {1'b0, counts.limit});
+           && (counts.shared == '0 || counts.limit == '1 || with_hyst < {1'b0, counts.limit})
+           && counts.id_headroom == '0 && (counts.ids == '0 || counts.id_room >= ID_ROOM_XON);
   endfunction
 
   // Scan pointer, one group per cycle
@@ -81,14 +92,20 @@ module ltm_pfc_gen
       arrival.counts <= '{
           shared: pfc.arr_shared,
           headroom: pfc.arr_headroom,
-          limit: pfc.arr_limit
+          limit: pfc.arr_limit,
+          ids: pfc.arr_ids,
+          id_room: pfc.arr_id_room,
+          id_headroom: pfc.arr_id_headroom
       };
       scan.valid <= 1'b1;
       scan.group <= pfc.scan_group;
       scan.counts <= '{
           shared: pfc.scan_shared,
           headroom: pfc.scan_headroom,
-          limit: pfc.scan_limit
+          limit: pfc.scan_limit,
+          ids: pfc.scan_ids,
+          id_room: pfc.scan_id_room,
+          id_headroom: pfc.scan_id_headroom
       };
     end
   end

@@ -1,5 +1,5 @@
 // Admission ports: enqueue, release and chain handshakes, link and append contents,
-// replica reservations and per-queue counter events
+// replica reservations, replica ids per group and per-queue counter events
 module ltm_admission_check
   import ltm_pkg::*;
 (
@@ -35,12 +35,17 @@ module ltm_admission_check
     input logic       cancel_valid,
     input logic [3:0] cancel_count,
     input logic [3:0] available,
-    input logic [4:0] slots,
 
-    // Per-queue counter events
+    // Per-queue counter events, and the mask of the first beat in the decision stage
     input logic                 dec_valid,
     input logic [NUM_PORTS-1:0] dec_kept,
-    input logic [NUM_PORTS-1:0] dec_dropped,
+    input logic [NUM_PORTS-1:0] dec_threshold,
+    input logic [NUM_PORTS-1:0] dec_lossless,
+    input logic [NUM_PORTS-1:0] dec_stream,
+    input logic [NUM_PORTS-1:0] dec_down,
+    input logic [NUM_PORTS-1:0] dec_storm,
+    input logic [NUM_PORTS-1:0] decided_mask,
+    input logic                 decided_first,
     input logic                 fail_valid,
     input logic [NUM_PORTS-1:0] fail_ports,
 
@@ -73,7 +78,23 @@ module ltm_admission_check
     input occ_t                     g_headroom_now,
     input occ_t                     egress_use,
     input occ_t                     ingress_use,
-    input prob_t                    lfsr
+    input prob_t                    lfsr,
+
+    // Replica ids: the decision's charge and cancel, its settings and the group counters
+    input group_t       charge_group,
+    input logic   [3:0] charge_ids,
+    input logic         charge_id_headroom,
+    input logic         reverse_valid,
+    input group_t       reverse_group,
+    input logic   [3:0] reverse_ids,
+    input ids_t         id_limit,
+    input ids_t         id_headroom_size,
+    input ids_t         id_pool,
+    input ids_t         shared_ids        [NUM_GROUPS],
+    input ids_t         headroom_ids      [NUM_GROUPS],
+    input ids_t         ids_used,
+    input logic         id_pop_valid,
+    input group_t       id_pop_group
 );
   default clocking cb @(posedge clk);
   endclocking
@@ -148,7 +169,7 @@ module ltm_admission_check
   // Reservations: within the counts, at most one per cycle, each ended once
   a_reserve_room :
   assert property (reserve_valid |-> reserve_count >= 4'd2 && reserve_count <= 4'd8 &&
-                   reserve_count <= available && slots != '0);
+                   reserve_count <= available);
 
   a_cancel_count :
   assert property (cancel_valid |-> cancel_count >= 4'd2 && cancel_count <= 4'd8);
@@ -167,9 +188,26 @@ module ltm_admission_check
   a_reserved_open :
   assert property (reserved_open >= 0 && reserved_open <= 2);
 
-  // Counter events
-  a_dec_disjoint :
-  assert property (dec_valid |-> (dec_kept & dec_dropped) == '0 && (dec_kept | dec_dropped) != '0);
+  // Counter events: every port of the packet's mask in exactly one cause, no other port
+  logic [NUM_PORTS-1:0] dec_mask;
+  logic                 dec_one_cause;
+
+  always_ff @(posedge clk) begin
+    if (commit && decided_first) dec_mask <= decided_mask;
+  end
+
+  always_comb begin
+    dec_one_cause = dec_mask != '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      int causes;
+      causes = int'(dec_kept[p]) + int'(dec_threshold[p]) + int'(dec_lossless[p]) +
+          int'(dec_stream[p]) + int'(dec_down[p]) + int'(dec_storm[p]);
+      if (causes != int'(dec_mask[p])) dec_one_cause = 1'b0;
+    end
+  end
+
+  a_dec_one_cause :
+  assert property (dec_valid |-> dec_one_cause);
 
   a_fail_ports :
   assert property (fail_valid |-> fail_ports != '0);
@@ -270,5 +308,63 @@ module ltm_admission_check
 
   a_lfsr_live :
   assert property (lfsr != '0);
+
+  // Replica ids: a charge only with room for it, exactly R ids for R kept replicas
+  logic id_charge_on;
+  int   id_shared_now;
+  int   id_headroom_now;
+
+  assign id_charge_on = charge_on && charge_ids != '0;
+  assign id_shared_now = int'(shared_ids[charge_group]);
+  assign id_headroom_now = int'(headroom_ids[charge_group]);
+
+  logic [3:0] kept_count;
+
+  always_comb begin
+    kept_count = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) kept_count = kept_count + 4'(charge_ports[p]);
+  end
+
+  a_id_charge_replicas :
+  assert property (charge_on |-> charge_ids == ((mcast && kept_count >= 4'd2) ? kept_count : 4'd0));
+
+  a_id_charge_reserved :
+  assert property (commit && charge_valid |-> reserve_valid == (charge_ids != '0) &&
+                   (!reserve_valid || reserve_count == charge_ids));
+
+  a_id_shared_room :
+  assert property (id_charge_on && !charge_id_headroom |->
+                   id_shared_now + int'(charge_ids) <= int'(id_limit) &&
+                   int'(ids_used) + int'(charge_ids) <= int'(id_pool));
+
+  a_id_headroom_room :
+  assert property (id_charge_on && charge_id_headroom |-> lossless &&
+                   id_headroom_now + int'(charge_ids) <= int'(id_headroom_size));
+
+  // Ids given back never exceed those the group holds, and the pool use is their sum
+  int id_leaving[NUM_GROUPS];
+  logic id_short;
+  int id_shared_sum;
+
+  always_comb begin
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) id_leaving[g] = 0;
+    if (commit && reverse_valid) id_leaving[reverse_group] += int'(reverse_ids);
+    if (id_pop_valid) id_leaving[id_pop_group] += 1;
+    id_short = 1'b0;
+    id_shared_sum = 0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      if (id_leaving[g] > int'(shared_ids[g]) + int'(headroom_ids[g])) id_short = 1'b1;
+      id_shared_sum += int'(shared_ids[g]);
+    end
+  end
+
+  a_id_no_underflow :
+  assert property (!id_short);
+
+  a_id_pool_sum :
+  assert property (int'(ids_used) == id_shared_sum);
+
+  a_id_within_block :
+  assert property (id_shared_sum <= int'(NUM_REPLICAS));
 
 endmodule

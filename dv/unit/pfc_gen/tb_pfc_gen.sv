@@ -11,6 +11,9 @@ module tb_pfc_gen;
   localparam int unsigned NO_LIMIT = (1 << OCC_W) - 1;
   localparam int unsigned MAX_COUNT = NUM_CELLS;
   localparam int unsigned RESET_REFRESH = 65536;
+  localparam int unsigned MAX_IDS = NUM_REPLICAS;
+  localparam int unsigned ID_ROOM_XOFF = 8;
+  localparam int unsigned ID_ROOM_XON = 16;
 
   typedef struct {
     bit          valid;
@@ -18,6 +21,9 @@ module tb_pfc_gen;
     int unsigned shared;
     int unsigned headroom;
     int unsigned limit;
+    int unsigned ids;
+    int unsigned id_room;
+    int unsigned id_headroom;
   } sample_t;
 
   logic                          clk = 1'b0;
@@ -47,6 +53,9 @@ module tb_pfc_gen;
   int unsigned                          cnt_shared      [NUM_GROUPS];
   int unsigned                          cnt_headroom    [NUM_GROUPS];
   int unsigned                          cnt_limit       [NUM_GROUPS];
+  int unsigned                          cnt_ids         [NUM_GROUPS];
+  int unsigned                          cnt_id_room     [NUM_GROUPS];
+  int unsigned                          cnt_id_headroom [NUM_GROUPS];
 
   // Settings, shadow and live
   int unsigned                          shadow_hyst     [NUM_GROUPS];
@@ -91,17 +100,24 @@ module tb_pfc_gen;
   int unsigned                          xon_falls;
   int unsigned                          stale_scans;
   int unsigned                          commits;
+  int unsigned                          id_xoffs;
 
   task automatic fail(input string text);
     $fatal(1, "FAIL cycle %0d: %s", cycle, text);
   endtask
 
+  function automatic bit ids_xoff(input sample_t s);
+    return s.id_headroom > 0 || (s.ids > 0 && s.id_room < ID_ROOM_XOFF);
+  endfunction
+
   function automatic bit rule_xoff(input sample_t s);
-    return s.headroom > 0 || (s.shared > 0 && s.limit != NO_LIMIT && s.shared >= s.limit);
+    return s.headroom > 0 || (s.shared > 0 && s.limit != NO_LIMIT && s.shared >= s.limit) ||
+        ids_xoff(s);
   endfunction
 
   function automatic bit rule_xon(input sample_t s, input int unsigned hyst);
-    return s.headroom == 0 && (s.shared == 0 || s.limit == NO_LIMIT || s.shared + hyst < s.limit);
+    return s.headroom == 0 && (s.shared == 0 || s.limit == NO_LIMIT || s.shared + hyst < s.limit)
+        && s.id_headroom == 0 && (s.ids == 0 || s.id_room >= ID_ROOM_XON);
   endfunction
 
   function automatic sample_t counters_of(input int unsigned g);
@@ -111,6 +127,9 @@ module tb_pfc_gen;
     s.shared = cnt_shared[g];
     s.headroom = cnt_headroom[g];
     s.limit = cnt_limit[g];
+    s.ids = cnt_ids[g];
+    s.id_room = cnt_id_room[g];
+    s.id_headroom = cnt_id_headroom[g];
     return s;
   endfunction
 
@@ -156,6 +175,9 @@ module tb_pfc_gen;
       cnt_shared[g] = 0;
       cnt_headroom[g] = 0;
       cnt_limit[g] = NO_LIMIT;
+      cnt_ids[g] = 0;
+      cnt_id_room[g] = MAX_IDS;
+      cnt_id_headroom[g] = 0;
     end
   endtask
 
@@ -165,6 +187,18 @@ module tb_pfc_gen;
     pfc.arr_shared = occ_t'(s.shared);
     pfc.arr_headroom = occ_t'(s.headroom);
     pfc.arr_limit = occ_t'(s.limit);
+    pfc.arr_ids = ids_t'(s.ids);
+    pfc.arr_id_room = ids_t'(s.id_room);
+    pfc.arr_id_headroom = ids_t'(s.id_headroom);
+  endtask
+
+  task automatic drive_scan(input sample_t s);
+    pfc.scan_shared = occ_t'(s.shared);
+    pfc.scan_headroom = occ_t'(s.headroom);
+    pfc.scan_limit = occ_t'(s.limit);
+    pfc.scan_ids = ids_t'(s.ids);
+    pfc.scan_id_room = ids_t'(s.id_room);
+    pfc.scan_id_headroom = ids_t'(s.id_headroom);
   endtask
 
   // Model state right after reset, with the outputs of the first cycle out of reset, when
@@ -233,6 +267,28 @@ module tb_pfc_gen;
       g = hot_groups[$urandom_range(hot_groups.size()-1)];
       cnt_limit[g] = ($urandom_range(9) == 0) ? NO_LIMIT : $urandom_range(160);
     end
+
+    // Replica ids come back one per pop, headroom first, and the room moves with the shared
+    // ids or with a new limit
+    if ($urandom_range(99) < depart_percent) begin
+      int unsigned g;
+      g = hot_groups[$urandom_range(hot_groups.size()-1)];
+      repeat ($urandom_range(
+          2, 1
+      )) begin
+        if (cnt_id_headroom[g] > 0) begin
+          cnt_id_headroom[g]--;
+        end else if (cnt_ids[g] > 0) begin
+          cnt_ids[g]--;
+          cnt_id_room[g]++;
+        end
+      end
+    end
+    if ($urandom_range(99) < 2) begin
+      int unsigned g;
+      g = hot_groups[$urandom_range(hot_groups.size()-1)];
+      cnt_id_room[g] = $urandom_range(40);
+    end
   endtask
 
   // A random packet after its charge: shared while it fits under the limit, headroom
@@ -252,6 +308,21 @@ module tb_pfc_gen;
     end
     if (s.shared > MAX_COUNT) s.shared = MAX_COUNT;
     if (s.headroom > MAX_COUNT) s.headroom = MAX_COUNT;
+
+    // Half the packets are multicast with R ids: shared while they fit the room, else
+    // headroom
+    if ($urandom_range(1) == 0) begin
+      int unsigned replicas;
+      replicas = $urandom_range(NUM_PORTS, 2);
+      if (replicas <= s.id_room) begin
+        s.ids += replicas;
+        s.id_room -= replicas;
+      end else begin
+        s.id_headroom += replicas;
+      end
+      if (s.ids > MAX_IDS) s.ids = MAX_IDS;
+      if (s.id_headroom > MAX_IDS) s.id_headroom = MAX_IDS;
+    end
     return s;
   endfunction
 
@@ -284,8 +355,11 @@ module tb_pfc_gen;
     check_outputs();
 
     if (arrival_last.valid) begin
-      cnt_shared[arrival_last.group]   = arrival_last.shared;
-      cnt_headroom[arrival_last.group] = arrival_last.headroom;
+      cnt_shared[arrival_last.group]      = arrival_last.shared;
+      cnt_headroom[arrival_last.group]    = arrival_last.headroom;
+      cnt_ids[arrival_last.group]         = arrival_last.ids;
+      cnt_id_room[arrival_last.group]     = arrival_last.id_room;
+      cnt_id_headroom[arrival_last.group] = arrival_last.id_headroom;
     end
     if (random_on) begin
       random_departures();
@@ -313,19 +387,19 @@ module tb_pfc_gen;
     drive_arrival(arrival_now);
 
     scan_now = counters_of(scan_expect);
-    pfc.scan_shared = occ_t'(scan_now.shared);
-    pfc.scan_headroom = occ_t'(scan_now.headroom);
-    pfc.scan_limit = occ_t'(scan_now.limit);
+    drive_scan(scan_now);
     if (arrival_now.valid && arrival_now.group == scan_expect) stale_scans++;
 
     // Rule on last cycle's samples. A scan of the group that an arrival charged in the
     // same cycle read the counts before that charge, so only the arrival counts.
     for (int unsigned g = 0; g < NUM_GROUPS; g++) next_xoff[g] = state[g];
     if (scan_last.valid && !(arrival_last.valid && arrival_last.group == scan_last.group)) begin
+      if (ids_xoff(scan_last) && !state[scan_last.group]) id_xoffs++;
       if (rule_xoff(scan_last)) next_xoff[scan_last.group] = 1'b1;
       else if (rule_xon(scan_last, live_hyst[scan_last.group])) next_xoff[scan_last.group] = 1'b0;
     end
     if (arrival_last.valid) begin
+      if (ids_xoff(arrival_last) && !state[arrival_last.group]) id_xoffs++;
       if (rule_xoff(arrival_last)) next_xoff[arrival_last.group] = 1'b1;
       else if (rule_xon(arrival_last, live_hyst[arrival_last.group]))
         next_xoff[arrival_last.group] = 1'b0;
@@ -391,9 +465,7 @@ module tb_pfc_gen;
     counters_clear();
     settings_default();
     drive_arrival('{default: 0});
-    pfc.scan_shared = '0;
-    pfc.scan_headroom = '0;
-    pfc.scan_limit = occ_t'(NO_LIMIT);
+    drive_scan(counters_of(0));
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     cycle++;
@@ -416,13 +488,18 @@ module tb_pfc_gen;
 
   task automatic arrive(input int unsigned g, input int unsigned shared,
                         input int unsigned headroom);
-    arrival_request = '{
-        valid: 1'b1,
-        group: g,
-        shared: shared,
-        headroom: headroom,
-        limit: cnt_limit[g]
-    };
+    arrival_request = counters_of(g);
+    arrival_request.shared = shared;
+    arrival_request.headroom = headroom;
+    step();
+  endtask
+
+  task automatic arrive_ids(input int unsigned g, input int unsigned ids,
+                            input int unsigned id_room, input int unsigned id_headroom);
+    arrival_request = counters_of(g);
+    arrival_request.ids = ids;
+    arrival_request.id_room = id_room;
+    arrival_request.id_headroom = id_headroom;
     step();
   endtask
 
@@ -665,6 +742,62 @@ module tb_pfc_gen;
     $display("reset: ok");
   endtask
 
+  // Replica ids: id headroom in use and a shared id room under 8 pause, and the group resumes
+  // once the headroom is empty and the room is 16 or more
+  task automatic test_ids();
+    reset_dut();
+    set_port(3, 8'h22, RESET_REFRESH);
+    run(2);
+
+    arrive_ids(25, 40, 8, 0);
+    run(OUTPUT_LATENCY + 100);
+    expect_bit(25, 1'b0, "id room of 8");
+    arrive_ids(25, 41, 7, 0);
+    expect_arrival_latency(25, "id room of 7");
+    cnt_id_room[25] = 15;
+    hold_bit(25, 1'b1, 200, "id room inside the hysteresis");
+    cnt_id_room[25] = 16;
+    wait_bit(25, 1'b0, SCAN_BOUND, "id room of 16");
+
+    // No ids held: a room of 0 alone never pauses
+    cnt_ids[25] = 0;
+    cnt_id_room[25] = 0;
+    arrive_ids(25, 0, 0, 0);
+    hold_bit(25, 1'b0, 200, "no ids with no room");
+
+    // Id headroom, with the shared ids and the cells all clear
+    arrive_ids(29, 0, 100, 6);
+    expect_arrival_latency(29, "id headroom");
+    cnt_id_headroom[29] = 1;
+    hold_bit(29, 1'b1, 200, "one id in headroom");
+    cnt_id_headroom[29] = 0;
+    wait_bit(29, 1'b0, SCAN_BOUND, "id headroom empty");
+
+    // Cells and ids both hold XOFF, and only the last to clear releases it
+    set_group(29, 0);
+    cnt_limit[29] = 50;
+    run(2);
+    arrive(29, 60, 0);
+    expect_arrival_latency(29, "cells over the limit");
+    cnt_ids[29] = 10;
+    cnt_id_room[29] = 3;
+    cnt_shared[29] = 10;
+    hold_bit(29, 1'b1, 200, "ids short with cells clear");
+    cnt_id_room[29] = 20;
+    wait_bit(29, 1'b0, SCAN_BOUND, "ids and cells clear");
+
+    // An arrival that takes the room from 16 to 8 keeps the pause off, one more takes it
+    cnt_ids[29] = 2;
+    cnt_id_room[29] = 16;
+    run(2);
+    arrive_ids(29, 10, 8, 0);
+    run(OUTPUT_LATENCY + 10);
+    expect_bit(29, 1'b0, "room down to 8");
+    arrive_ids(29, 12, 6, 0);
+    expect_arrival_latency(29, "room down to 6");
+    $display("ids: ok");
+  endtask
+
   task automatic test_random(input int unsigned cycles, input int unsigned groups);
     reset_dut();
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -675,6 +808,7 @@ module tb_pfc_gen;
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       shadow_hyst[g] = $urandom_range(40);
       cnt_limit[g]   = ($urandom_range(7) == 0) ? NO_LIMIT : $urandom_range(120, 10);
+      cnt_id_room[g] = $urandom_range(40);
     end
     commit_request = 1'b1;
     hot_groups.delete();
@@ -696,6 +830,7 @@ module tb_pfc_gen;
     xon_falls = 0;
     stale_scans = 0;
     commits = 0;
+    id_xoffs = 0;
 
     test_sr1();
     test_dr10();
@@ -706,14 +841,16 @@ module tb_pfc_gen;
     test_mask_change();
     test_quanta();
     test_reset_clears();
+    test_ids();
     test_random(20000, 64);
     test_random(20000, 6);
     test_random(20000, 2);
 
     $display(
-        "%0d pulses (%0d refreshes), %0d XOFF and %0d XON changes, %0d stale scans, %0d commits",
-        pulses, refresh_pulses, xoff_rises, xon_falls, stale_scans, commits);
-    if (refresh_pulses == 0 || xoff_rises < 100 || xon_falls < 100 || stale_scans == 0) begin
+        "%0d pulses (%0d refreshes), %0d XOFF and %0d XON changes, %0d stale scans, %0d commits, %0d XOFF by ids",
+        pulses, refresh_pulses, xoff_rises, xon_falls, stale_scans, commits, id_xoffs);
+    if (refresh_pulses == 0 || xoff_rises < 100 || xon_falls < 100 || stale_scans == 0 ||
+        id_xoffs < 100) begin
       fail("random traffic missed a case");
     end
     $display("PASS");
