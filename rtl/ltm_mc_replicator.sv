@@ -1,9 +1,9 @@
 // Multicast replicator on the link path between admission and the queue link
-// manager. Cell-link writes and unicast appends pass straight through. A
-// multicast append waits in a side FIFO, and in every cycle without a unicast
-// append we append one replica of the head packet, lowest port first, under a
-// replica id from a second free list. Admission reserves the ids and the FIFO
-// slot before it admits, so the enqueue stream is never held up here.
+// manager. Cell-link writes and unicast appends pass straight through. A multicast
+// append waits in a side FIFO of NUM_REPLICAS / 2 packets in a two-port RAM, and in
+// every cycle without a unicast append we append one replica of the head packet, lowest
+// port first, under a replica id from a second free list. The head packet and up to two
+// behind it sit in flops, so the next packet is ready in the cycle after the last replica.
 module ltm_mc_replicator
   import ltm_pkg::*;
 (
@@ -15,8 +15,11 @@ module ltm_mc_replicator
           ltm_port_if.repl    port
 );
 
-  localparam int unsigned SIDE_DEPTH = replica.SIDE_DEPTH;
-  localparam int unsigned SLOT_COUNT_W = replica.SLOT_COUNT_W;
+  localparam int unsigned SIDE_DEPTH = NUM_REPLICAS / 2;
+  localparam int unsigned SIDE_ADDR_W = $clog2(SIDE_DEPTH);
+  localparam int unsigned SIDE_COUNT_W = $clog2(SIDE_DEPTH + 1);
+  localparam int unsigned STAGE_DEPTH = 3;
+  localparam int unsigned STAGE_COUNT_W = 2;
   localparam int unsigned REPLICA_COUNT_W = replica.REPLICA_COUNT_W;
   localparam int unsigned ID_COUNT_W = $clog2(NUM_REPLICAS + 1);
   localparam int unsigned PENDING_W = $clog2(SIDE_DEPTH + 1);
@@ -26,73 +29,180 @@ module ltm_mc_replicator
   typedef logic [ID_COUNT_W-1:0] id_count_t;
   typedef logic [PENDING_W-1:0] pending_t;
   typedef logic signed [DELTA_W-1:0] delta_t;
+  typedef logic [SIDE_ADDR_W-1:0] side_addr_t;
+  typedef logic [SIDE_COUNT_W-1:0] side_count_t;
+  typedef logic [STAGE_COUNT_W-1:0] stage_count_t;
+
+  // A multicast descriptor always has mcast set and no reserved cells, and its
+  // rcount_m1 follows from the mask, so none of them is stored
+  typedef struct packed {
+    logic [CLASS_W-1:0]   tc;
+    logic [NUM_PORTS-1:0] mask;
+    cell_t                head;
+    logic [LEN_W-1:0]     len;
+    logic [PORT_W-1:0]    src_port;
+    logic [PRI_W-1:0]     pri;
+    logic                 ce;
+    logic [TS_W-1:0]      timestamp;
+  } side_entry_t;
 
   typedef struct packed {
     logic [CLASS_W-1:0]   tc;
     logic [NUM_PORTS-1:0] mask;
     desc_t                desc;
-  } side_entry_t;
+  } packet_t;
 
   // Input appends
-  logic                           in_unicast;
-  logic                           in_mcast;
-  side_entry_t                    in_entry;
+  logic                          in_unicast;
+  logic                          in_mcast;
+  side_entry_t                   in_entry;
 
-  // Side FIFO and its head packet
-  side_entry_t                    head;
-  logic                           side_empty;
-  logic                           side_full;
-  logic        [SLOT_COUNT_W-1:0] side_count;
-  logic                           side_pop;
-  logic        [   NUM_PORTS-1:0] head_done;
-  logic        [   NUM_PORTS-1:0] head_left;
-  logic        [   NUM_PORTS-1:0] head_pick;
-  port_t                          head_port;
-  logic                           head_last;
+  // Show-ahead stage, entry 0 is the head packet
+  side_entry_t                   stage          [STAGE_DEPTH];
+  side_entry_t                   stage_next     [STAGE_DEPTH];
+  stage_count_t                  stage_count;
+  stage_count_t                  stage_kept;
+  stage_count_t                  push_slot;
+  logic                          stage_room;
+  logic                          side_bypass;
+
+  // Packets behind the stage in the RAM
+  side_addr_t                    read_addr;
+  side_addr_t                    write_addr;
+  side_count_t                   ram_count;
+  logic                          ram_read;
+  logic                          ram_write;
+  logic                          read_pending;
+  side_entry_t                   read_entry;
+
+  // Head packet
+  packet_t                       head;
+  logic                          side_empty;
+  logic                          side_pop;
+  logic         [ NUM_PORTS-1:0] head_done;
+  logic         [ NUM_PORTS-1:0] head_left;
+  logic         [ NUM_PORTS-1:0] head_pick;
+  port_t                         head_port;
+  logic                          head_last;
+  logic         [  RCOUNT_W-1:0] head_rcount_m1;
 
   // Replica appends and ids
-  logic                           replica_go;
-  logic                           id_valid;
-  logic        [   REPLICA_W-1:0] id_entry;
-  logic        [  FREE_LANES-1:0] id_push_valid;
-  logic        [   REPLICA_W-1:0] id_push_entry  [FREE_LANES];
-  logic        [  ID_COUNT_W-1:0] id_free_count;
+  logic                          replica_go;
+  logic                          id_valid;
+  logic         [ REPLICA_W-1:0] id_entry;
+  logic         [FREE_LANES-1:0] id_push_valid;
+  logic         [ REPLICA_W-1:0] id_push_entry  [ FREE_LANES];
+  logic         [ID_COUNT_W-1:0] id_free_count;
 
   // Reservations
-  id_count_t                      id_open;
-  id_count_t                      id_open_next;
-  delta_t                         id_delta;
-  logic        [SLOT_COUNT_W-1:0] slot_open;
-  logic        [SLOT_COUNT_W-1:0] slot_open_next;
+  id_count_t                     id_open;
+  id_count_t                     id_open_next;
+  delta_t                        id_delta;
 
   // Replicas held per port
-  pending_t                       pending        [ NUM_PORTS];
+  pending_t                      pending        [  NUM_PORTS];
 
   // Input appends
   assign in_unicast = adm_link.app_valid && (adm_link.app_mask == '0);
   assign in_mcast   = adm_link.app_valid && (adm_link.app_mask != '0);
 
   always_comb begin
-    in_entry.tc   = adm_link.app_queue[CLASS_W-1:0];
-    in_entry.mask = adm_link.app_mask;
-    in_entry.desc = adm_link.app_desc;
+    in_entry.tc        = adm_link.app_queue[CLASS_W-1:0];
+    in_entry.mask      = adm_link.app_mask;
+    in_entry.head      = adm_link.app_desc.head;
+    in_entry.len       = adm_link.app_desc.len;
+    in_entry.src_port  = adm_link.app_desc.src_port;
+    in_entry.pri       = adm_link.app_desc.pri;
+    in_entry.ce        = adm_link.app_desc.ce;
+    in_entry.timestamp = adm_link.app_desc.timestamp;
   end
 
-  // Side FIFO of multicast packets
-  ltm_fifo #(
+  // Stage room and RAM reads, from registered counts only. A read is issued while
+  // the stage and the read in flight leave a free entry, which keeps a packet behind
+  // the head at every pop, because a head takes at least two cycles.
+  assign side_empty = (stage_count == '0);
+  assign stage_room = ({1'b0, stage_count} + 3'(read_pending)) < 3'(STAGE_DEPTH);
+  assign ram_read = stage_room && (ram_count != '0);
+
+  // A packet skips the RAM only when the RAM holds nothing older. This cycle's pop is
+  // not counted as room, which keeps the RAM write enable off the unicast path.
+  assign side_bypass = in_mcast && stage_room && (ram_count == '0);
+  assign ram_write = in_mcast && !side_bypass;
+
+  ltm_ram_1r1w #(
       .DEPTH(SIDE_DEPTH),
       .WIDTH($bits(side_entry_t))
-  ) u_side (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .push     (in_mcast),
-      .push_data(in_entry),
-      .pop      (side_pop),
-      .pop_data (head),
-      .empty    (side_empty),
-      .full     (side_full),
-      .count    (side_count)
+  ) u_side_ram (
+      .clk    (clk),
+      .rd_en  (ram_read),
+      .rd_addr(read_addr),
+      .rd_data(read_entry),
+      .wr_en  (ram_write),
+      .wr_addr(write_addr),
+      .wr_data(in_entry)
   );
+
+  // Stage update: shift on a pop, then the returned RAM entry, then a bypassed push
+  assign stage_kept = stage_count - stage_count_t'(side_pop);
+  assign push_slot  = stage_kept + stage_count_t'(read_pending);
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < STAGE_DEPTH; slot++) begin
+      if (read_pending && stage_kept == stage_count_t'(slot)) begin
+        stage_next[slot] = read_entry;
+      end else if (side_bypass && push_slot == stage_count_t'(slot)) begin
+        stage_next[slot] = in_entry;
+      end else if (side_pop && slot + 1 < STAGE_DEPTH) begin
+        stage_next[slot] = stage[slot+1];
+      end else begin
+        stage_next[slot] = stage[slot];
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    for (int unsigned slot = 0; slot < STAGE_DEPTH; slot++) begin
+      stage[slot] <= stage_next[slot];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      stage_count  <= '0;
+      read_pending <= 1'b0;
+      read_addr    <= '0;
+      write_addr   <= '0;
+      ram_count    <= '0;
+    end else begin
+      stage_count  <= push_slot + stage_count_t'(side_bypass);
+      read_pending <= ram_read;
+      read_addr    <= read_addr + side_addr_t'(ram_read);
+      write_addr   <= write_addr + side_addr_t'(ram_write);
+      ram_count    <= ram_count + side_count_t'(ram_write) - side_count_t'(ram_read);
+    end
+  end
+
+  // Head packet as a descriptor
+  always_comb begin
+    head_rcount_m1 = '1;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      head_rcount_m1 = head_rcount_m1 + RCOUNT_W'(stage[0].mask[p]);
+    end
+  end
+
+  always_comb begin
+    head.tc              = stage[0].tc;
+    head.mask            = stage[0].mask;
+    head.desc.head       = stage[0].head;
+    head.desc.len        = stage[0].len;
+    head.desc.src_port   = stage[0].src_port;
+    head.desc.pri        = stage[0].pri;
+    head.desc.mcast      = 1'b1;
+    head.desc.rcount_m1  = head_rcount_m1;
+    head.desc.resv_cells = '0;
+    head.desc.ce         = stage[0].ce;
+    head.desc.timestamp  = stage[0].timestamp;
+  end
 
   // Lowest port of the head packet not yet appended
   assign head_left = head.mask & ~head_done;
@@ -154,8 +264,8 @@ module ltm_mc_replicator
       .free_count(id_free_count)
   );
 
-  // Ids and slots open to admission. An appended replica spends an id that was
-  // reserved, so it leaves the open count alone.
+  // Ids open to admission. An appended replica spends an id that was reserved, so
+  // it leaves the open count alone.
   always_comb begin
     id_delta = delta_t'(replica.return_valid);
     if (replica.cancel_valid) begin
@@ -165,19 +275,14 @@ module ltm_mc_replicator
       id_delta = id_delta - delta_t'(replica.reserve_count);
     end
     id_open_next = id_open + {{(ID_COUNT_W - DELTA_W) {id_delta[DELTA_W-1]}}, id_delta};
-
-    slot_open_next = slot_open + SLOT_COUNT_W'(replica.cancel_valid) + SLOT_COUNT_W'(side_pop)
-        - SLOT_COUNT_W'(replica.reserve_valid);
   end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       id_open           <= id_count_t'(NUM_REPLICAS);
-      slot_open         <= SLOT_COUNT_W'(SIDE_DEPTH);
       replica.available <= REPLICA_COUNT_W'(NUM_PORTS);
     end else begin
-      id_open   <= id_open_next;
-      slot_open <= slot_open_next;
+      id_open <= id_open_next;
       if (id_open_next >= id_count_t'(NUM_PORTS)) begin
         replica.available <= REPLICA_COUNT_W'(NUM_PORTS);
       end else begin
@@ -185,8 +290,6 @@ module ltm_mc_replicator
       end
     end
   end
-
-  assign replica.slots = slot_open;
 
   // Idle report: replicas still held for each port, one cycle late
   logic [NUM_PORTS-1:0] arrive;

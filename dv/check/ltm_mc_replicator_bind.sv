@@ -1,7 +1,7 @@
 // Checker bind for the multicast replicator
 bind ltm_mc_replicator ltm_mc_replicator_check #(
     .SIDE_DEPTH     (SIDE_DEPTH),
-    .REPLICA_W      (REPLICA_W),
+    .STAGE_DEPTH    (STAGE_DEPTH),
     .REPLICA_COUNT_W(REPLICA_COUNT_W)
 ) u_mc_replicator_check (
     .clk           (clk),
@@ -23,7 +23,6 @@ bind ltm_mc_replicator ltm_mc_replicator_check #(
     .out_app_desc  (link.app_desc),
     .out_app_mask  (link.app_mask),
     .available     (replica.available),
-    .slots         (replica.slots),
     .reserve_valid (replica.reserve_valid),
     .reserve_count (replica.reserve_count),
     .cancel_valid  (replica.cancel_valid),
@@ -31,8 +30,15 @@ bind ltm_mc_replicator ltm_mc_replicator_check #(
     .return_valid  (replica.return_valid),
     .return_id     (replica.return_id),
     .side_empty    (side_empty),
-    .side_full     (side_full),
-    .side_count    (side_count),
+    .side_pop      (side_pop),
+    .side_bypass   (side_bypass),
+    .stage_count   (stage_count),
+    .read_pending  (read_pending),
+    .ram_count     (ram_count),
+    .ram_read      (ram_read),
+    .ram_write     (ram_write),
+    .read_addr     (read_addr),
+    .write_addr    (write_addr),
     .id_valid      (id_valid),
     .id_free_count (id_free_count),
     .replica_go    (replica_go),

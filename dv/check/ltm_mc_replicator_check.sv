@@ -1,12 +1,13 @@
 // Checker bound into ltm_mc_replicator: pass-through, replica ids, reservations
-// and the side FIFO
+// and the side FIFO against a shadow copy
 module ltm_mc_replicator_check
   import ltm_pkg::*;
 #(
-    parameter  int unsigned SIDE_DEPTH      = 16,
-    parameter  int unsigned REPLICA_W       = 12,
+    parameter  int unsigned SIDE_DEPTH      = 4096,
+    parameter  int unsigned STAGE_DEPTH     = 3,
     parameter  int unsigned REPLICA_COUNT_W = 4,
-    localparam int unsigned SLOT_COUNT_W    = $clog2(SIDE_DEPTH + 1),
+    localparam int unsigned SIDE_ADDR_W     = $clog2(SIDE_DEPTH),
+    localparam int unsigned SIDE_COUNT_W    = $clog2(SIDE_DEPTH + 1),
     localparam int unsigned ID_COUNT_W      = $clog2(NUM_REPLICAS + 1)
 ) (
     input logic clk,
@@ -34,7 +35,6 @@ module ltm_mc_replicator_check
 
     // Replica ids and reservations
     input logic [REPLICA_COUNT_W-1:0] available,
-    input logic [   SLOT_COUNT_W-1:0] slots,
     input logic                       reserve_valid,
     input logic [REPLICA_COUNT_W-1:0] reserve_count,
     input logic                       cancel_valid,
@@ -42,14 +42,23 @@ module ltm_mc_replicator_check
     input logic                       return_valid,
     input logic [      REPLICA_W-1:0] return_id,
 
-    // Side FIFO, id list and idle report
+    // Side FIFO: show-ahead stage and RAM
     input logic                    side_empty,
-    input logic                    side_full,
-    input logic [SLOT_COUNT_W-1:0] side_count,
-    input logic                    id_valid,
-    input logic [  ID_COUNT_W-1:0] id_free_count,
-    input logic                    replica_go,
-    input logic [   NUM_PORTS-1:0] repl_idle
+    input logic                    side_pop,
+    input logic                    side_bypass,
+    input logic [             1:0] stage_count,
+    input logic                    read_pending,
+    input logic [SIDE_COUNT_W-1:0] ram_count,
+    input logic                    ram_read,
+    input logic                    ram_write,
+    input logic [ SIDE_ADDR_W-1:0] read_addr,
+    input logic [ SIDE_ADDR_W-1:0] write_addr,
+
+    // Id list and idle report
+    input logic                  id_valid,
+    input logic [ID_COUNT_W-1:0] id_free_count,
+    input logic                  replica_go,
+    input logic [ NUM_PORTS-1:0] repl_idle
 );
   default clocking cb @(posedge clk);
   endclocking
@@ -58,24 +67,41 @@ module ltm_mc_replicator_check
   // Wide enough for any sum below, so a broken contract cannot wrap
   typedef logic signed [ID_COUNT_W+2:0] tally_t;
 
-  logic                      in_unicast;
-  logic                      in_mcast;
-  logic   [   REPLICA_W-1:0] out_id;
-  port_t                     out_port;
-  tally_t                    in_replicas;
-  tally_t                    in_spent;
-  tally_t                    unspent;
-  tally_t                    open_ids;
-  tally_t                    expect_available;
+  typedef struct packed {
+    logic [CLASS_W-1:0]   tc;
+    logic [NUM_PORTS-1:0] mask;
+    desc_t                desc;
+  } packet_t;
+
+  logic                       in_unicast;
+  logic                       in_mcast;
+  logic    [   REPLICA_W-1:0] out_id;
+  port_t                      out_port;
+  tally_t                     in_replicas;
+  tally_t                     in_spent;
+  tally_t                     unspent;
+  tally_t                     open_ids;
+  tally_t                     expect_available;
 
   // Scoreboard: ids handed out and not yet returned, reserved ids not yet spent,
-  // ids owed to packets already in the side FIFO, reserved slots not yet filled
-  logic   [NUM_REPLICAS-1:0] id_out;
-  tally_t                    out_count;
-  tally_t                    resv_ids;
-  tally_t                    owed_ids;
-  tally_t                    resv_slots;
-  tally_t                    held             [NUM_PORTS];
+  // ids owed to packets already in the side FIFO
+  logic    [NUM_REPLICAS-1:0] id_out;
+  tally_t                     out_count;
+  tally_t                     resv_ids;
+  tally_t                     owed_ids;
+  tally_t                     held             [ NUM_PORTS];
+
+  // Shadow side FIFO in push order, and the replicas of its head already appended
+  packet_t                    shadow           [SIDE_DEPTH];
+  logic    [ SIDE_ADDR_W-1:0] shadow_first;
+  logic    [ SIDE_ADDR_W-1:0] shadow_last;
+  tally_t                     shadow_count;
+  logic    [   NUM_PORTS-1:0] shadow_done;
+  packet_t                    expect_packet;
+  logic    [   NUM_PORTS-1:0] expect_left;
+  port_t                      expect_port;
+  logic    [   NUM_PORTS-1:0] expect_pick;
+  logic                       expect_final;
 
   assign in_unicast       = in_app_valid && (in_app_mask == '0);
   assign in_mcast         = in_app_valid && (in_app_mask != '0);
@@ -87,20 +113,51 @@ module ltm_mc_replicator_check
   assign open_ids         = tally_t'(id_free_count) - resv_ids;
   assign expect_available = (open_ids > tally_t'(NUM_PORTS)) ? tally_t'(NUM_PORTS) : open_ids;
 
+  // Next replica of the shadow head
+  assign expect_packet    = shadow[shadow_first];
+  assign expect_left      = expect_packet.mask & ~shadow_done;
+
+  always_comb begin
+    expect_port = '0;
+    expect_pick = '0;
+    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
+      if (expect_left[p]) begin
+        expect_port    = port_t'(p);
+        expect_pick    = '0;
+        expect_pick[p] = 1'b1;
+      end
+    end
+  end
+
+  assign expect_final = $countones(expect_left) == 1;
+
+  always_ff @(posedge clk) begin
+    if (in_mcast) begin
+      shadow[shadow_last] <= '{
+          tc: in_app_queue[CLASS_W-1:0],
+          mask: in_app_mask,
+          desc: in_app_desc
+      };
+    end
+  end
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      id_out     <= '0;
-      out_count  <= '0;
-      resv_ids   <= '0;
-      owed_ids   <= '0;
-      resv_slots <= '0;
+      id_out       <= '0;
+      out_count    <= '0;
+      resv_ids     <= '0;
+      owed_ids     <= '0;
+      shadow_first <= '0;
+      shadow_last  <= '0;
+      shadow_count <= '0;
+      shadow_done  <= '0;
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         held[p] <= '0;
       end
     end else begin
       tally_t ids;
-      tally_t slots_next;
       tally_t owed;
+      logic   shift;
 
       if (replica_go) begin
         id_out[out_id] <= 1'b1;
@@ -110,24 +167,27 @@ module ltm_mc_replicator_check
       end
       out_count <= out_count + tally_t'(replica_go) - tally_t'(return_valid);
 
-      ids = resv_ids - tally_t'(replica_go);
-      slots_next = resv_slots;
+      ids  = resv_ids - tally_t'(replica_go);
       owed = owed_ids - tally_t'(replica_go);
       if (reserve_valid) begin
         ids = ids + tally_t'(reserve_count);
-        slots_next = slots_next + 1;
       end
       if (cancel_valid) begin
         ids = ids - tally_t'(cancel_count);
-        slots_next = slots_next - 1;
       end
       if (in_mcast) begin
-        slots_next = slots_next - 1;
         owed = owed + in_replicas;
       end
-      resv_ids   <= ids;
-      resv_slots <= slots_next;
-      owed_ids   <= owed;
+      resv_ids <= ids;
+      owed_ids <= owed;
+
+      shift = replica_go && shadow_count > 0 && expect_final;
+      if (replica_go && shadow_count > 0) begin
+        shadow_done <= shift ? '0 : shadow_done | expect_pick;
+      end
+      shadow_first <= shadow_first + SIDE_ADDR_W'(shift);
+      shadow_last  <= shadow_last + SIDE_ADDR_W'(in_mcast);
+      shadow_count <= shadow_count + tally_t'(in_mcast) - tally_t'(shift);
 
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         held[p] <= held[p] + tally_t'(in_mcast && in_app_mask[p])
@@ -138,7 +198,7 @@ module ltm_mc_replicator_check
 
   // Pass-through, in the same cycle and ahead of any replica
   a_known :
-  assert property (!$isunknown({out_link_valid, out_app_valid, available, slots, repl_idle}));
+  assert property (!$isunknown({out_link_valid, out_app_valid, available, repl_idle}));
   a_link_through :
   assert property (out_link_valid == in_link_valid);
   a_link_fields :
@@ -161,9 +221,30 @@ module ltm_mc_replicator_check
   assert property (in_unicast |-> !in_app_desc.mcast);
   a_mcast_form :
   assert property (in_mcast |-> in_app_desc.mcast && in_replicas >= 2
-      && tally_t'(in_app_desc.rcount_m1) == in_replicas - 1);
+      && tally_t'(in_app_desc.rcount_m1) == in_replicas - 1 && in_app_desc.resv_cells == '0);
+
+  // Side FIFO: never pushed when full, which the id rules rule out, packets in push
+  // order with every replica once, and the head shown whenever a packet waits
   a_side_no_overflow :
-  assert property (in_mcast |-> !side_full);
+  assert property (in_mcast |-> shadow_count < tally_t'(SIDE_DEPTH));
+  a_side_occupancy :
+  assert property (shadow_count == tally_t'(stage_count) + tally_t'(read_pending)
+      + tally_t'(ram_count));
+  a_head_shown :
+  assert property (side_empty == (shadow_count == 0));
+  a_replica_order :
+  assert property (replica_go |-> shadow_count > 0
+      && out_app_queue == {expect_port, expect_packet.tc} && out_app_desc == expect_packet.desc);
+  a_pop_at_last :
+  assert property (replica_go |-> side_pop == expect_final);
+  a_stage_bound :
+  assert property (3'(stage_count) + 3'(read_pending) <= 3'(STAGE_DEPTH));
+  a_ram_read_filled :
+  assert property (ram_read |-> ram_count != '0);
+  a_ram_no_collision :
+  assert property (ram_read && ram_write |-> read_addr != write_addr);
+  a_bypass_in_order :
+  assert property (side_bypass |-> ram_count == '0 && !ram_write);
 
   // Replica appends
   a_replica_form :
@@ -181,19 +262,15 @@ module ltm_mc_replicator_check
   // Reservations
   a_reserve_fits :
   assert property (reserve_valid |-> reserve_count >= REPLICA_COUNT_W'(2'd2)
-      && reserve_count <= REPLICA_COUNT_W'(NUM_PORTS) && reserve_count <= available
-      && slots != '0);
+      && reserve_count <= REPLICA_COUNT_W'(NUM_PORTS) && reserve_count <= available);
   a_push_reserved :
-  assert property (in_mcast |-> resv_slots > 0 && in_replicas <= unspent);
+  assert property (in_mcast |-> in_replicas <= unspent);
   a_cancel_reserved :
-  assert property (cancel_valid |-> resv_slots > tally_t'(in_mcast)
-      && tally_t'(cancel_count) + in_spent <= unspent);
+  assert property (cancel_valid |-> tally_t'(cancel_count) + in_spent <= unspent);
   a_reserved_held :
-  assert property (resv_ids >= owed_ids && owed_ids >= 0 && resv_slots >= 0);
+  assert property (resv_ids >= owed_ids && owed_ids >= 0);
   a_available_exact :
   assert property (tally_t'(available) == expect_available);
-  a_slots_exact :
-  assert property (tally_t'(slots) == tally_t'(SIDE_DEPTH) - tally_t'(side_count) - resv_slots);
 
   // Drained status: a port is reported busy from the cycle after its
   // replica arrives until the cycle after its replica is appended

@@ -2,11 +2,10 @@
 module tb_mc_replicator;
   import ltm_pkg::*;
 
-  localparam int unsigned REPLICA_W = $clog2(NUM_REPLICAS);
   localparam int unsigned REPLICA_COUNT_W = $clog2(NUM_PORTS + 1);
   localparam int unsigned ID_COUNT_W = $clog2(NUM_REPLICAS + 1);
-  localparam int unsigned SIDE_DEPTH = 16;
-  localparam int unsigned SLOT_COUNT_W = $clog2(SIDE_DEPTH + 1);
+  localparam int unsigned SIDE_DEPTH = NUM_REPLICAS / 2;
+  localparam int unsigned DEEP_LEVEL = (SIDE_DEPTH / 4 < 256) ? SIDE_DEPTH / 4 : 256;
   localparam int unsigned RETURN_DELAY = 2;
   localparam int unsigned STALL_LIMIT = 3;
   localparam longint PHASE_LIMIT = 200000;
@@ -49,12 +48,10 @@ module tb_mc_replicator;
   longint held_ready[$];
   int unsigned held_count;
   int unsigned resv_ids;
-  int unsigned resv_slots;
 
   // Registered outputs expected in the next cycle
   int unsigned exp_open;
   int unsigned exp_available;
-  int unsigned exp_slots;
   logic [NUM_PORTS-1:0] exp_idle;
 
   longint cycle = 0;
@@ -68,6 +65,7 @@ module tb_mc_replicator;
   int unsigned cancel_rate = 0;
   int unsigned link_rate = 0;
   int unsigned delay_max = 6;
+  int unsigned count_max = NUM_PORTS;
   bit exhaust = 1'b0;
 
   // Cases seen, each must come up
@@ -79,16 +77,27 @@ module tb_mc_replicator;
   longint returns = 0;
   longint stalls = 0;
   longint drop_ids = 0;
-  longint drop_slots = 0;
   int unsigned cov_count[NUM_PORTS+1];
   int unsigned cov_avail_zero = 0;
   int unsigned cov_avail_part = 0;
-  int unsigned cov_slots_zero = 0;
-  int unsigned cov_side_full = 0;
   int unsigned cov_reserve_cancel = 0;
   int unsigned cov_push_cancel = 0;
   int unsigned cov_reset_busy = 0;
+  int unsigned cov_reset_deep = 0;
+  int unsigned cov_deep = 0;
+  int unsigned cov_nearly_full = 0;
+  int unsigned cov_back_to_back = 0;
+  int unsigned cov_empty_arrival = 0;
+  int unsigned cov_read_write = 0;
+  int unsigned cov_read_after_write = 0;
   int unsigned max_side = 0;
+
+  // Replica history for the back-to-back and empty-arrival cases
+  bit last_was_final = 1'b0;
+  longint last_final_cycle = -10;
+  longint empty_arrival_cycle = -10;
+  logic last_ram_write = 1'b0;
+  logic [$clog2(SIDE_DEPTH)-1:0] last_write_addr = '0;
 
   function automatic void fail(input string what);
     errors++;
@@ -103,14 +112,15 @@ module tb_mc_replicator;
     foreach (id_held[i]) id_held[i] = 1'b0;
     held_count = 0;
     resv_ids = 0;
-    resv_slots = 0;
     exp_open = NUM_REPLICAS;
     exp_available = NUM_PORTS;
-    exp_slots = SIDE_DEPTH;
     exp_idle = '1;
     stall_run = 0;
+    last_was_final = 1'b0;
+    last_ram_write = 1'b0;
   endfunction
 
+  // A multicast descriptor has no reserved cells, as admission builds it
   function automatic desc_t random_desc(input bit mcast, input int unsigned count);
     desc_t desc;
     desc.head       = cell_t'($urandom_range(NUM_CELLS - 1, 0));
@@ -119,7 +129,7 @@ module tb_mc_replicator;
     desc.pri        = PRI_W'($urandom);
     desc.mcast      = mcast;
     desc.rcount_m1  = mcast ? RCOUNT_W'(count - 1) : RCOUNT_W'(0);
-    desc.resv_cells = PKT_CELLS_W'($urandom_range(MAX_PKT_CELLS, 0));
+    desc.resv_cells = mcast ? '0 : PKT_CELLS_W'($urandom_range(MAX_PKT_CELLS, 0));
     desc.ce         = 1'($urandom);
     desc.timestamp  = TS_W'($urandom);
     return desc;
@@ -141,15 +151,21 @@ module tb_mc_replicator;
     if (replica.available !== REPLICA_COUNT_W'(exp_available)) begin
       fail($sformatf("available %0d, expected %0d", replica.available, exp_available));
     end
-    if (replica.slots !== SLOT_COUNT_W'(exp_slots)) begin
-      fail($sformatf("slots %0d, expected %0d", replica.slots, exp_slots));
-    end
     if (port.repl_idle !== exp_idle) begin
       fail($sformatf("repl_idle %b, expected %b", port.repl_idle, exp_idle));
     end
     if (exp_available == 0) cov_avail_zero++;
     if (exp_available > 0 && exp_available < NUM_PORTS) cov_avail_part++;
-    if (exp_slots == 0) cov_slots_zero++;
+  endfunction
+
+  // RAM cases of this cycle, read from the side FIFO's own enables
+  function automatic void note_ram();
+    if (u_dut.ram_read === 1'b1 && u_dut.ram_write === 1'b1) cov_read_write++;
+    if (u_dut.ram_read === 1'b1 && last_ram_write && u_dut.read_addr == last_write_addr) begin
+      cov_read_after_write++;
+    end
+    last_ram_write  = (u_dut.ram_write === 1'b1);
+    last_write_addr = u_dut.write_addr;
   endfunction
 
   // Link path of this cycle: pass-through, one replica or nothing
@@ -204,6 +220,12 @@ module tb_mc_replicator;
         end else if (id_held[id]) begin
           fail($sformatf("replica id %0d handed out twice", id));
         end
+        if (side[0].left == side[0].mask && last_was_final && last_final_cycle == cycle - 1) begin
+          cov_back_to_back++;
+        end
+        if (side[0].left == side[0].mask && empty_arrival_cycle == cycle - 1) begin
+          cov_empty_arrival++;
+        end
         id_held[id] = 1'b1;
         held_ids.push_back(int'(id));
         held_ready.push_back(cycle + RETURN_DELAY);
@@ -211,7 +233,9 @@ module tb_mc_replicator;
         resv_ids--;
         replicas++;
         side[0].left[port_expect] = 1'b0;
-        if (side[0].left == '0) begin
+        last_was_final = (side[0].left == '0);
+        if (last_was_final) begin
+          last_final_cycle = cycle;
           void'(side.pop_front());
         end
       end
@@ -220,7 +244,9 @@ module tb_mc_replicator;
     end else if (side.size() != 0) begin
       stalls++;
       stall_run++;
-      if (stall_run > STALL_LIMIT) begin
+      if (u_dut.id_valid !== 1'b0) begin
+        fail("spare cycle left unused with a packet waiting and an id ready");
+      end else if (stall_run > STALL_LIMIT) begin
         fail($sformatf("no replica appended for %0d spare cycles", stall_run));
       end
     end
@@ -236,11 +262,12 @@ module tb_mc_replicator;
       packet.left = adm_link.app_mask;
       packet.desc = adm_link.app_desc;
       packet.count = $countones(adm_link.app_mask);
+      if (side.size() == 0) empty_arrival_cycle = cycle;
       side.push_back(packet);
-      resv_slots--;
       packets++;
       if (side.size() > max_side) max_side = side.size();
-      if (side.size() == SIDE_DEPTH) cov_side_full++;
+      if (side.size() >= DEEP_LEVEL) cov_deep++;
+      if (side.size() + 8 >= SIDE_DEPTH) cov_nearly_full++;
     end
   endfunction
 
@@ -248,11 +275,9 @@ module tb_mc_replicator;
   function automatic void take_events();
     if (replica.reserve_valid) begin
       resv_ids += replica.reserve_count;
-      resv_slots++;
     end
     if (replica.cancel_valid) begin
       resv_ids -= replica.cancel_count;
-      resv_slots--;
       cancels++;
       if (replica.reserve_valid) cov_reserve_cancel++;
       if (adm_link.app_valid && adm_link.app_mask != '0) cov_push_cancel++;
@@ -265,7 +290,6 @@ module tb_mc_replicator;
     end
     exp_open = NUM_REPLICAS - held_count - resv_ids;
     exp_available = (exp_open > NUM_PORTS) ? NUM_PORTS : exp_open;
-    exp_slots = SIDE_DEPTH - side.size() - resv_slots;
   endfunction
 
   // Inputs of the next cycle, as admission and the dequeue engine would drive them
@@ -294,18 +318,16 @@ module tb_mc_replicator;
     return_valid = 1'b0;
     return_id = 0;
 
-    // Decision, reserving only what the registered counts allow
+    // Decision, reserving only what the registered count allows
     if ($urandom_range(99) < mc_rate) begin
       packet_t packet;
       int unsigned count;
-      count = $urandom_range(NUM_PORTS, 2);
+      count = $urandom_range(count_max, 2);
       // While running the ids out, never leave exactly one, which no packet can take
       if (exhaust && exp_open >= count && exp_open - count == 1) begin
         count = (count > 2) ? count - 1 : count + 1;
       end
-      if (exp_slots == 0) begin
-        drop_slots++;
-      end else if (count > exp_available) begin
+      if (count > exp_available) begin
         drop_ids++;
       end else begin
         packet.count = count;
@@ -392,10 +414,12 @@ module tb_mc_replicator;
   always @(posedge clk) begin
     if (!rst_n) begin
       if (side.size() != 0) cov_reset_busy++;
+      if (side.size() >= DEEP_LEVEL && u_dut.ram_count != '0) cov_reset_deep++;
       model_clear();
       drive_idle();
     end else begin
       check_registered();
+      note_ram();
       check_link();
       take_events();
       stimulate();
@@ -437,6 +461,18 @@ module tb_mc_replicator;
     end
   endtask
 
+  task automatic wait_depth(input int unsigned depth);
+    longint start;
+    start = cycle;
+    while (side.size() < depth) begin
+      @(negedge clk);
+      if (cycle - start > PHASE_LIMIT) begin
+        fail($sformatf("side FIFO never held %0d packets", depth));
+        return;
+      end
+    end
+  endtask
+
   task automatic drain();
     longint start;
     traffic(0, 0, 100, 0);
@@ -452,15 +488,8 @@ module tb_mc_replicator;
   endtask
 
   function automatic void check_empty(input string when);
-    if (replica.available !== REPLICA_COUNT_W'(NUM_PORTS) ||
-        replica.slots !== SLOT_COUNT_W'(SIDE_DEPTH) || port.repl_idle !== '1) begin
-      fail($sformatf(
-           "%s: available %0d, slots %0d, idle %b",
-           when,
-           replica.available,
-           replica.slots,
-           port.repl_idle
-           ));
+    if (replica.available !== REPLICA_COUNT_W'(NUM_PORTS) || port.repl_idle !== '1) begin
+      fail($sformatf("%s: available %0d, idle %b", when, replica.available, port.repl_idle));
     end
     if (u_dut.id_free_count !== ID_COUNT_W'(NUM_REPLICAS)) begin
       fail($sformatf("%s: %0d ids free of %0d", when, u_dut.id_free_count, NUM_REPLICAS));
@@ -468,8 +497,6 @@ module tb_mc_replicator;
   endfunction
 
   initial begin
-    int unsigned waited;
-
     pulse_reset();
     run(4);
 
@@ -481,10 +508,34 @@ module tb_mc_replicator;
     traffic(20, 40, 80, 5);
     run(10000);
 
-    // Unicast in nearly every cycle, so the side FIFO fills and admission drops
-    traffic(97, 60, 80, 0);
-    wait_for("full side FIFO", cov_side_full);
+    // Sparse multicast, so packets often arrive into an empty side FIFO
+    traffic(30, 8, 90, 0);
+    run(5000);
+
+    // Multicast in nearly every cycle: the side FIFO grows deep into the RAM while
+    // unicast takes the few spare cycles
+    traffic(60, 100, 100, 2);
+    wait_depth(DEEP_LEVEL);
     run(3000);
+    traffic(95, 30, 100, 2);
+    run(3000);
+
+    drain();
+
+    // Two-replica packets in every cycle from an empty side FIFO fill the stage, so the
+    // RAM takes a packet and reads it back the next cycle. Then unicast slows the
+    // replicas until the side FIFO nearly fills before the ids run out.
+    count_max = 2;
+    delay_max = 1;
+    traffic(0, 100, 100, 0);
+    run(500);
+    traffic(50, 100, 100, 0);
+    wait_for("side FIFO within 8 packets of full", cov_nearly_full);
+    run(2000);
+    count_max = NUM_PORTS;
+    delay_max = 6;
+    drain();
+    check_empty("after the deep phase");
 
     // No returns until the ids run out, then back to returns
     traffic(10, 100, 0, 5);
@@ -497,18 +548,19 @@ module tb_mc_replicator;
     drain();
     check_empty("after drain");
 
-    // Reset in mid-replication, with the side FIFO holding packets
+    // Reset in mid-replication, first with a few packets waiting, then with a deep side FIFO
     traffic(80, 80, 50, 5);
     run(2000);
-    waited = 0;
-    while (side.size() < 4 && waited < PHASE_LIMIT) begin
-      @(negedge clk);
-      waited++;
-    end
+    wait_depth(4);
     traffic(0, 0, 0, 0);
     pulse_reset();
     run(2);
     check_empty("after reset");
+    traffic(40, 100, 100, 5);
+    wait_depth(DEEP_LEVEL);
+    pulse_reset();
+    run(2);
+    check_empty("after reset of a deep side FIFO");
     traffic(30, 40, 70, 10);
     run(10000);
     drain();
@@ -518,19 +570,29 @@ module tb_mc_replicator;
       if (cov_count[count] == 0) fail($sformatf("no packet of %0d replicas", count));
     end
     if (cov_avail_part == 0) fail("available never between 1 and 7");
-    if (cov_slots_zero == 0) fail("slots never zero");
     if (cov_reserve_cancel == 0) fail("no reserve and cancel in one cycle");
     if (cov_push_cancel == 0) fail("no append and cancel in one cycle");
     if (cov_reset_busy == 0) fail("no reset with packets in the side FIFO");
+    if (cov_reset_deep == 0) fail("no reset with a deep side FIFO");
+    if (cov_deep == 0) fail("side FIFO never deep");
+    if (cov_back_to_back == 0) fail("no packet replicated right after the one before");
+    if (cov_empty_arrival == 0)
+      fail("no packet replicated right after arriving into an empty FIFO");
+    if (cov_read_write == 0) fail("no RAM read and write in one cycle");
+    if (cov_read_after_write == 0) fail("no RAM read of the entry written the cycle before");
     if (unicast_over_pending == 0) fail("no unicast while replicas waited");
-    if (drop_ids == 0 || drop_slots == 0) fail("no drop for lack of ids or slots");
+    if (drop_ids == 0) fail("no drop for lack of ids");
 
     $display("tb_mc_replicator: %0d cycles, %0d unicast (%0d ahead of waiting replicas)", cycle,
              unicasts, unicast_over_pending);
     $display("tb_mc_replicator: %0d packets, %0d replicas, %0d cancels, %0d returns", packets,
              replicas, cancels, returns);
-    $display("tb_mc_replicator: drops for ids %0d, for slots %0d, side FIFO up to %0d, %0d stalls",
-             drop_ids, drop_slots, max_side, stalls);
+    $display("tb_mc_replicator: side FIFO up to %0d of %0d packets, %0d drops for ids, %0d stalls",
+             max_side, SIDE_DEPTH, drop_ids, stalls);
+    $display("tb_mc_replicator: %0d back-to-back packets, %0d arrivals into an empty FIFO",
+             cov_back_to_back, cov_empty_arrival);
+    $display("tb_mc_replicator: RAM read and write in one cycle %0d, read after write %0d",
+             cov_read_write, cov_read_after_write);
     if (errors != 0) begin
       $fatal(1, "tb_mc_replicator: FAIL, %0d mismatches", errors);
     end
