@@ -176,41 +176,154 @@ def test_group_check_and_headroom():
 
 def test_doubtful_packets():
     model, clock = _model()
+    _set(model, [(regs.MC_ID_POOL, 4)])
     _, first = _send(model, clock, 64, port_mask=0b11)
-    # Right behind it, the FIFO may still hold the first packet
     _, second = _send(model, clock, 64, port_mask=0b11)
-    packets = sorted(model.mcast.values(), key=lambda packet: packet.pid)
-    assert not packets[0].maybe_dropped and packets[1].maybe_dropped
-    # Its cell handed out again shows it was dropped
-    model.on_alloc(second[0])
-    assert model.events[Event.MCAST] == 1 and model.events[Event.ADMIT] == 1
-    assert model.queue_counts(0) == (0, 1) and model.group_counts(0) == (0, 1, 0)
-    # Long after, the FIFO is free and a third packet is certain
-    clock.cycle += 200
+    # Full pool: the third waits on a pop the model has not seen
     _, third = _send(model, clock, 64, port_mask=0b11)
-    assert not model.mcast[max(model.mcast)].maybe_dropped
-    # A doubtful packet overtaken by a later replica in its queue was dropped
+    packets = sorted(model.mcast.values(), key=lambda packet: packet.pid)
+    assert [packet.maybe_dropped for packet in packets] == [False, False, True]
+    assert packets[2].drop_kind == Event.MCAST and model.ids_used() == 6
+    # Its cell handed out again shows it was dropped, and its charge goes back
+    model.on_alloc(third[0])
+    assert model.events[Event.MCAST] == 1 and model.events[Event.ADMIT] == 2
+    assert model.ids_used() == 4 and model.group_counts(0) == (0, 2, 0)
+    # A pop seen just now may not be counted yet by the next decision
+    _emit(model, 0, 0, first)
+    model.in_progress[0] = None
+    assert model.ids_used() == 3
     _, fourth = _send(model, clock, 64, port_mask=0b11)
     assert model.mcast[max(model.mcast)].maybe_dropped
-    clock.cycle += 200
-    _, fifth = _send(model, clock, 64, port_mask=0b11)
-    for cells in (first, third):
-        _emit(model, 0, 0, cells)
-        model.in_progress[0] = None
-    _emit(model, 0, 0, fifth)
-    assert model.events[Event.MCAST] == 2
-    assert len(model.pending[queue_of(1, 0)]) == 3
+    model.resolve(model.mcast[max(model.mcast)], False)
+    assert model.ids_used() == 5
+    # With every queue frozen and the pops old enough, the decision is certain
+    model.queue_frozen = lambda queue: True
+    clock.cycle += 10
+    events, _ = _send(model, clock, 64, port_mask=0b11)
+    assert events == [Event.MCAST] and model.ids_used() == 5
 
 
 def test_ids_run_out():
     model, clock = _model()
+    model.queue_frozen = lambda queue: True
     for _ in range(model.num_replicas // 8):
-        clock.cycle += 200
         _send(model, clock, 64, port_mask=0xFF)
     assert not any(packet.maybe_dropped for packet in model.mcast.values())
-    clock.cycle += 200
-    _send(model, clock, 64, port_mask=0xFF)
-    assert model.mcast[max(model.mcast)].maybe_dropped
+    assert model.ids_used() == model.num_replicas
+    events, _ = _send(model, clock, 64, port_mask=0xFF)
+    assert events == [Event.MCAST]
+    # Not frozen, any replica may have left unseen
+    model.queue_frozen = lambda queue: False
+    events, _ = _send(model, clock, 64, port_mask=0xFF)
+    assert events == [Event.ADMIT] and model.mcast[max(model.mcast)].maybe_dropped
+
+
+def test_id_registers():
+    model, _ = _model()
+    count = model.num_replicas
+    assert model.config.mc_id_pool == count and model.config.mc_id_limit == [count] * 64
+    assert model.config.mc_id_headroom == [0] * 64
+    assert model.register_write(regs.MC_ID_POOL, count) and not model.register_write(regs.MC_ID_POOL, count + 1)
+    group = 9
+    for value, accepted in ((regs.g_mc_ids_value(count, count), True), (regs.g_mc_ids_value(count + 1, 0), False),
+                            (regs.g_mc_ids_value(0, count + 1), False), (1 << 14, False), (1 << 31, False),
+                            (regs.g_mc_ids_value(12, 34), True)):
+        assert model.register_write(regs.g_mc_ids(group), value) == accepted, hex(value)
+    assert model.config.mc_id_limit[group] == count
+    model.commit()
+    assert (model.config.mc_id_limit[group], model.config.mc_id_headroom[group]) == (12, 34)
+    assert model.config.mc_id_pool == count
+
+
+def _held_lossless(pool, limit, headroom, group_port=2, pri=3):
+    model, clock = _model()
+    model.queue_frozen = lambda queue: True
+    group = group_of(group_port, pri)
+    _set(model, [(regs.lossless(group_port), 1 << pri), (regs.MC_ID_POOL, pool),
+                 (regs.g_mc_ids(group), regs.g_mc_ids_value(limit, headroom))])
+    return model, clock, group
+
+
+def test_shared_then_headroom_and_xoff():
+    model, clock, group = _held_lossless(200, 40, 32)
+    bit = 1 << group
+    sent = []
+    for _ in range(4):
+        events, cells = _send(model, clock, 64, port_mask=0xFF, tc=1, src_port=2, pri=3)
+        assert events == [Event.ADMIT]
+        sent.append(cells)
+    # Room 8 is neither below 8 nor 16 or more: the state is kept
+    assert model.id_counts(group) == (32, 0) and model.expected_pfc_xoff() == (0, 0)
+    events, cells = _send(model, clock, 64, port_mask=0b11, tc=1, src_port=2, pri=3)
+    sent.append(cells)
+    assert model.id_counts(group) == (34, 0) and model.expected_pfc_xoff() == (bit, bit)
+    for _ in range(4):
+        events, cells = _send(model, clock, 64, port_mask=0xFF, tc=1, src_port=2, pri=3)
+        assert events == [Event.ADMIT]
+        sent.append(cells)
+    assert model.id_counts(group) == (34, 32) and model.peak_id_headroom[group] == 32
+    events, _ = _send(model, clock, 64, port_mask=0xFF, tc=1, src_port=2, pri=3)
+    assert events == [LOSSLESS_DROP] and model.id_counts(group) == (34, 32)
+    # Pops of ports 0 to 3: headroom first
+    for port in range(4):
+        for cells in sent:
+            if any(isinstance(entry, Replica) and entry.cells == cells for entry in model.pending[queue_of(port, 1)]):
+                _emit(model, port, 1, cells)
+                model.in_progress[port] = None
+    assert model.id_counts(group) == (32, 0)
+    model.settle_xoff()
+    assert model.expected_pfc_xoff() == (bit, bit)
+    for cells in sent[:4] + sent[5:]:
+        _emit(model, 4, 1, cells)
+        model.in_progress[4] = None
+    assert model.id_counts(group) == (24, 0)
+    clock.cycle += 10
+    model.settle_xoff()
+    assert model.expected_pfc_xoff() == (0, 0)
+
+
+def test_lossy_limit_and_shared_pool():
+    model, clock = _model()
+    model.queue_frozen = lambda queue: True
+    limited, other, third = group_of(1, 1), group_of(4, 0), group_of(5, 6)
+    _set(model, [(regs.MC_ID_POOL, 48), (regs.g_mc_ids(limited), regs.g_mc_ids_value(16, 0))])
+    outcomes = []
+    for _ in range(3):
+        outcomes += _send(model, clock, 64, port_mask=0xFF, src_port=1, pri=1)[0]
+    for _ in range(5):
+        outcomes += _send(model, clock, 64, port_mask=0xFF, src_port=4, pri=0)[0]
+    outcomes += _send(model, clock, 64, port_mask=0b11, src_port=5, pri=6)[0]
+    A, M = Event.ADMIT, Event.MCAST
+    assert outcomes == [A, A, M, A, A, A, A, M, M]
+    assert [model.id_counts(group) for group in (limited, other, third)] == [(16, 0), (32, 0), (0, 0)]
+    assert model.ids_used() == 48
+
+
+def test_broken_partition():
+    model, clock = _model()
+    model.queue_frozen = lambda queue: True
+    group = group_of(3, 2)
+    _set(model, [(regs.lossless(3), 1 << 2), (regs.g_mc_ids(group), regs.g_mc_ids_value(model.num_replicas, 64))])
+    for _ in range(model.num_replicas // 8 - 1):
+        _send(model, clock, 64, port_mask=0xFF, src_port=0, pri=0)
+    events = _send(model, clock, 64, port_mask=0xFF, src_port=3, pri=2)[0]
+    events += _send(model, clock, 64, port_mask=0xFF, src_port=3, pri=2)[0]
+    assert events == [Event.ADMIT, Event.MCAST] and model.id_counts(group) == (8, 0)
+
+
+def test_failed_packet_gives_ids_back():
+    model, clock, group = _held_lossless(100, 16, 8)
+    for _ in range(2):
+        _send(model, clock, 64, port_mask=0xFF, tc=1, src_port=2, pri=3)
+    cells = [cell for cell in range(NUM_CELLS) if cell not in model.owner][:2]
+    for cell in cells:
+        model.on_alloc(cell)
+    events = model.on_beat(Beat(cell=cells[0], sop=1, eop=0, length=600, port_mask=0xFF, tc=1, src_port=2, pri=3))
+    assert model.id_counts(group) == (16, 8)
+    events += model.on_beat(Beat(cell=cells[1], sop=0, eop=1, length=600, port_mask=0xFF, tc=1, src_port=2, pri=3))
+    assert events == [Event.ADMIT, Event.CELL_COUNT] and model.id_counts(group) == (16, 0)
+    events, _ = _send(model, clock, 64, port_mask=0xFF, tc=1, src_port=2, pri=3)
+    assert events == [Event.ADMIT] and model.id_counts(group) == (16, 8)
 
 
 def test_flushed_replica_released_inside():

@@ -15,8 +15,9 @@ from test_reset import take_every_pointer
 HELD_RELEASE = 1 << 40
 CASE_SPACING = 32
 BATCH = 40
-# Cycles between single-cell broadcasts, enough for the replicator to append eight replicas
-ID_SPACING = 32
+# Cycles between single-cell broadcasts to running ports, more than the eight cycles in which
+# a port of 8x25G sends one cell
+ID_SPACING = 12
 
 
 @cocotb.test(timeout_time=4, timeout_unit="ms")
@@ -123,9 +124,11 @@ async def reset_mid_replication(dut):
 @cocotb.test(timeout_time=4, timeout_unit="ms")
 async def replica_ids_used_up_and_returned(dut):
     """8x25G with every port paused: lossy broadcasts to all eight ports take eight replica
-    ids each, so the 513th finds too few and is dropped as a multicast drop, and so is every
-    later one while the ports stay paused. Once the queues drain, more broadcasts than there
-    are ids go through one after another, so every id must have come back."""
+    ids each, so once NUM_REPLICAS / 8 are queued the next finds too few and is dropped as a
+    multicast drop, and so is every later one while the ports stay paused. The replica FIFO
+    never fills first, so the broadcasts come back to back. Once the queues drain, more
+    broadcasts than there are ids go through one after another, so every id must have come
+    back."""
     env, multicast = await start_multicast(dut, 427, Mode.M8X25G, max_cycles=220_000)
     model = env.model
     factory = PacketFactory()
@@ -136,9 +139,8 @@ async def replica_ids_used_up_and_returned(dut):
     fits = model.num_replicas // 8
     extra = 8
     for index in range(fits + extra):
-        env.ingress.send(delayed(factory.packet(64, port_mask=0xFF, tc=index % 8, src_port=1, pri=1),
-                                 env.cycle + ID_SPACING * index))
-    await env.wait_until(env.ingress.idle, ID_SPACING * (fits + extra) + 1_000, "broadcasts sent")
+        env.ingress.send(factory.packet(64, port_mask=0xFF, tc=index % 8, src_port=1, pri=1))
+    await env.wait_until(env.ingress.idle, 4 * (fits + extra) + 1_000, "broadcasts sent")
     await env.cycles(64)
     await multicast.resolve_by_counter()
     dropped = model.events[Event.MCAST]

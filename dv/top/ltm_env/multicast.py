@@ -3,23 +3,33 @@ from collections import Counter, deque
 from dataclasses import dataclass, field, replace
 
 from . import regs
-from .model import LOSSLESS_DROP, ModelError, Packet, RefModel, alpha_limit
+from .model import LOSSLESS_DROP, ModelError, Packet, RefModel, ShadowRegisters, alpha_limit
 from .egress import FRAME_OVERHEAD_BYTES
 from .env import LtmEnv
-from .params import (MAX_PKT_BYTES, NUM_PORTS, Event, Tag, cells_of_len, group_of,
-                     line_rate_bytes_per_cycle, queue_of)
+from .params import (MAX_PKT_BYTES, NUM_CLASSES, NUM_GROUPS, NUM_PORTS, Event, Tag, cells_of_len,
+                     group_of, line_rate_bytes_per_cycle, queue_of)
+from .pfc import combined_xoff_rule, id_xoff_rule
 from .scoreboard import ScoreboardError
 from .sources import CATCH_UP, PacedSource
 
-# Cycles the replicator may take past the unicast append slot of a packet's last beat before
-# its first replica is appended. Only used to decide when a FIFO entry is certainly free again.
-REPLICATOR_SLACK = 16
-
-# Cycles after a packet's last release before its replica ids are taken as returned
-ID_RETURN_SLACK = 16
-
 # Admission's append comes this many cycles after the beat is accepted
 APPEND_LATENCY = 4
+
+# Cycles the replicator may take past the unicast append slot of a packet's last beat before
+# its first replica is appended. Only used to wait until every replica is in its queue.
+REPLICATOR_SLACK = 16
+
+# A decision may still count as held the ids of pops in the last three cycles. The model
+# learns of a pop no earlier than the block makes it, so one more cycle covers the sampling.
+POP_SEEN_CYCLES = 4
+
+# Cycles a class must have been paused by rx_pause before its queue is taken as holding its
+# replicas: a replica picked just before the pause has started to leave by then
+FROZEN_CYCLES = 64
+
+# Where an admitted packet's replica ids are charged
+SHARED_IDS = "shared"
+HEADROOM_IDS = "headroom"
 
 
 def port_list(mask):
@@ -27,8 +37,44 @@ def port_list(mask):
 
 
 def num_replicas(num_cells):
-    """Replica descriptors of the build: 4,096 with 16,384 cells, 512 with 2,048."""
-    return num_cells // 4
+    """Replica ids of the build: 8,192 with 16,384 cells, 1,024 with 2,048."""
+    return num_cells // 2
+
+
+G_MC_IDS_ADDRS = {regs.g_mc_ids(group): group for group in range(NUM_GROUPS)}
+MC_IDS_WORD_MASK = regs.MC_IDS_FIELD_MASK | (regs.MC_IDS_FIELD_MASK << regs.MC_IDS_HEADROOM_SHIFT)
+
+
+def split_ids_word(value):
+    """(LIMIT or SHARED, HEADROOM) of a G_MC_IDS or G_MC_IDS_USED word."""
+    return value & regs.MC_IDS_FIELD_MASK, (value >> regs.MC_IDS_HEADROOM_SHIFT) & regs.MC_IDS_FIELD_MASK
+
+
+def return_ids(shared, headroom, count):
+    """Counts after count ids come back, headroom first."""
+    from_headroom = min(count, headroom)
+    return shared - (count - from_headroom), headroom - from_headroom
+
+
+class McastShadow(ShadowRegisters):
+    """Shadow registers with the replica id settings, MC_ID_POOL and G_MC_IDS."""
+
+    def __init__(self, num_cells, num_replicas):
+        super().__init__(num_cells)
+        self.num_replicas = num_replicas
+        for addr in [regs.MC_ID_POOL] + list(G_MC_IDS_ADDRS):
+            self.shadow[addr] = num_replicas
+        self.live = dict(self.shadow)
+
+    def stored(self, addr, value):
+        if addr == regs.MC_ID_POOL:
+            return value if value <= self.num_replicas else None
+        if addr in G_MC_IDS_ADDRS:
+            limit, headroom = split_ids_word(value)
+            if value & ~MC_IDS_WORD_MASK or limit > self.num_replicas or headroom > self.num_replicas:
+                return None
+            return value
+        return super().stored(addr, value)
 
 
 @dataclass
@@ -47,8 +93,12 @@ class McastPacket:
     replicas: list = field(default_factory=list)
     serial: int = None
     eop_cycle: int = None
-    # Admission may have dropped it for lack of ids or of a FIFO entry
+    # Where its ids went, shared or headroom, and the ids still held
+    id_charge: str = None
+    ids_held: int = 0
+    # Admission may have dropped it for lack of ids, with this event
     maybe_dropped: bool = False
+    drop_kind: object = None
     releases: list = field(default_factory=list)
     at_egress: list = field(default_factory=list)
     pending_drop: str = None
@@ -98,6 +148,7 @@ class Replica:
         self.pending_drop = None
         self.ecn_pending = None
         self.pid = (packet.pid, queue)
+        self.id_held = True
 
     @property
     def cells(self):
@@ -154,6 +205,20 @@ class McastVerdict:
     lossless: bool = False
     headroom: bool = False
     maybe_dropped: bool = False
+    id_charge: str = None
+    drop_kind: object = None
+    # Both id charges were possible
+    id_split_unsure: bool = False
+
+
+@dataclass
+class IdState:
+    """One view of a group's id counts: shared, headroom, the shared ids of all groups and
+    every id held in the block."""
+    shared: int
+    headroom: int
+    used: int
+    held: int
 
 
 class McastModel(RefModel):
@@ -162,28 +227,206 @@ class McastModel(RefModel):
     Replicas are placed in their queues at the packet's last beat. Queue order is append
     order, and a replica can be appended after unicast packets that ended later, so a
     replica may leave after them but never before a unicast packet of its queue that ended
-    before it. Admission may drop a packet of R >= 2 replicas for lack of ids or of a FIFO
-    entry whenever that cannot be ruled out. Such a packet is charged as admitted and
-    settled by what the ports show: a replica leaving, its cells handed out again, a later
-    multicast packet of one of its queues leaving first, or the end of a drained run.
+    before it.
+
+    Replica ids are counted per group as shared and headroom. The model learns of a pop only
+    when the replica starts to leave or at a quiet point, and the block may count the ids
+    of its last three cycles of pops as held, so each decision is judged on the highest and
+    the lowest counts the block can hold. An id decision that differs between them is left
+    open: a packet that may have been dropped is charged as admitted and settled by what the
+    ports show (a replica leaving, its cells handed out again, a later multicast packet of
+    one of its queues leaving first, the event counters, or the end of a drained run), and a
+    group whose split between shared and headroom is open is settled at the next quiet
+    point that leaves one answer.
     """
 
     def __init__(self, num_cells, clock=None):
         self.clock = clock or (lambda: 0)
         self.num_replicas = num_replicas(num_cells)
+        # queue -> True when none of its replicas can have been popped unseen
+        self.queue_frozen = lambda queue: False
         super().__init__(num_cells)
 
     def reset(self):
         super().reset()
+        self.shadow = McastShadow(self.num_cells, self.num_replicas)
+        self._apply_id_settings()
         self.mcast = {}
         self.mverdict = None
         self.start_cell = None
-        self.fifo = []
-        self.fifo_finish = None
         self.unicast_appends = set()
-        self.freed_recently = deque()
         self.decisions = []
         self.mcast_stats = Counter()
+        self.id_shared = [0] * NUM_GROUPS
+        self.id_headroom = [0] * NUM_GROUPS
+        self.peak_id_headroom = [0] * NUM_GROUPS
+        # Replicas in queues not known to be popped, per group and queue
+        self.unpopped_replicas = [Counter() for _ in range(NUM_GROUPS)]
+        # Pops the block may not have counted yet: (cycle learned, group, from shared, from headroom)
+        self.recent_returns = deque()
+        self.id_split_unsure = set()
+        self._bounds_cache = None
+        self.flushing = set()
+
+    # Replica id settings and counts
+
+    def _apply_id_settings(self):
+        live = self.shadow.live
+        config = self.config
+        config.mc_id_pool = live[regs.MC_ID_POOL]
+        config.mc_id_limit = [0] * NUM_GROUPS
+        config.mc_id_headroom = [0] * NUM_GROUPS
+        for addr, group in G_MC_IDS_ADDRS.items():
+            config.mc_id_limit[group], config.mc_id_headroom[group] = split_ids_word(live[addr])
+
+    def commit(self):
+        self.shadow.commit()
+        self._apply_id_settings()
+        super().commit()
+
+    def ids_used(self):
+        """MC_IDS_USED: the shared ids of all groups."""
+        return sum(self.id_shared)
+
+    def ids_held(self):
+        return sum(self.id_shared) + sum(self.id_headroom)
+
+    def id_counts(self, group):
+        """G_MC_IDS_USED as (SHARED, HEADROOM)."""
+        return self.id_shared[group], self.id_headroom[group]
+
+    def id_room(self, group, shared, used):
+        config = self.config
+        return max(0, min(config.mc_id_limit[group] - shared, config.mc_id_pool - used))
+
+    def _ids_changed(self):
+        self._bounds_cache = None
+
+    def _charge_ids(self, group, count, kind):
+        if kind == SHARED_IDS:
+            self.id_shared[group] += count
+        else:
+            self.id_headroom[group] += count
+            self.peak_id_headroom[group] = max(self.peak_id_headroom[group], self.id_headroom[group])
+        self._ids_changed()
+
+    def _return_ids(self, group, count, seen_late):
+        """Ids back, headroom first. seen_late: a pop the block may count a few cycles later."""
+        shared, headroom = return_ids(self.id_shared[group], self.id_headroom[group], count)
+        if shared < 0:
+            raise ModelError(f"group {group} gives back more replica ids than it holds")
+        if seen_late:
+            self.recent_returns.append((self.clock(), group, self.id_shared[group] - shared,
+                                        self.id_headroom[group] - headroom))
+        self.id_shared[group], self.id_headroom[group] = shared, headroom
+        self._ids_changed()
+        self._xoff_changed()
+
+    def _replica_popped(self, replica):
+        """A replica leaves its queue by a pick, a flush, aging or port down: its id comes back."""
+        if not replica.id_held:
+            return
+        replica.id_held = False
+        packet = replica.packet
+        packet.ids_held -= 1
+        self.unpopped_replicas[packet.group][replica.queue] -= 1
+        self._return_ids(packet.group, 1, seen_late=True)
+
+    def _id_bounds(self):
+        """Per group with ids, the range of its shared and headroom counts the block can hold
+        now, and the block-wide ranges of the shared ids and of every id held. A pop the
+        model has seen may not be counted yet, a replica not seen to leave may have been
+        popped, and an open split puts anything from none to all of a group's ids in
+        shared."""
+        now = self.clock()
+        if self._bounds_cache is not None and self._bounds_cache[0] == now:
+            return self._bounds_cache[1]
+        while self.recent_returns and now - self.recent_returns[0][0] > POP_SEEN_CYCLES:
+            self.recent_returns.popleft()
+        late_shared = [0] * NUM_GROUPS
+        late_headroom = [0] * NUM_GROUPS
+        for _, group, shared, headroom in self.recent_returns:
+            late_shared[group] += shared
+            late_headroom[group] += headroom
+        # The packet still arriving has no replica in a queue yet, and may have been dropped
+        arriving = self.open.packet if self.open is not None else None
+        if not (isinstance(arriving, McastPacket) and arriving.maybe_dropped):
+            arriving = None
+        ranges = {}
+        totals = dict(used_low=0, used_high=0, held_low=0, held_high=0)
+        for group in range(NUM_GROUPS):
+            shared, headroom = self.id_shared[group], self.id_headroom[group]
+            late = late_shared[group] + late_headroom[group]
+            if not (shared or headroom or late):
+                continue
+            unseen = arriving.ids_held if arriving is not None and arriving.group == group else 0
+            if self.unpopped_replicas[group]:
+                unseen += sum(count for queue, count in self.unpopped_replicas[group].items()
+                              if count and not self.queue_frozen(queue))
+            shared_low, headroom_low = return_ids(shared, headroom, unseen)
+            shared_high, headroom_high = shared + late_shared[group], headroom + late_headroom[group]
+            held_low, held_high = shared + headroom - unseen, shared + headroom + late
+            if group in self.id_split_unsure:
+                shared_low = headroom_low = 0
+                shared_high = headroom_high = held_high
+            ranges[group] = (shared_low, shared_high, headroom_low, headroom_high)
+            totals["used_low"] += shared_low
+            totals["used_high"] += shared_high
+            totals["held_low"] += held_low
+            totals["held_high"] += held_high
+        bounds = (ranges, totals)
+        self._bounds_cache = (now, bounds)
+        return bounds
+
+    def id_states(self, group):
+        """IdStates of a group the block may hold: the model's own, the one with the most
+        room, the one with the least, and the one that fails the shared room with the most
+        headroom left. Each side of a range is taken together with the same side of the
+        block-wide counts, which covers every state in between."""
+        ranges, totals = self._id_bounds()
+        states = [IdState(self.id_shared[group], self.id_headroom[group], self.ids_used(), self.ids_held())]
+        if group in ranges:
+            shared_low, shared_high, headroom_low, headroom_high = ranges[group]
+            states.append(IdState(shared_low, headroom_low, totals["used_low"], totals["held_low"]))
+            states.append(IdState(shared_high, headroom_high, totals["used_high"], totals["held_high"]))
+            states.append(IdState(shared_high, headroom_low, totals["used_high"], totals["held_low"]))
+        return states
+
+    def id_outcome(self, group, rcount, lossless, state):
+        """Charge or drop of a packet needing rcount ids, on one IdState."""
+        room = self.id_room(group, state.shared, state.used)
+        if rcount <= room:
+            kind = SHARED_IDS
+        elif lossless and state.headroom + rcount <= self.config.mc_id_headroom[group]:
+            kind = HEADROOM_IDS
+        else:
+            return LOSSLESS_DROP if lossless else Event.MCAST
+        if self.num_replicas - state.held < rcount:
+            return Event.MCAST
+        return kind
+
+    def id_decision(self, group, rcount, lossless, verdict):
+        """Fills in the verdict's id charge, or its drop, from every state the block may hold."""
+        states = self.id_states(group)
+        nominal = self.id_outcome(group, rcount, lossless, states[0])
+        outcomes = {self.id_outcome(group, rcount, lossless, state) for state in states}
+        admits = outcomes & {SHARED_IDS, HEADROOM_IDS}
+        if lossless and SHARED_IDS in outcomes and outcomes - admits:
+            # Between the extremes the shared room can be short while the headroom is not
+            lowest = min(state.headroom for state in states)
+            if lowest + rcount <= self.config.mc_id_headroom[group]:
+                admits.add(HEADROOM_IDS)
+        drops = outcomes - admits
+        if not admits:
+            verdict.decision = nominal
+            if len(drops) > 1:
+                self.mcast_stats["id_drop_kind_unsure"] += 1
+            return
+        verdict.id_charge = nominal if nominal in admits else (SHARED_IDS if SHARED_IDS in admits else HEADROOM_IDS)
+        verdict.id_split_unsure = len(admits) > 1
+        if drops:
+            verdict.maybe_dropped = True
+            verdict.drop_kind = nominal if nominal in drops else sorted(drops, key=str)[0]
 
     # Decision
 
@@ -245,61 +488,31 @@ class McastModel(RefModel):
         if not verdict.queues:
             verdict.decision = Event.THRESHOLD
         elif len(verdict.queues) >= 2:
-            verdict.maybe_dropped = not self.room_certain(len(verdict.queues))
+            self.id_decision(group, len(verdict.queues), lossless, verdict)
         return verdict
-
-    # Replica ids and the replica FIFO
-
-    def ids_in_use_bound(self):
-        """Ids that may still be held: every replica of a packet not yet freed, and of a
-        packet freed in the last few cycles."""
-        now = self.clock()
-        while self.freed_recently and now - self.freed_recently[0][0] >= ID_RETURN_SLACK:
-            self.freed_recently.popleft()
-        return (sum(packet.rcount for packet in self.mcast.values())
-                + sum(rcount for _, rcount in self.freed_recently))
-
-    def _fifo_finish(self, packet, start):
-        """Latest cycle the replicator can append a packet's last replica, one replica per
-        cycle without a unicast append, from start on."""
-        cycle = start
-        left = packet.rcount
-        while True:
-            if cycle not in self.unicast_appends:
-                left -= 1
-                if not left:
-                    return cycle
-            cycle += 1
-
-    def fifo_busy(self):
-        """True while an entry may still be held. Entries proven free leave the list, and
-        the last one's finish bounds the start of the next."""
-        now = self.clock()
-        while self.fifo:
-            packet = self.fifo[0]
-            if packet.pid in self.mcast:
-                if packet.eop_cycle is None:
-                    return True
-                start = packet.eop_cycle + APPEND_LATENCY + REPLICATOR_SLACK
-                if self.fifo_finish is not None:
-                    start = max(start, self.fifo_finish + 1)
-                finish = self._fifo_finish(packet, start)
-                if finish >= now:
-                    return True
-                self.fifo_finish = finish
-            self.fifo.pop(0)
-        return False
 
     def spare_cycles(self, first, last):
         """Cycles from first to last without a unicast append."""
         return sum(1 for cycle in range(first, last + 1) if cycle not in self.unicast_appends)
 
-    def room_certain(self, rcount):
-        """A replica FIFO has at least one entry, so room is certain only with every entry
-        free. Its depth is not given, so a fuller FIFO may or may not have room."""
-        if self.fifo_busy():
-            return False
-        return self.ids_in_use_bound() + rcount <= self.num_replicas
+    def replication_end(self):
+        """Latest cycle by which every replica received so far is in its queue, one appended
+        per cycle without a unicast append, or None without multicast packets."""
+        end = None
+        for packet in sorted((packet for packet in self.mcast.values() if packet.eop_cycle is not None),
+                             key=lambda packet: packet.eop_cycle):
+            cycle = packet.eop_cycle + APPEND_LATENCY + REPLICATOR_SLACK
+            if end is not None:
+                cycle = max(cycle, end + 1)
+            left = packet.rcount
+            while True:
+                if cycle not in self.unicast_appends:
+                    left -= 1
+                    if not left:
+                        break
+                cycle += 1
+            end = cycle
+        return end
 
     # Admission of a multicast packet
 
@@ -327,17 +540,23 @@ class McastModel(RefModel):
         packet = McastPacket(pid=self.next_pid, src_port=beat.src_port, pri=beat.pri, tc=beat.tc,
                              length=beat.length, queues=list(verdict.queues), lossless=verdict.lossless,
                              headroom=verdict.headroom, decision_cycle=self.clock(),
-                             maybe_dropped=verdict.maybe_dropped)
+                             maybe_dropped=verdict.maybe_dropped, drop_kind=verdict.drop_kind,
+                             id_charge=verdict.id_charge, ids_held=len(verdict.queues))
         self.next_pid += 1
         packet.releases = [0] * cells
         packet.at_egress = [0] * cells
         packet.replicas = [Replica(packet, queue) for queue in packet.queues]
         self.mcast[packet.pid] = packet
         self.decisions.append(packet)
-        self.fifo.append(packet)
         for queue in packet.queues:
             occ.queue_shared[queue] += cells
         self._charge_group(packet.group, cells, verdict.headroom, None)
+        self._charge_ids(packet.group, packet.rcount, verdict.id_charge)
+        if verdict.id_split_unsure:
+            self.id_split_unsure.add(packet.group)
+            self.mcast_stats["id_split_unsure"] += 1
+        if verdict.id_charge == HEADROOM_IDS:
+            self.mcast_stats["id_headroom"] += 1
         self._xoff_admitted(packet.group, ingress_free)
         self.mcast_stats["admitted"] += 1
         if verdict.maybe_dropped:
@@ -378,6 +597,8 @@ class McastModel(RefModel):
             packet.eop_cycle = self.clock()
             for replica in packet.replicas:
                 self.pending[replica.queue].append(replica)
+                self.unpopped_replicas[packet.group][replica.queue] += 1
+            self._ids_changed()
             self.open = None
         return []
 
@@ -388,6 +609,9 @@ class McastModel(RefModel):
         if not isinstance(packet, McastPacket):
             return super()._fail(open_packet)
         self._unadmit(packet)
+        # Every id at once, by the return rule, and seen by the next decision
+        held, packet.ids_held = packet.ids_held, 0
+        self._return_ids(packet.group, held, seen_late=False)
         self.mcast_stats["failed"] += 1
         self._xoff_changed()
 
@@ -402,7 +626,27 @@ class McastModel(RefModel):
         for replica in packet.replicas:
             if replica in self.pending[replica.queue]:
                 self.pending[replica.queue].remove(replica)
+                if replica.id_held:
+                    self.unpopped_replicas[packet.group][replica.queue] -= 1
+            replica.id_held = False
         del self.mcast[packet.pid]
+        self._ids_changed()
+
+    def _uncharge_ids(self, packet):
+        """A packet that was never admitted: its own charge taken back."""
+        group = packet.group
+        held, packet.ids_held = packet.ids_held, 0
+        if packet.id_charge == SHARED_IDS:
+            from_shared = min(held, self.id_shared[group])
+            self.id_shared[group] -= from_shared
+            self.id_headroom[group] -= held - from_shared
+        else:
+            from_headroom = min(held, self.id_headroom[group])
+            self.id_headroom[group] -= from_headroom
+            self.id_shared[group] -= held - from_headroom
+        if self.id_shared[group] < 0 or self.id_headroom[group] < 0:
+            raise ModelError(f"group {group} holds fewer replica ids than a dropped packet took")
+        self._ids_changed()
 
     # Packets admission may have dropped
 
@@ -414,10 +658,11 @@ class McastModel(RefModel):
             return
         packet.dropped = True
         self.events[Event.ADMIT] -= 1
-        self._event(Event.MCAST)
+        self._event(packet.drop_kind)
         self.mcast_stats["dropped"] += 1
         self.mcast_stats["admitted"] -= 1
         self._unadmit(packet)
+        self._uncharge_ids(packet)
         if self.open is not None and self.open.packet is packet:
             # The rest of its beats were dropped beats
             self.open.decision = Event.MCAST
@@ -513,8 +758,16 @@ class McastModel(RefModel):
         if not chosen.popped:
             chosen.popped = True
             self.occ.queue_depart(queue, chosen.ncells)
+        if isinstance(chosen, Replica):
+            self._replica_popped(chosen)
         self.in_progress[port] = chosen
         return chosen
+
+    def pop(self, queue):
+        packet = super().pop(queue)
+        if isinstance(packet, Replica):
+            self._replica_popped(packet)
+        return packet
 
     def emit_cell(self, port, cell):
         replica = self.in_progress[port]
@@ -562,7 +815,6 @@ class McastModel(RefModel):
             self.occ.group_depart(packet.group, 0, 1)
             self._xoff_changed()
             if all(count == packet.rcount for count in packet.releases):
-                self.freed_recently.append((self.clock(), packet.rcount))
                 self.mcast_stats["freed"] += 1
                 del self.mcast[packet.pid]
 
@@ -572,17 +824,80 @@ class McastModel(RefModel):
 
     # Queue flush and port down
 
+    def flush(self, queue):
+        self.flushing.add(queue)
+        self._ids_changed()
+        super().flush(queue)
+
+    def settle_flushes(self):
+        freed = super().settle_flushes()
+        self.flushing.clear()
+        self._ids_changed()
+        return freed
+
     def _free_inside(self, packet, first):
         if not isinstance(packet, Replica):
             return super()._free_inside(packet, first)
         if not packet.popped:
             packet.popped = True
             self.occ.queue_depart(packet.queue, packet.ncells)
+        self._replica_popped(packet)
         unsent = packet.unsent()
         for index in unsent:
             self._release_inside(packet, index)
         self.mcast_stats["replicas_removed"] += 1
         return len(unsent)
+
+    # XOFF state with the id terms
+
+    def xoff_rules(self, group, limit):
+        """Every state the XOFF rule can force for a group (None: kept), over the id counts
+        the block may hold."""
+        cells = RefModel.xoff_rule(self, group, limit)
+        if group not in self._id_bounds()[0]:
+            return {combined_xoff_rule(cells, False)}
+        rules = set()
+        for state in self.id_states(group):
+            room = self.id_room(group, state.shared, state.used)
+            rules.add(combined_xoff_rule(cells, id_xoff_rule(state.shared, state.headroom, room)))
+        if True in rules and False in rules:
+            rules.add(None)
+        return rules
+
+    def xoff_rule(self, group, limit):
+        rules = self.xoff_rules(group, limit)
+        return rules.pop() if len(rules) == 1 else None
+
+    def _xoff_changed(self, skip=None):
+        ingress_free = self.pool_free()[1]
+        occ = self.occ
+        for group in range(NUM_GROUPS):
+            if group == skip:
+                continue
+            if not occ.group_shared[group] and not occ.group_headroom[group] and group not in self._id_bounds()[0]:
+                if False not in self.xoff[group]:
+                    self.xoff[group] = self.xoff[group] | {False}
+                continue
+            forced = self.xoff_rules(group, self.group_limit(group, ingress_free)) - {None}
+            if not forced <= self.xoff[group]:
+                self.xoff[group] = self.xoff[group] | forced
+
+    def _xoff_admitted(self, group, ingress_free_before):
+        outcomes = set()
+        for free in (ingress_free_before, self.pool_free()[1]):
+            for forced in self.xoff_rules(group, self.group_limit(group, free)):
+                outcomes |= self.xoff[group] if forced is None else {forced}
+        self.xoff[group] = outcomes
+        self._xoff_changed(skip=group)
+
+    def settle_xoff(self):
+        ingress_free = self.pool_free()[1]
+        for group in range(NUM_GROUPS):
+            rules = self.xoff_rules(group, self.group_limit(group, ingress_free))
+            if None not in rules:
+                self.xoff[group] = set(rules)
+            else:
+                self.xoff[group] = self.xoff[group] | (rules - {None})
 
     # Expected observations
 
@@ -609,6 +924,16 @@ class Multicast:
         self.env = env
         env.model = McastModel(env.num_cells, clock=lambda: env.cycle)
         self.model = env.model
+        self.model.queue_frozen = self.queue_frozen
+        self.pause_changed = {}
+        link = env.link
+        pause = link.pause
+
+        def pausing(port, tc, on, cycle):
+            pause(port, tc, on, cycle)
+            self.pause_changed[queue_of(port, tc)] = cycle + link.response_delay
+
+        link.pause = pausing
         scoreboard = env.scoreboard
         on_emit = scoreboard.on_emit
         on_beat = scoreboard.on_beat
@@ -627,6 +952,21 @@ class Multicast:
         scoreboard.on_emit = emitting
         scoreboard.on_beat = beating
         scoreboard.expected_drained = self.expected_drained
+
+    def queue_frozen(self, queue):
+        """No replica of the queue can have left unseen: its class has been paused long
+        enough for a packet picked before the pause to start leaving, and nothing else pops
+        it (flush, port down, aging, a pause storm)."""
+        env = self.env
+        model = env.model
+        port, tc = divmod(queue, NUM_CLASSES)
+        since = self.pause_changed.get(queue)
+        if since is None or not (env.link.level >> queue) & 1 or env.cycle - since < FROZEN_CYCLES:
+            return False
+        if not model.config.port_up(port) or env.egress.ports[port].mode != "fast" or queue in model.flushing:
+            return False
+        live = model.shadow.live
+        return live[regs.age_limit(tc)] == 0 and live[regs.WD_TIMEOUT] == 0
 
     def expected_drained(self):
         env = self.env
@@ -653,34 +993,40 @@ class Multicast:
         return model.drop_unresolved()
 
     async def resolve_by_counter(self):
-        """Settle the packets in doubt from CNT_MCAST when the count leaves one answer."""
+        """Settle the packets in doubt from CNT_MCAST and CNT_LOSSLESS_DROP when a count
+        leaves one answer."""
         model = self.env.model
-        doubtful = [packet for packet in model.mcast.values() if packet.maybe_dropped]
-        if not doubtful:
-            return
-        dropped = await self.env.apb.read_ok(regs.counter(Event.MCAST)) - model.events[Event.MCAST]
-        if dropped == 0:
-            for packet in doubtful:
-                model.resolve(packet, False)
-        elif dropped == len(doubtful):
-            for packet in doubtful:
-                model.resolve(packet, True)
-        elif 0 < dropped < len(doubtful):
-            raise ScoreboardError(f"{dropped} of the {len(doubtful)} multicast packets in doubt were dropped, "
-                                  f"and the ports do not show which")
+        for kind, index in ((Event.MCAST, Event.MCAST), (LOSSLESS_DROP, regs.CNT_LOSSLESS_DROP)):
+            doubtful = [packet for packet in model.mcast.values() if packet.maybe_dropped and packet.drop_kind == kind]
+            if not doubtful:
+                continue
+            dropped = await self.env.apb.read_ok(regs.counter(index)) - model.events[kind]
+            if dropped == 0:
+                for packet in doubtful:
+                    model.resolve(packet, False)
+            elif dropped == len(doubtful):
+                for packet in doubtful:
+                    model.resolve(packet, True)
+            elif 0 < dropped < len(doubtful):
+                raise ScoreboardError(f"{dropped} of the {len(doubtful)} multicast packets in doubt were dropped "
+                                      f"({kind}), and the ports do not show which")
 
     async def held(self, queues="certain", groups="all", admission=None, limit=20_000):
         """Quiet point with traffic stopped and the queues left as they are, with the
         ownership check. queues "certain" takes the queues whose order is settled."""
         env = self.env
         await env.wait_until(env.ingress.idle, limit, "end of enqueue")
+        # A queue's packet count shows only the replicas appended
+        end = env.model.replication_end()
+        if end is not None:
+            await env.wait_until(lambda: env.cycle > end, limit, "every replica appended")
         await env.wait_until(lambda: env.cycle - env.egress.last_emit_cycle > 64 and not env.egress.releases,
                              limit, "no emission for 64 cycles")
         await self.resolve_by_counter()
         if queues == "certain":
             queues = certain_queues(env.model)
         await (admission or env).quiet(drain=False, limit=limit, queues=queues, groups=groups)
-        await check_ownership(env)
+        await check_ownership(env, synced=None if queues == "all" else queues)
 
     async def quiet(self, limit=40_000, queues="all", groups="all", admission=None):
         """Drained quiet point with the ownership check."""
@@ -777,9 +1123,57 @@ def ownership_problems(env):
     return problems, len(held)
 
 
-async def check_ownership(env):
+async def check_ids(env, synced=None):
+    """At a quiet point: G_MC_IDS_USED of every group and MC_IDS_USED against the model.
+    synced lists the queues whose pops the quiet point has applied (None for all); a
+    replica in another queue may have been popped, giving its id back. A group whose split
+    between shared and headroom is open is checked on its total and then takes the split
+    read when nothing else is open."""
+    model = env.model
+    apb = env.apb
+    problems = []
+    lowest_used = highest_used = 0
+    for group in range(NUM_GROUPS):
+        shared, headroom = model.id_counts(group)
+        open_pops = sum(count for queue, count in model.unpopped_replicas[group].items()
+                        if synced is not None and queue not in synced)
+        word = await apb.read_ok(regs.g_mc_ids_used(group))
+        seen = split_ids_word(word)
+        if word & ~MC_IDS_WORD_MASK:
+            problems.append(f"G_MC_IDS_USED{group} is 0x{word:08x}, with bits outside SHARED and HEADROOM")
+        allowed = [return_ids(shared, headroom, count) for count in range(open_pops + 1)]
+        unsure = group in model.id_split_unsure
+        if unsure:
+            matches = any(sum(seen) == sum(counts) for counts in allowed)
+            highest_used += shared + headroom
+        else:
+            matches = seen in allowed
+            lowest_used += allowed[-1][0]
+            highest_used += shared
+        if not matches:
+            problems.append(f"G_MC_IDS_USED{group} (shared, headroom) {seen}, expected {allowed[0]}"
+                            + (f" less up to {open_pops} ids of replicas that may have left" if open_pops else "")
+                            + (" in any split" if unsure else ""))
+        elif unsure and not open_pops:
+            env.log.info("group %d: open id split (%d, %d) settled as read, %s", group, shared, headroom, seen)
+            model.id_shared[group], model.id_headroom[group] = seen
+            model.id_split_unsure.discard(group)
+            model._ids_changed()
+    used = await apb.read_ok(regs.MC_IDS_USED)
+    if synced is None and not model.id_split_unsure:
+        if used != model.ids_used():
+            problems.append(f"MC_IDS_USED: read {used}, expected {model.ids_used()}")
+    elif not lowest_used <= used <= highest_used:
+        problems.append(f"MC_IDS_USED: read {used}, expected {lowest_used} to {highest_used}")
+    if problems:
+        raise ScoreboardError(f"replica ids at cycle {env.cycle}:\n  " + "\n  ".join(problems))
+    return used
+
+
+async def check_ownership(env, synced=None):
     """At a quiet point: the ownership invariant, and FREE_CELLS equal to NUM_CELLS less the
-    cells held anywhere, a multicast cell once."""
+    cells held anywhere, a multicast cell once. With the multicast model, the replica ids
+    as well."""
     ingress = env.ingress
     alloc_enabled = ingress.alloc_enabled
     ingress.alloc_enabled = False
@@ -793,6 +1187,10 @@ async def check_ownership(env):
     if problems:
         raise ScoreboardError(f"ownership at cycle {env.cycle}:\n  " + "\n  ".join(problems))
     env.log.info("ownership at cycle %d: %d cells held, %d free", env.cycle, held, free)
+    if isinstance(env.model, McastModel):
+        used = await check_ids(env, synced)
+        env.log.info("replica ids at cycle %d: %d shared in all groups, %d held by the model", env.cycle, used,
+                     env.model.ids_held())
 
 
 # Traffic

@@ -42,6 +42,39 @@ def own_frame_cycles(mode):
     return math.ceil((MAX_PKT_BYTES + WIRE_OVERHEAD_BYTES) / port_bytes_per_cycle(mode))
 
 
+# Replica id terms of the XOFF rule: pause below room for one packet to every port, release
+# at room for two
+ID_XOFF_ROOM = 8
+ID_XON_ROOM = 16
+MAX_REPLICAS = 8
+
+
+def id_xoff_rule(shared, headroom, room):
+    """Id terms of a group's XOFF rule: True for XOFF, False where they allow XON, None
+    where they keep the state."""
+    if headroom > 0 or (shared > 0 and room < ID_XOFF_ROOM):
+        return True
+    if headroom == 0 and (shared == 0 or room >= ID_XON_ROOM):
+        return False
+    return None
+
+
+def combined_xoff_rule(cell_rule, id_rule):
+    """XOFF when either part asks for it, XON only when both allow it."""
+    if cell_rule is True or id_rule is True:
+        return True
+    if cell_rule is False and id_rule is False:
+        return False
+    return None
+
+
+def id_headroom(delay_cycles, mode, frame_bytes=64):
+    """Id headroom of one lossless group: the frames that can arrive after the XOFF decision,
+    the partner's last one included, eight ids each."""
+    wire = port_bytes_per_cycle(mode) * (PFC_RAISE_CYCLES + delay_cycles) + MAX_PKT_BYTES + WIRE_OVERHEAD_BYTES
+    return MAX_REPLICAS * (math.ceil(wire / (frame_bytes + WIRE_OVERHEAD_BYTES)) + 1)
+
+
 def headroom_cells(delay_cycles, frame_bytes, mode):
     """Headroom of one lossless group by the specification's formula, for a delay d
     (cable and partner response) and frames of frame_bytes."""
