@@ -213,7 +213,7 @@ Each packet gets one decision, made at its first beat. The first rule that appli
      - admitted, and ECN mark if marked
      - charged and queued
 
-Ports that are disabled or outside the breakout mode leave a multicast mask first, and so do ports whose queue is in a pause storm, before the threshold rules. A packet that loses at least one port to a storm also counts as a watchdog drop. A mask left with one port is a unicast packet to that port. Multicast is described in its own section below.
+Ports that are disabled or outside the breakout mode leave a multicast mask first, and so do ports whose queue is in a pause storm, before the threshold rules. A packet that reaches the storm rule and loses at least one port to it also counts as a watchdog drop. A mask left with one port is a unicast packet to that port. Multicast is described in its own section below.
 
 A dropped packet is never charged. Its cells are freed as its beats arrive, up to its last beat or the next first beat, and its beat count is not checked.
 
@@ -386,9 +386,9 @@ The block has ``NUM_REPLICAS`` replica ids (8,192, or 1,024 in the reduced build
 * U, the shared ids of all groups (``MC_IDS_USED``);
 * room_g = min(``G_MC_IDS.LIMIT[g]`` - i_g, ``MC_ID_POOL`` - U), taken as 0 when negative.
 
-A packet of group g that needs R ids is charged to the shared id pool (i_g and U grow by R) when R <= room_g. Otherwise a lossless packet is charged to the group's id headroom (h_g grows by R) when h_g + R <= ``G_MC_IDS.HEADROOM[g]``. Otherwise the packet is dropped by the rule above. It is also dropped as a multicast drop, lossless or not, when fewer than R ids are free in the block, which can only happen when the partition below is broken. A returned id leaves the group's id headroom first and then its shared count, so the headroom is restored first.
+A packet of group g that needs R ids is charged to the shared id pool (i_g and U grow by R) when R <= room_g. Otherwise a lossless packet is charged to the group's id headroom (h_g grows by R) when h_g + R <= ``G_MC_IDS.HEADROOM[g]``. Otherwise the packet is dropped by the rule above. After the group rules, it is also dropped as a multicast drop, lossless or not, when fewer than R ids are free in the block, which can only happen when the partition below is broken. A returned id leaves the group's id headroom first and then its shared count, so the headroom is restored first.
 
-A decision sees the id charges of every decision before it and the ids given back by failed packets. Ids given back by pops in the last three cycles before the decision may still be counted as held, so a packet can go to headroom, or be dropped, where an exact count would have taken it into the shared id pool.
+A decision sees the id charges of every decision before it and the ids given back by packets that failed before it. A packet that fails at the first beat of the next packet (sop inside) gives its ids back only after that next packet's decision. Ids given back by pops in the last three cycles before the decision may still be counted as held, so a packet can go to headroom, or be dropped, where an exact count would have taken it into the shared id pool.
 
 Ids take part in the XOFF rule of the packet's group (see Priority flow control), so a lossless group that sends multicast is paused before its shared ids run out, and its id headroom takes the packets of the round trip. The ids are partitioned by software:
 

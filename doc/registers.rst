@@ -403,8 +403,8 @@ Offset  Name                Counts
 +0x10   Q_MARK_PKTS         Admitted packets with an ECN mark
 +0x18   Q_MARK_BYTES        Their bytes
 +0x20   Q_DROP_BYTES        Bytes of every packet counted in the six below
-+0x28   Q_DROP_THRESHOLD    Packets dropped by a threshold, an ECN drop or,
-                            for lossy multicast, a lack of replica ids
++0x28   Q_DROP_THRESHOLD    Packets dropped by a threshold, an ECN drop or a
+                            multicast drop (lack of replica ids)
 +0x30   Q_DROP_LOSSLESS     Lossless packets dropped with full headroom, of
                             cells or of replica ids
 +0x38   Q_DROP_STREAM       Packets dropped for a bad length or

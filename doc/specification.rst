@@ -18,9 +18,9 @@ Sizes
    * - Cells (``NUM_CELLS``)
      - 16,384 (14-bit pointer)
      - 2,048 (11-bit pointer)
-   * - Replica descriptors (``NUM_REPLICAS``)
-     - 4,096
-     - 512
+   * - Replica ids (``NUM_REPLICAS``)
+     - 8,192
+     - 1,024
    * - Egress and ingress ports
      - 8 and 8
      - 8 and 8
@@ -34,7 +34,7 @@ Sizes
      - 9,216 bytes, 36 cells
      - same
 
-The reduced build is the one placed and routed. It is selected by the ``LTM_REDUCED`` define (``rtl/ltm_reduced.f``). The full build is the product and is the one synthesized and timed.
+The plan had 4,096 replica ids. They were doubled because lossless multicast now needs id headroom for its pause round trip (SR-3), and 4,096 ids covered only three such groups at 1 m of cable (see Priority flow control). The reduced build is the one placed and routed. It is selected by the ``LTM_REDUCED`` define (``rtl/ltm_reduced.f``). The full build is the product and is the one synthesized and timed.
 
 Units
 ~~~~~
@@ -84,7 +84,7 @@ The units talk through SystemVerilog interfaces (``rtl/ifc``), each with a modpo
 Data structures
 ~~~~~~~~~~~~~~~
 
-A packet occupies a chain of cells. The cell link RAM holds the next cell of every cell. A packet in a queue is a node of the packet link RAM, and a unicast packet's node id is its first cell, so it needs no extra allocation. Replica nodes of multicast packets will take ids above the cells, so node ids are one bit wider than cell pointers.
+A packet occupies a chain of cells. The cell link RAM holds the next cell of every cell. A packet in a queue is a node of the packet link RAM, and a unicast packet's node id is its first cell, so it needs no extra allocation. Replica nodes of multicast packets take ids above the cells, so node ids are one bit wider than cell pointers.
 
 The descriptor (``ltm_pkg::desc_t``) holds the first cell, the length in bytes, the source port and priority group, the multicast flag and replica count, the number of cells charged as reserved on the ingress side, the ECN mark and a 16-bit enqueue timestamp for aging. The packet link entry of node n holds the id and descriptor of n's successor, so appending b behind tail a is one write at a, and a pop is one read.
 
@@ -119,11 +119,19 @@ RAMs
    * - Packet link
      - queue link
      - one read, one write
-     - 20,480 x 76
+     - 24,576 x 76
    * - Replica ids
      - replicator
      - single port
-     - 1,024 x 48
+     - 2,048 x 52
+   * - Replica FIFO
+     - replicator
+     - one read, one write
+     - 4,096 x 62
+   * - Per-queue counters
+     - configuration
+     - one read, one write
+     - 64 x 528
 
 Every RAM sits behind ``ltm_ram_1rw`` or ``ltm_ram_1r1w``. Arrays of up to 4,096 bits are flops. Larger ones are tiled from the platform's macros, the single-port ones from the single-port macros with the fewest wasted bits and the two-port ones from the 128 x 64 register file. Narrow two-port arrays are packed several entries to a macro word and written through the macro's bit mask, so the 14-bit cell link takes 32 macros instead of 128. Reads take one cycle. A read and a write of the same entry in one cycle return undefined data, and the simulation models return X, so every user forwards and a missing forward fails the tests.
 
@@ -207,7 +215,7 @@ Port down is a state (DR-7). While a port is disabled its queues are drained by 
 Multicast replication
 ~~~~~~~~~~~~~~~~~~~~~
 
-The replicator sits between admission and the queue link manager. Unicast appends pass through in their cycle, and each multicast packet waits in a 16-packet side FIFO in flops, from which one replica is appended, lowest port first, in every cycle without a unicast append, each under its own id from a second instance of the free-list module holding ``NUM_REPLICAS`` ids. The dequeue engine returns an id when its replica node is popped, by a pick or by maintenance. The release counts of the cell pool free each cell at its R-th release, and a flushed or aged replica releases its cells with the same tag through the maintenance walker, so the count still reaches R. The side FIFO is far smaller than a pause round trip of small lossless multicast frames, which is why SR-3 and SR-4 need more than this design has (see the rules below).
+The replicator sits between admission and the queue link manager. Unicast appends pass through in their cycle, and each multicast packet waits in a side FIFO of ``NUM_REPLICAS`` / 2 packets, from which one replica is appended, lowest port first, in every cycle without a unicast append, each under its own id from a second instance of the free-list module holding ``NUM_REPLICAS`` ids. The dequeue engine returns an id when its replica node is popped, by a pick or by maintenance. The release counts of the cell pool free each cell at its R-th release, and a flushed or aged replica releases its cells with the same tag through the maintenance walker, so the count still reaches R. The side FIFO sits in a two-port RAM behind a flop stage of three packets, the head and the two behind it. The stage always holds the next packet when the last replica of the head leaves, because a packet stays at the head for at least two cycles, so packets follow each other without a gap, and a packet that arrives into an empty FIFO bypasses the RAM and gives its first replica in the next cycle. A RAM entry keeps only what the replicas need (62 bits, the replica count is rebuilt from the mask). The FIFO cannot overflow while admission keeps to the id rules, as every packet in it holds at least two ids, so it has no guard of its own besides an assertion.
 
 Counters and watchdog
 ~~~~~~~~~~~~~~~~~~~~~
@@ -262,14 +270,6 @@ The block has one clock domain, so a reset of Ludza-TM resets all of it. Every c
      - low
      - ``irq`` from enabled status only
      - as programmed
-
-Rules for later work
---------------------
-
-These rules bind the parts of multicast not built yet. They come from the second review of the plan. The rules for PFC (SR-1, DR-10) and the shared pools (SR-6) are now part of the interface document, and the headroom sizing of DR-13 is given under Priority flow control.
-
-* Replica ids. Replica ids of lossless multicast are accounted per lossless group like cells: a limit that asserts XOFF, and reserved ids for the round trip's packets times eight. The pool size and the partition inequality grow accordingly, so that lossless multicast is never dropped for lack of ids.
-* Multicast appends. Replicas are appended from a bounded side FIFO in spare append cycles, and queue order is append order. When the FIFO fills, lossy multicast is dropped at admission, and lossless multicast asserts XOFF early enough to leave room for the round trip. The enqueue stream is never stalled by replication, so a lossy burst cannot hold lossless packets outside admission, where no pause covers them.
 
 Model checking
 --------------
