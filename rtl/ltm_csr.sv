@@ -1,10 +1,11 @@
 // Configuration and status registers behind the APB4 slave.
 // We decode every transfer in its setup phase and register its error, its write target and
-// one read word per register group, so the access cycle only ORs those words onto prdata.
-// A statistics read loads the queue or group select in its setup phase and returns the
-// owner's registered value after one wait state, and a per-queue counter read of a low word
-// takes three. The shadowed settings sit in ltm_csr_adm_set, ltm_csr_sched_set and
-// ltm_csr_wd_set, and a COMMIT write copies all three to their live sets.
+// its read word, which the register groups give in that phase, so the access cycle only
+// adds the statistics or the counter word onto prdata. A statistics or group id read loads
+// the queue or group select in its setup phase and returns the owner's registered value
+// after one wait state, and a per-queue counter read of a low word takes three. The
+// shadowed settings sit in ltm_csr_adm_set, ltm_csr_sched_set and ltm_csr_wd_set, and a
+// COMMIT write copies all three to their live sets.
 module ltm_csr
   import ltm_pkg::*;
 (
@@ -35,8 +36,10 @@ module ltm_csr
   localparam int unsigned NUM_COUNTERS = 17;
   localparam int unsigned COUNTER_W = $clog2(NUM_COUNTERS);
   localparam int unsigned INDEX_W = 6;
-  // Widest written field, the 24-bit rates, periods and byte counts
-  localparam int unsigned WDATA_W = 24;
+  // Written data kept for the access cycle, up to the id headroom field of G_MC_IDS. The
+  // scheduler and watchdog groups take only the low 24 bits.
+  localparam int unsigned SETTING_W = 24;
+  localparam int unsigned WDATA_W = 16 + IDS_W;
   localparam logic [CREDIT_W-1:0] CREDIT_RESET = CREDIT_W'(16);
   localparam int unsigned MAX_WEIGHT = 2 ** WEIGHT_W;
   localparam int unsigned WAIT_W = 2;
@@ -50,6 +53,7 @@ module ltm_csr
   localparam logic [7:0] PAGE_PORT = 8'h02;
   localparam logic [7:0] PAGE_WEIGHT = 8'h04;
   localparam logic [7:0] PAGE_POOL = 8'h20;
+  localparam logic [7:0] PAGE_G_IDS = 8'h2c;
 
   // Statistics windows, paddr[15:10]
   localparam logic [5:0] WINDOW_Q_STAT = 6'b000100;
@@ -78,6 +82,10 @@ module ltm_csr
   localparam logic [1:0] FIELD_G_HEADROOM = 2'd2;
   localparam logic [1:0] FIELD_WATERMARK = 2'd3;
 
+  // Fields of G_MC_IDS_USED
+  localparam int unsigned IDS_SHARED_LSB = 0;
+  localparam int unsigned IDS_HEADROOM_LSB = 16;
+
   typedef enum logic [4:0] {
     REG_NONE,
     REG_MODE,
@@ -96,6 +104,7 @@ module ltm_csr
     REG_WEIGHT,
     REG_Q_STAT,
     REG_G_STAT,
+    REG_G_IDS,
     REG_COMMIT
   } reg_e;
 
@@ -127,6 +136,7 @@ module ltm_csr
   logic      [   WDATA_W-1:0] wdata_q;
   logic                       stat_read_q;
   logic                       stat_group_read_q;
+  logic                       stat_ids_read_q;
   logic      [           1:0] stat_field_q;
 
   assign setup = psel && !penable;
@@ -136,11 +146,13 @@ module ltm_csr
   reg_e               kind;
   logic [INDEX_W-1:0] index;
   logic [        1:0] stat_field;
+  logic               is_slot;
   logic               is_stat;
 
   assign stat_field = paddr[3:2];
-  assign is_stat = kind == REG_Q_STAT || kind == REG_G_STAT;
-  assign index = is_stat ? paddr[9:4] : paddr[7:2];
+  assign is_slot = kind == REG_Q_STAT || kind == REG_G_STAT;
+  assign is_stat = is_slot || kind == REG_G_IDS;
+  assign index = is_slot ? paddr[9:4] : paddr[7:2];
 
   always_comb begin
     kind = REG_NONE;
@@ -168,6 +180,8 @@ module ltm_csr
         kind = REG_WEIGHT;
       end else if (paddr[15:8] == PAGE_POOL) begin
         if (paddr[7:2] == WORD_COMMIT) kind = REG_COMMIT;
+      end else if (paddr[15:8] == PAGE_G_IDS) begin
+        kind = REG_G_IDS;
       end else if (paddr[15:10] == WINDOW_Q_STAT) begin
         kind = REG_Q_STAT;
       end else if (paddr[15:10] == WINDOW_G_STAT) begin
@@ -208,7 +222,7 @@ module ltm_csr
       REG_COUNTER: read_value = counter_value;
       REG_CREDIT_DEPTH: read_value = APB_DATA_W'(credit_value);
       REG_WEIGHT: read_value = APB_DATA_W'({1'b0, weight_m1_value} + 1'b1);
-      REG_NONE, REG_FLUSH, REG_Q_STAT, REG_G_STAT, REG_COMMIT: read_value = '0;
+      REG_NONE, REG_FLUSH, REG_Q_STAT, REG_G_STAT, REG_G_IDS, REG_COMMIT: read_value = '0;
       default: read_value = '0;
     endcase
   end
@@ -248,7 +262,7 @@ module ltm_csr
             && pwdata[WEIGHT_W:0] <= (WEIGHT_W + 1)'(MAX_WEIGHT);
       end
       REG_NONE, REG_PORT_DRAINED, REG_FLUSH_DONE_LO, REG_FLUSH_DONE_HI, REG_STATUS,
-          REG_FREE_CELLS, REG_COUNTER, REG_Q_STAT, REG_G_STAT:
+          REG_FREE_CELLS, REG_COUNTER, REG_Q_STAT, REG_G_STAT, REG_G_IDS:
       write_ok = 1'b0;
       default: write_ok = 1'b0;
     endcase
@@ -257,13 +271,13 @@ module ltm_csr
   // Shadowed settings and their statuses answer for their own pages
   logic                  adm_hit;
   logic                  adm_write_ok;
-  logic [APB_DATA_W-1:0] adm_read_q;
+  logic [APB_DATA_W-1:0] adm_read;
   logic                  sched_hit;
   logic                  sched_write_ok;
-  logic [APB_DATA_W-1:0] sched_read_q;
+  logic [APB_DATA_W-1:0] sched_read;
   logic                  wd_hit;
   logic                  wd_write_ok;
-  logic [APB_DATA_W-1:0] wd_read_q;
+  logic [APB_DATA_W-1:0] wd_read;
   logic                  counter_hit;
   logic                  counter_slow;
   logic [APB_DATA_W-1:0] counter_read_q;
@@ -300,7 +314,7 @@ module ltm_csr
     end else if (setup) begin
       pready_q    <= waits == '0;
       pslverr_q   <= access_error;
-      prdata_q    <= pwrite ? '0 : read_value;
+      prdata_q    <= pwrite ? '0 : read_value | adm_read | sched_read | wd_read;
       write_q     <= pwrite && !access_error;
       stat_read_q <= !pwrite && is_stat;
       waits_left  <= waits;
@@ -320,6 +334,7 @@ module ltm_csr
       index_q           <= index;
       wdata_q           <= pwdata[WDATA_W-1:0];
       stat_group_read_q <= kind == REG_G_STAT;
+      stat_ids_read_q   <= kind == REG_G_IDS;
       stat_field_q      <= stat_field;
     end
   end
@@ -348,7 +363,7 @@ module ltm_csr
       stat_group_q <= '0;
     end else if (setup && kind == REG_Q_STAT) begin
       stat_queue_q <= queue_t'(index);
-    end else if (setup && kind == REG_G_STAT) begin
+    end else if (setup && (kind == REG_G_STAT || kind == REG_G_IDS)) begin
       stat_group_q <= index;
     end
   end
@@ -376,7 +391,8 @@ module ltm_csr
           REG_CREDIT_DEPTH: credit_depth_q[index_q[PORT_W-1:0]] <= wdata_q[CREDIT_W-1:0];
           REG_WEIGHT: weight_m1_q[index_q] <= WEIGHT_W'(wdata_q[WEIGHT_W:0] - 1'b1);
           REG_NONE, REG_PORT_DRAINED, REG_FLUSH_DONE_LO, REG_FLUSH_DONE_HI, REG_STATUS,
-              REG_FREE_CELLS, REG_INT_STATUS, REG_COUNTER, REG_Q_STAT, REG_G_STAT, REG_COMMIT:
+              REG_FREE_CELLS, REG_INT_STATUS, REG_COUNTER, REG_Q_STAT, REG_G_STAT, REG_G_IDS,
+              REG_COMMIT:
           ;
           default: ;
         endcase
@@ -416,24 +432,33 @@ module ltm_csr
   end
 
   // Statistics come from the owners' registers after the wait state
-  occ_t stat_value;
+  logic [APB_DATA_W-1:0] stat_value;
+  logic [APB_DATA_W-1:0] ids_value;
+
+  always_comb begin
+    ids_value = '0;
+    ids_value[IDS_SHARED_LSB+:IDS_W] = cfg.stat_g_ids;
+    ids_value[IDS_HEADROOM_LSB+:IDS_W] = cfg.stat_g_id_headroom;
+  end
 
   always_comb begin
     stat_value = '0;
-    if (stat_group_read_q) begin
+    if (stat_ids_read_q) begin
+      stat_value = ids_value;
+    end else if (stat_group_read_q) begin
       case (stat_field_q)
-        FIELD_G_RESV:     stat_value = cfg.stat_g_resv;
-        FIELD_G_SHARED:   stat_value = cfg.stat_g_shared;
-        FIELD_G_HEADROOM: stat_value = cfg.stat_g_headroom;
-        FIELD_WATERMARK:  stat_value = cfg.stat_g_watermark;
+        FIELD_G_RESV:     stat_value = APB_DATA_W'(cfg.stat_g_resv);
+        FIELD_G_SHARED:   stat_value = APB_DATA_W'(cfg.stat_g_shared);
+        FIELD_G_HEADROOM: stat_value = APB_DATA_W'(cfg.stat_g_headroom);
+        FIELD_WATERMARK:  stat_value = APB_DATA_W'(cfg.stat_g_watermark);
         default:          stat_value = '0;
       endcase
     end else begin
       case (stat_field_q)
-        FIELD_Q_PACKETS: stat_value = cfg.stat_q_packets;
-        FIELD_Q_RESV:    stat_value = cfg.stat_q_resv;
-        FIELD_Q_SHARED:  stat_value = cfg.stat_q_shared;
-        FIELD_WATERMARK: stat_value = cfg.stat_q_watermark;
+        FIELD_Q_PACKETS: stat_value = APB_DATA_W'(cfg.stat_q_packets);
+        FIELD_Q_RESV:    stat_value = APB_DATA_W'(cfg.stat_q_resv);
+        FIELD_Q_SHARED:  stat_value = APB_DATA_W'(cfg.stat_q_shared);
+        FIELD_WATERMARK: stat_value = APB_DATA_W'(cfg.stat_q_watermark);
         default:         stat_value = '0;
       endcase
     end
@@ -442,8 +467,7 @@ module ltm_csr
   // Outputs
   assign pready = pready_q;
   assign pslverr = pslverr_q;
-  assign prdata = stat_read_q ? APB_DATA_W'(stat_value)
-      : prdata_q | adm_read_q | sched_read_q | wd_read_q | counter_read_q;
+  assign prdata = stat_read_q ? stat_value : prdata_q | counter_read_q;
 
   assign cfg.mode = mode_q;
   assign cfg.port_enable = port_enable_q;
@@ -455,10 +479,24 @@ module ltm_csr
   assign cfg.stat_queue = stat_queue_q;
   assign cfg.stat_group = stat_group_q;
 
-  // Shadowed settings, a COMMIT write with bit 0 set applies every set at once
+  // Shadowed settings, a COMMIT write with bit 0 set applies every set at once. The units
+  // see the commit pulse in the cycle after the copy.
   logic commit_write;
+  logic commit_q;
 
   assign commit_write = apply && kind_q == REG_COMMIT && wdata_q[0];
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      commit_q <= 1'b0;
+    end else begin
+      commit_q <= commit_write;
+    end
+  end
+
+  assign thresh.commit = commit_q;
+  assign sched_cfg.commit = commit_q;
+  assign wd.commit = commit_q;
 
   ltm_csr_adm_set #(
       .WDATA_W(WDATA_W)
@@ -466,12 +504,11 @@ module ltm_csr
       .clk      (clk),
       .rst_n    (rst_n),
       .setup    (setup),
-      .pwrite   (pwrite),
       .paddr    (paddr),
       .pwdata   (pwdata),
       .hit      (adm_hit),
       .write_ok (adm_write_ok),
-      .read_data(adm_read_q),
+      .read_data(adm_read),
       .apply    (apply),
       .wdata    (wdata_q),
       .commit   (commit_write),
@@ -480,54 +517,54 @@ module ltm_csr
   );
 
   ltm_csr_sched_set #(
-      .WDATA_W(WDATA_W)
+      .WDATA_W(SETTING_W)
   ) u_sched_set (
       .clk      (clk),
       .rst_n    (rst_n),
       .setup    (setup),
-      .pwrite   (pwrite),
       .paddr    (paddr),
       .pwdata   (pwdata),
       .hit      (sched_hit),
       .write_ok (sched_write_ok),
-      .read_data(sched_read_q),
+      .read_data(sched_read),
       .apply    (apply),
-      .wdata    (wdata_q),
+      .wdata    (wdata_q[SETTING_W-1:0]),
       .commit   (commit_write),
       .sched_cfg(sched_cfg)
   );
 
   ltm_csr_wd_set #(
-      .WDATA_W(WDATA_W)
+      .WDATA_W(SETTING_W)
   ) u_wd_set (
       .clk        (clk),
       .rst_n      (rst_n),
       .setup      (setup),
-      .pwrite     (pwrite),
       .paddr      (paddr),
       .wdata_above(pwdata[APB_DATA_W-1:WD_TIME_W]),
       .hit        (wd_hit),
       .write_ok   (wd_write_ok),
-      .read_data  (wd_read_q),
+      .read_data  (wd_read),
       .apply      (apply),
-      .wdata      (wdata_q),
+      .wdata      (wdata_q[SETTING_W-1:0]),
       .commit     (commit_write),
       .wd         (wd)
   );
 
   // Per-queue counters
   ltm_csr_counters u_counters (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .setup    (setup),
-      .pwrite   (pwrite),
-      .paddr    (paddr),
-      .hit      (counter_hit),
-      .slow_read(counter_slow),
-      .read_data(counter_read_q),
-      .qevent   (qevent),
-      .queue    (queue),
-      .storm    (wd.storm)
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .setup      (setup),
+      .pwrite     (pwrite),
+      .paddr      (paddr),
+      .hit        (counter_hit),
+      .slow_read  (counter_slow),
+      .read_data  (counter_read_q),
+      .qevent     (qevent),
+      .queue      (queue),
+      .mode       (mode_q),
+      .port_enable(port_enable_q),
+      .storm      (wd.storm)
   );
 
 endmodule

@@ -1,8 +1,8 @@
-// Shadowed admission and PFC settings with their live copies, and the pool use and XOFF
-// statuses. We decode our pages in the setup phase, check a write's value there, and
-// register the read word at the end of setup so the block's last read mux is small.
-// Accepted writes land in the shadow copy at the end of the access cycle, and a commit
-// copies every shadow to the live set that drives admission and the PFC generator.
+// Shadowed admission, replica id and PFC settings with their live copies, and the pool use
+// and XOFF statuses. We decode our pages in the setup phase and give the read word and the
+// write check there. Accepted writes land in the shadow copy at the end of the access
+// cycle, and a commit copies every shadow to the live set that drives admission and the PFC
+// generator.
 module ltm_csr_adm_set
   import ltm_pkg::*;
 #(
@@ -13,7 +13,6 @@ module ltm_csr_adm_set
 
     // Setup phase
     input  logic                  setup,
-    input  logic                  pwrite,
     input  logic [APB_ADDR_W-1:0] paddr,
     input  logic [APB_DATA_W-1:0] pwdata,
     output logic                  hit,
@@ -46,6 +45,7 @@ module ltm_csr_adm_set
   localparam logic [7:0] PAGE_G_HEADROOM = 8'h24;
   localparam logic [7:0] PAGE_G_HYST = 8'h25;
   localparam logic [7:0] PAGE_ECN_CTRL = 8'h2a;
+  localparam logic [7:0] PAGE_G_MC_IDS = 8'h2b;
 
   // ECN ramp pages 0x26 to 0x29
   localparam logic [7:0] PAGE_ECN_FIRST = 8'h26;
@@ -63,6 +63,13 @@ module ltm_csr_adm_set
   localparam logic [5:0] WORD_INGRESS_POOL = 6'h02;
   localparam logic [5:0] WORD_EGRESS_USED = 6'h03;
   localparam logic [5:0] WORD_INGRESS_USED = 6'h04;
+  localparam logic [5:0] WORD_MC_ID_POOL = 6'h05;
+  localparam logic [5:0] WORD_MC_IDS_USED = 6'h06;
+
+  // Fields of G_MC_IDS, each 0 to NUM_REPLICAS in 14 bits whatever the build
+  localparam int unsigned ID_FIELD_W = 14;
+  localparam int unsigned LIMIT_LSB = 0;
+  localparam int unsigned HEADROOM_LSB = 16;
 
   // ECN fields, paddr[3:2]
   localparam logic [1:0] ECN_KMIN = 2'd0;
@@ -90,7 +97,10 @@ module ltm_csr_adm_set
     FIELD_QUANTA,
     FIELD_REFRESH,
     FIELD_XOFF_LO,
-    FIELD_XOFF_HI
+    FIELD_XOFF_HI,
+    FIELD_MC_ID_POOL,
+    FIELD_MC_IDS_USED,
+    FIELD_G_MC_IDS
   } field_e;
 
   function automatic logic [ONES_W-1:0] ones(input logic [NUM_PRIS-1:0] bits);
@@ -150,6 +160,8 @@ module ltm_csr_adm_set
               WORD_INGRESS_POOL: field = FIELD_INGRESS_POOL;
               WORD_EGRESS_USED:  field = FIELD_EGRESS_USED;
               WORD_INGRESS_USED: field = FIELD_INGRESS_USED;
+              WORD_MC_ID_POOL:   field = FIELD_MC_ID_POOL;
+              WORD_MC_IDS_USED:  field = FIELD_MC_IDS_USED;
               default:           field = FIELD_NONE;
             endcase
           end
@@ -159,6 +171,7 @@ module ltm_csr_adm_set
           PAGE_G_HEADROOM: field = FIELD_G_HEADROOM;
           PAGE_G_HYST: field = FIELD_G_HYST;
           PAGE_ECN_CTRL: field = FIELD_ECN_CTRL;
+          PAGE_G_MC_IDS: field = FIELD_G_MC_IDS;
           default: field = FIELD_NONE;
         endcase
       end
@@ -173,12 +186,19 @@ module ltm_csr_adm_set
   logic in_16_bits;
   logic in_refresh;
   logic in_lossless;
+  logic in_ids;
+  logic in_id_fields;
 
   assign in_cells = pwdata <= NUM_CELLS;
   assign in_alpha = pwdata <= APB_DATA_W'(ALPHA_MAX) || pwdata == APB_DATA_W'(ALPHA_NONE);
   assign in_16_bits = pwdata[APB_DATA_W-1:PROB_W] == '0;
   assign in_refresh = pwdata[APB_DATA_W-1:REFRESH_W] == '0 && pwdata != '0;
   assign in_lossless = ones(pwdata[NUM_PRIS-1:0]) <= ONES_W'(MAX_LOSSLESS);
+  assign in_ids = pwdata <= NUM_REPLICAS;
+  assign in_id_fields = pwdata[APB_DATA_W-1:HEADROOM_LSB+ID_FIELD_W] == '0
+      && pwdata[HEADROOM_LSB-1:LIMIT_LSB+ID_FIELD_W] == '0
+      && pwdata[LIMIT_LSB+:ID_FIELD_W] <= ID_FIELD_W'(NUM_REPLICAS)
+      && pwdata[HEADROOM_LSB+:ID_FIELD_W] <= ID_FIELD_W'(NUM_REPLICAS);
 
   always_comb begin
     case (field)
@@ -190,7 +210,10 @@ module ltm_csr_adm_set
       FIELD_REFRESH: write_ok = in_refresh;
       FIELD_LOSSLESS: write_ok = in_lossless;
       FIELD_ECN_CTRL: write_ok = 1'b1;
-      FIELD_NONE, FIELD_EGRESS_USED, FIELD_INGRESS_USED, FIELD_XOFF_LO, FIELD_XOFF_HI:
+      FIELD_MC_ID_POOL: write_ok = in_ids;
+      FIELD_G_MC_IDS: write_ok = in_id_fields;
+      FIELD_NONE, FIELD_EGRESS_USED, FIELD_INGRESS_USED, FIELD_MC_IDS_USED, FIELD_XOFF_LO,
+          FIELD_XOFF_HI:
       write_ok = 1'b0;
       default: write_ok = 1'b0;
     endcase
@@ -227,9 +250,13 @@ module ltm_csr_adm_set
   logic   [ NUM_PRIS-1:0] lossless_read;
   logic   [ QUANTA_W-1:0] quanta_read;
   logic   [REFRESH_W-1:0] refresh_read;
+  ids_t                   mc_id_pool_read;
+  ids_t                   id_limit_read;
+  ids_t                   id_headroom_read;
 
   occ_t                   egress_pool_live  [         1];
   occ_t                   ingress_pool_live [         1];
+  ids_t                   mc_id_pool_live   [         1];
   logic   [   CTRL_W-1:0] ecn_ctrl_live     [NUM_QUEUES];
 
   ltm_csr_setting #(
@@ -472,57 +499,96 @@ module ltm_csr_adm_set
       .live       (thresh.pfc_refresh)
   );
 
-  // Read word, registered at the end of setup and zero for anything not ours
-  logic [APB_DATA_W-1:0] read_value;
+  ltm_csr_setting #(
+      .WIDTH(IDS_W),
+      .COUNT(1),
+      .RESET(IDS_W'(NUM_REPLICAS))
+  ) u_mc_id_pool (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .write_valid(writes(apply, field_q, FIELD_MC_ID_POOL)),
+      .write_index(1'b0),
+      .write_data (wdata[IDS_W-1:0]),
+      .commit     (commit),
+      .read_index (1'b0),
+      .read_data  (mc_id_pool_read),
+      .live       (mc_id_pool_live)
+  );
+
+  ltm_csr_setting #(
+      .WIDTH(IDS_W),
+      .COUNT(NUM_GROUPS),
+      .RESET(IDS_W'(NUM_REPLICAS))
+  ) u_id_limit (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .write_valid(writes(apply, field_q, FIELD_G_MC_IDS)),
+      .write_index(index_q),
+      .write_data (wdata[LIMIT_LSB+:IDS_W]),
+      .commit     (commit),
+      .read_index (word),
+      .read_data  (id_limit_read),
+      .live       (thresh.g_mc_id_limit)
+  );
+
+  ltm_csr_setting #(
+      .WIDTH(IDS_W),
+      .COUNT(NUM_GROUPS),
+      .RESET('0)
+  ) u_id_headroom (
+      .clk        (clk),
+      .rst_n      (rst_n),
+      .write_valid(writes(apply, field_q, FIELD_G_MC_IDS)),
+      .write_index(index_q),
+      .write_data (wdata[HEADROOM_LSB+:IDS_W]),
+      .commit     (commit),
+      .read_index (word),
+      .read_data  (id_headroom_read),
+      .live       (thresh.g_mc_id_headroom)
+  );
+
+  // Read word, zero for anything not ours
+  logic [APB_DATA_W-1:0] id_fields;
+
+  always_comb begin
+    id_fields = '0;
+    id_fields[LIMIT_LSB+:IDS_W] = id_limit_read;
+    id_fields[HEADROOM_LSB+:IDS_W] = id_headroom_read;
+  end
 
   always_comb begin
     case (field)
-      FIELD_EGRESS_POOL: read_value = APB_DATA_W'(egress_pool_read);
-      FIELD_INGRESS_POOL: read_value = APB_DATA_W'(ingress_pool_read);
-      FIELD_EGRESS_USED: read_value = APB_DATA_W'(thresh.egress_used);
-      FIELD_INGRESS_USED: read_value = APB_DATA_W'(thresh.ingress_used);
-      FIELD_Q_MIN: read_value = APB_DATA_W'(q_min_read);
-      FIELD_Q_ALPHA: read_value = APB_DATA_W'(q_alpha_read);
-      FIELD_G_ALPHA: read_value = APB_DATA_W'(g_alpha_read);
-      FIELD_G_HEADROOM: read_value = APB_DATA_W'(g_headroom_read);
-      FIELD_G_HYST: read_value = APB_DATA_W'(g_hyst_read);
-      FIELD_ECN_KMIN: read_value = APB_DATA_W'(ecn_kmin_read);
-      FIELD_ECN_KMAX: read_value = APB_DATA_W'(ecn_kmax_read);
-      FIELD_ECN_PMAX: read_value = APB_DATA_W'(ecn_pmax_read);
-      FIELD_ECN_SLOPE: read_value = APB_DATA_W'(ecn_slope_read);
-      FIELD_ECN_CTRL: read_value = APB_DATA_W'(ecn_ctrl_read);
-      FIELD_LOSSLESS: read_value = APB_DATA_W'(lossless_read);
-      FIELD_QUANTA: read_value = APB_DATA_W'(quanta_read);
-      FIELD_REFRESH: read_value = APB_DATA_W'(refresh_read);
-      FIELD_XOFF_LO: read_value = pfc_xoff[APB_DATA_W-1:0];
-      FIELD_XOFF_HI: read_value = pfc_xoff[NUM_GROUPS-1:APB_DATA_W];
-      FIELD_NONE: read_value = '0;
-      default: read_value = '0;
+      FIELD_EGRESS_POOL: read_data = APB_DATA_W'(egress_pool_read);
+      FIELD_INGRESS_POOL: read_data = APB_DATA_W'(ingress_pool_read);
+      FIELD_EGRESS_USED: read_data = APB_DATA_W'(thresh.egress_used);
+      FIELD_INGRESS_USED: read_data = APB_DATA_W'(thresh.ingress_used);
+      FIELD_Q_MIN: read_data = APB_DATA_W'(q_min_read);
+      FIELD_Q_ALPHA: read_data = APB_DATA_W'(q_alpha_read);
+      FIELD_G_ALPHA: read_data = APB_DATA_W'(g_alpha_read);
+      FIELD_G_HEADROOM: read_data = APB_DATA_W'(g_headroom_read);
+      FIELD_G_HYST: read_data = APB_DATA_W'(g_hyst_read);
+      FIELD_ECN_KMIN: read_data = APB_DATA_W'(ecn_kmin_read);
+      FIELD_ECN_KMAX: read_data = APB_DATA_W'(ecn_kmax_read);
+      FIELD_ECN_PMAX: read_data = APB_DATA_W'(ecn_pmax_read);
+      FIELD_ECN_SLOPE: read_data = APB_DATA_W'(ecn_slope_read);
+      FIELD_ECN_CTRL: read_data = APB_DATA_W'(ecn_ctrl_read);
+      FIELD_LOSSLESS: read_data = APB_DATA_W'(lossless_read);
+      FIELD_QUANTA: read_data = APB_DATA_W'(quanta_read);
+      FIELD_REFRESH: read_data = APB_DATA_W'(refresh_read);
+      FIELD_XOFF_LO: read_data = pfc_xoff[APB_DATA_W-1:0];
+      FIELD_XOFF_HI: read_data = pfc_xoff[NUM_GROUPS-1:APB_DATA_W];
+      FIELD_MC_ID_POOL: read_data = APB_DATA_W'(mc_id_pool_read);
+      FIELD_MC_IDS_USED: read_data = APB_DATA_W'(thresh.mc_ids_used);
+      FIELD_G_MC_IDS: read_data = id_fields;
+      FIELD_NONE: read_data = '0;
+      default: read_data = '0;
     endcase
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_data <= '0;
-    end else if (setup) begin
-      read_data <= pwrite ? '0 : read_value;
-    end
-  end
-
   // Live set
-  logic commit_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      commit_q <= 1'b0;
-    end else begin
-      commit_q <= commit;
-    end
-  end
-
-  assign thresh.egress_pool = egress_pool_live[0];
+  assign thresh.egress_pool  = egress_pool_live[0];
   assign thresh.ingress_pool = ingress_pool_live[0];
-  assign thresh.commit = commit_q;
+  assign thresh.mc_id_pool   = mc_id_pool_live[0];
 
   always_comb begin
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin

@@ -1,9 +1,9 @@
-// Per-queue enqueue, drop and mark counters, seven of 48 bits per queue in one RAM row.
-// Events are added to small per-queue delta registers, and a round-robin pass folds one
-// queue per cycle into the RAM by read-modify-write, so a multicast decision that touches
-// eight queues in one cycle loses nothing. A low-word read takes the fold slot of the cycle
-// after its setup phase, returns RAM plus delta from the fold's sum after three wait
-// states, and keeps the high half of that sum for the next high-word read.
+// Per-queue counters, eleven of 48 bits per queue in one RAM row. Events land in small
+// per-queue delta registers, and a round-robin pass folds one queue per cycle into the RAM
+// by read-modify-write, so a multicast decision that touches eight queues in one cycle
+// loses nothing. A low-word read takes the fold slot of the cycle after its setup phase,
+// returns RAM plus delta from the fold's sum after three wait states, and keeps the high
+// half of that sum for the next high-word read.
 module ltm_csr_counters
   import ltm_pkg::*;
 (
@@ -18,102 +18,141 @@ module ltm_csr_counters
     output logic                  slow_read,
     output logic [APB_DATA_W-1:0] read_data,
 
-    // Events, and the queues in a pause storm
+    // Events, the block's own port settings and the queues in a pause storm
     ltm_qevent_if.csr qevent,
     ltm_queue_if.mon queue,
+    input breakout_e mode,
+    input logic [NUM_PORTS-1:0] port_enable,
     input logic [NUM_QUEUES-1:0] storm
 );
 
-  localparam int unsigned NUM_KINDS = 7;
-  localparam int unsigned KIND_W = 3;
+  localparam int unsigned NUM_KINDS = 11;
+  localparam int unsigned KIND_W = 4;
   localparam int unsigned COUNT_W = 48;
   localparam int unsigned HIGH_W = COUNT_W - APB_DATA_W;
   localparam int unsigned ROW_W = NUM_KINDS * COUNT_W;
 
   // A pass visits every queue in 64 cycles and a counter read holds it for one cycle, at
   // most once in five, so a delta collects at most 80 cycles of events. We size the deltas
-  // for 128 cycles. A cycle brings a queue one decision, one failure and one removal.
+  // for 128 cycles. A cycle brings a queue one decision, one failure and one removal, so a
+  // cause fed by two of them needs one bit more.
   localparam int unsigned HOLD_CYCLES = 128;
   localparam int unsigned MAX_LEN = 2 ** LEN_W - 1;
   localparam int unsigned PKTS_W = $clog2(HOLD_CYCLES + 1);
-  localparam int unsigned OTHER_W = $clog2(3 * HOLD_CYCLES + 1);
-  localparam int unsigned ENQ_BYTES_W = $clog2(HOLD_CYCLES * MAX_LEN + 1);
+  localparam int unsigned PAIR_W = $clog2(2 * HOLD_CYCLES + 1);
+  localparam int unsigned BYTES_W = $clog2(HOLD_CYCLES * MAX_LEN + 1);
   localparam int unsigned DROP_BYTES_W = $clog2(3 * HOLD_CYCLES * MAX_LEN + 1);
 
-  // Counter window 0x3000 to 0x3FFF, paddr[15:12]
-  localparam logic [3:0] WINDOW_COUNTERS = 4'h3;
+  // Counter window 0x3000 to 0x4FFF, paddr[15:12]
+  localparam logic [3:0] WINDOW_LOW = 4'h3;
+  localparam logic [3:0] WINDOW_HIGH = 4'h4;
 
   // Counters of a row, in slot order
   localparam int unsigned K_ENQ_PKTS = 0;
   localparam int unsigned K_ENQ_BYTES = 1;
   localparam int unsigned K_MARK_PKTS = 2;
-  localparam int unsigned K_DROP_BYTES = 3;
-  localparam int unsigned K_DROP_THRESHOLD = 4;
-  localparam int unsigned K_DROP_LOSSLESS = 5;
-  localparam int unsigned K_DROP_OTHER = 6;
+  localparam int unsigned K_MARK_BYTES = 3;
+  localparam int unsigned K_DROP_BYTES = 4;
+  localparam int unsigned K_DROP_THRESHOLD = 5;
+  localparam int unsigned K_DROP_LOSSLESS = 6;
+  localparam int unsigned K_DROP_STREAM = 7;
+  localparam int unsigned K_DROP_PORT_DOWN = 8;
+  localparam int unsigned K_DROP_AGED = 9;
+  localparam int unsigned K_DROP_STORM = 10;
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef count_t [NUM_KINDS-1:0] row_t;
 
   typedef struct packed {
     logic [PKTS_W-1:0]       enq_pkts;
-    logic [ENQ_BYTES_W-1:0]  enq_bytes;
+    logic [BYTES_W-1:0]      enq_bytes;
     logic [PKTS_W-1:0]       mark_pkts;
+    logic [BYTES_W-1:0]      mark_bytes;
     logic [DROP_BYTES_W-1:0] drop_bytes;
     logic [PKTS_W-1:0]       drop_threshold;
     logic [PKTS_W-1:0]       drop_lossless;
-    logic [OTHER_W-1:0]      drop_other;
+    logic [PAIR_W-1:0]       drop_stream;
+    logic [PAIR_W-1:0]       drop_port_down;
+    logic [PKTS_W-1:0]       drop_aged;
+    logic [PAIR_W-1:0]       drop_storm;
   } delta_t;
+
+  // Cause of a packet removed by a maintenance pop
+  typedef enum logic [1:0] {
+    REMOVED_NONE,
+    REMOVED_AGED,
+    REMOVED_PORT_DOWN,
+    REMOVED_STORM
+  } removal_e;
 
   // One cycle of events, registered at the unit boundary
   typedef struct packed {
     logic                 dec_valid;
     logic [CLASS_W-1:0]   dec_class;
     logic [NUM_PORTS-1:0] dec_kept;
-    logic [NUM_PORTS-1:0] dec_dropped;
-    drop_cause_e          dec_cause;
+    logic [NUM_PORTS-1:0] dec_threshold;
+    logic [NUM_PORTS-1:0] dec_lossless;
+    logic [NUM_PORTS-1:0] dec_stream;
+    logic [NUM_PORTS-1:0] dec_down;
+    logic [NUM_PORTS-1:0] dec_storm;
     logic [LEN_W-1:0]     dec_len;
     logic                 dec_ce;
     logic                 fail_valid;
     logic [CLASS_W-1:0]   fail_class;
     logic [NUM_PORTS-1:0] fail_ports;
     logic [LEN_W-1:0]     fail_len;
-    logic                 removed;
+    removal_e             removed;
     queue_t               removed_queue;
     logic [LEN_W-1:0]     removed_len;
   } events_t;
 
   function automatic delta_t increment(input events_t events, input queue_t q);
     delta_t result;
-    logic hit_kept;
+    port_t port;
+    logic ours;
+    logic kept;
+    logic threshold;
+    logic lossless;
+    logic stream;
+    logic down;
+    logic storm_drop;
     logic dropped;
     logic failed;
-    logic hit_removed;
+    logic removed;
     logic [LEN_W-1:0] kept_len;
     logic [LEN_W-1:0] dropped_len;
     logic [LEN_W-1:0] failed_len;
     logic [LEN_W-1:0] removed_len;
-    port_t port;
-    logic [CLASS_W-1:0] class_of;
+
     port = port_of_queue(q);
-    class_of = q[CLASS_W-1:0];
-    hit_kept = events.dec_valid && events.dec_class == class_of && events.dec_kept[port];
-    dropped = events.dec_valid && events.dec_class == class_of && events.dec_dropped[port];
-    failed = events.fail_valid && events.fail_class == class_of && events.fail_ports[port];
-    hit_removed = events.removed && events.removed_queue == q;
-    kept_len = hit_kept ? events.dec_len : '0;
+    ours = events.dec_valid && events.dec_class == q[CLASS_W-1:0];
+    kept = ours && events.dec_kept[port];
+    threshold = ours && events.dec_threshold[port];
+    lossless = ours && events.dec_lossless[port];
+    stream = ours && events.dec_stream[port];
+    down = ours && events.dec_down[port];
+    storm_drop = ours && events.dec_storm[port];
+    dropped = threshold || lossless || stream || down || storm_drop;
+    failed = events.fail_valid && events.fail_class == q[CLASS_W-1:0] && events.fail_ports[port];
+    removed = events.removed != REMOVED_NONE && events.removed_queue == q;
+
+    kept_len = kept ? events.dec_len : '0;
     dropped_len = dropped ? events.dec_len : '0;
     failed_len = failed ? events.fail_len : '0;
-    removed_len = hit_removed ? events.removed_len : '0;
-    result.enq_pkts = PKTS_W'(hit_kept);
-    result.enq_bytes = ENQ_BYTES_W'(kept_len);
-    result.mark_pkts = PKTS_W'(hit_kept && events.dec_ce);
+    removed_len = removed ? events.removed_len : '0;
+
+    result.enq_pkts = PKTS_W'(kept);
+    result.enq_bytes = BYTES_W'(kept_len);
+    result.mark_pkts = PKTS_W'(kept && events.dec_ce);
+    result.mark_bytes = events.dec_ce ? BYTES_W'(kept_len) : '0;
     result.drop_bytes = DROP_BYTES_W'(dropped_len) + DROP_BYTES_W'(failed_len)
         + DROP_BYTES_W'(removed_len);
-    result.drop_threshold = PKTS_W'(dropped && events.dec_cause == DROP_THRESHOLD);
-    result.drop_lossless = PKTS_W'(dropped && events.dec_cause == DROP_LOSSLESS);
-    result.drop_other = OTHER_W'(dropped && events.dec_cause != DROP_THRESHOLD
-        && events.dec_cause != DROP_LOSSLESS) + OTHER_W'(failed) + OTHER_W'(hit_removed);
+    result.drop_threshold = PKTS_W'(threshold);
+    result.drop_lossless = PKTS_W'(lossless);
+    result.drop_stream = PAIR_W'(stream) + PAIR_W'(failed);
+    result.drop_port_down = PAIR_W'(down) + PAIR_W'(removed && events.removed == REMOVED_PORT_DOWN);
+    result.drop_aged = PKTS_W'(removed && events.removed == REMOVED_AGED);
+    result.drop_storm = PAIR_W'(storm_drop) + PAIR_W'(removed && events.removed == REMOVED_STORM);
     return result;
   endfunction
 
@@ -122,10 +161,14 @@ module ltm_csr_counters
     total.enq_pkts = a.enq_pkts + b.enq_pkts;
     total.enq_bytes = a.enq_bytes + b.enq_bytes;
     total.mark_pkts = a.mark_pkts + b.mark_pkts;
+    total.mark_bytes = a.mark_bytes + b.mark_bytes;
     total.drop_bytes = a.drop_bytes + b.drop_bytes;
     total.drop_threshold = a.drop_threshold + b.drop_threshold;
     total.drop_lossless = a.drop_lossless + b.drop_lossless;
-    total.drop_other = a.drop_other + b.drop_other;
+    total.drop_stream = a.drop_stream + b.drop_stream;
+    total.drop_port_down = a.drop_port_down + b.drop_port_down;
+    total.drop_aged = a.drop_aged + b.drop_aged;
+    total.drop_storm = a.drop_storm + b.drop_storm;
     return total;
   endfunction
 
@@ -134,48 +177,87 @@ module ltm_csr_counters
     row[K_ENQ_PKTS] = COUNT_W'(d.enq_pkts);
     row[K_ENQ_BYTES] = COUNT_W'(d.enq_bytes);
     row[K_MARK_PKTS] = COUNT_W'(d.mark_pkts);
+    row[K_MARK_BYTES] = COUNT_W'(d.mark_bytes);
     row[K_DROP_BYTES] = COUNT_W'(d.drop_bytes);
     row[K_DROP_THRESHOLD] = COUNT_W'(d.drop_threshold);
     row[K_DROP_LOSSLESS] = COUNT_W'(d.drop_lossless);
-    row[K_DROP_OTHER] = COUNT_W'(d.drop_other);
+    row[K_DROP_STREAM] = COUNT_W'(d.drop_stream);
+    row[K_DROP_PORT_DOWN] = COUNT_W'(d.drop_port_down);
+    row[K_DROP_AGED] = COUNT_W'(d.drop_aged);
+    row[K_DROP_STORM] = COUNT_W'(d.drop_storm);
     return row;
   endfunction
 
-  // Address decode, offsets +0x38 and +0x3C of a slot are unmapped
+  // Address decode, offsets +0x58 to +0x7C of a slot are unmapped. The window starts at
+  // 0x3000, half way into an 8 KiB block, so the queue number is the 128-byte slot number
+  // with its top bit inverted.
   queue_t              addr_queue;
   logic   [KIND_W-1:0] addr_kind;
   logic                addr_high;
+  logic                in_window;
   logic                read_start;
 
-  assign addr_queue = paddr[11:6];
-  assign addr_kind = paddr[5:3];
+  assign addr_queue = {~paddr[12], paddr[11:7]};
+  assign addr_kind = paddr[6:3];
   assign addr_high = paddr[2];
-  assign hit = paddr[15:12] == WINDOW_COUNTERS && paddr[1:0] == 2'b00
-      && addr_kind != KIND_W'(NUM_KINDS);
+  assign in_window = paddr[15:12] == WINDOW_LOW || paddr[15:12] == WINDOW_HIGH;
+  assign hit = in_window && paddr[1:0] == 2'b00 && addr_kind < KIND_W'(NUM_KINDS);
   assign slow_read = hit && !pwrite && !addr_high;
   assign read_start = setup && slow_read;
 
-  // Removals: aged heads, and maintenance pops of a queue that was in storm when the
-  // scheduler sampled its drain request. That sample is two cycles ahead of the pop.
-  logic [NUM_QUEUES-1:0] storm_d1;
-  logic [NUM_QUEUES-1:0] storm_d2;
-  logic                  storm_pop;
-  logic                  removed;
+  // Removal class of a maintenance pop, from the queue's state when the scheduler sampled
+  // its drain request, two cycles ahead of the pop. The port state mirrors the calendar's
+  // registered port.up, so it needs one stage more than the storm bits. The calendar takes
+  // up a new mode only at the end of its sequence, but a mode change needs every port it
+  // touches drained, so no pop sees the difference.
+  logic     [ NUM_PORTS-1:0] port_up;
+  logic     [ NUM_PORTS-1:0] port_up_d1;
+  logic     [ NUM_PORTS-1:0] port_up_d2;
+  logic     [NUM_QUEUES-1:0] storm_d1;
+  logic     [NUM_QUEUES-1:0] storm_d2;
+  port_t                     pop_port;
+  logic                      down_pop;
+  logic                      storm_pop;
+  removal_e                  removal;
+
+  assign pop_port = port_of_queue(queue.pop_queue);
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      port_up    <= '0;
+      port_up_d1 <= '0;
+      port_up_d2 <= '0;
+    end else begin
+      port_up    <= port_enable & ports_of_mode(mode);
+      port_up_d1 <= port_up;
+      port_up_d2 <= port_up_d1;
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       storm_d1  <= '0;
       storm_d2  <= '0;
+      down_pop  <= 1'b0;
       storm_pop <= 1'b0;
     end else begin
       storm_d1  <= storm;
       storm_d2  <= storm_d1;
+      down_pop  <= queue.pop_valid && queue.pop_tier == TIER_MAINT && !port_up_d2[pop_port];
       storm_pop <= queue.pop_valid && queue.pop_tier == TIER_MAINT && storm_d2[queue.pop_queue];
     end
   end
 
-  assign removed = queue.done_valid
-      && (queue.done_tier == TIER_AGE || (queue.done_tier == TIER_MAINT && storm_pop));
+  always_comb begin
+    removal = REMOVED_NONE;
+    if (queue.done_valid && queue.done_tier == TIER_AGE) begin
+      removal = REMOVED_AGED;
+    end else if (queue.done_valid && queue.done_tier == TIER_MAINT && down_pop) begin
+      removal = REMOVED_PORT_DOWN;
+    end else if (queue.done_valid && queue.done_tier == TIER_MAINT && storm_pop) begin
+      removal = REMOVED_STORM;
+    end
+  end
 
   // Event register
   events_t ev;
@@ -187,15 +269,18 @@ module ltm_csr_counters
       ev.dec_valid     <= qevent.dec_valid;
       ev.dec_class     <= qevent.dec_class;
       ev.dec_kept      <= qevent.dec_kept;
-      ev.dec_dropped   <= qevent.dec_dropped;
-      ev.dec_cause     <= qevent.dec_cause;
+      ev.dec_threshold <= qevent.dec_threshold;
+      ev.dec_lossless  <= qevent.dec_lossless;
+      ev.dec_stream    <= qevent.dec_stream;
+      ev.dec_down      <= qevent.dec_down;
+      ev.dec_storm     <= qevent.dec_storm;
       ev.dec_len       <= qevent.dec_len;
       ev.dec_ce        <= qevent.dec_ce;
       ev.fail_valid    <= qevent.fail_valid;
       ev.fail_class    <= qevent.fail_class;
       ev.fail_ports    <= qevent.fail_ports;
       ev.fail_len      <= qevent.fail_len;
-      ev.removed       <= removed;
+      ev.removed       <= removal;
       ev.removed_queue <= queue.done_queue;
       ev.removed_len   <= queue.done_desc.len;
     end

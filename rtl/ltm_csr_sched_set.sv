@@ -1,7 +1,7 @@
 // Shadowed scheduler tier, shaper and aging settings with their live copies. The pages are
-// decoded and a write's value is checked in the setup phase, and the read word is
-// registered at the end of setup. Accepted writes land in the shadow copy at the end of the
-// access cycle, and a commit copies every shadow to the live set of the scheduler and aging.
+// decoded, and the read word and the write check are given, in the setup phase. Accepted
+// writes land in the shadow copy at the end of the access cycle, and a commit copies every
+// shadow to the live set of the scheduler and aging.
 module ltm_csr_sched_set
   import ltm_pkg::*;
 #(
@@ -12,7 +12,6 @@ module ltm_csr_sched_set
 
     // Setup phase
     input  logic                  setup,
-    input  logic                  pwrite,
     input  logic [APB_ADDR_W-1:0] paddr,
     input  logic [APB_DATA_W-1:0] pwdata,
     output logic                  hit,
@@ -304,45 +303,25 @@ module ltm_csr_sched_set
       .live       (sched_cfg.q_burst)
   );
 
-  // Read word, registered at the end of setup and zero for anything not ours
-  logic [APB_DATA_W-1:0] read_value;
+  // Read word, zero for anything not ours
 
   always_comb begin
     case (field)
-      FIELD_P_RATE: read_value = APB_DATA_W'(p_rate_read);
-      FIELD_P_BURST: read_value = APB_DATA_W'(p_burst_read);
-      FIELD_STRICT: read_value = APB_DATA_W'(strict_read);
-      FIELD_PERIOD: read_value = APB_DATA_W'(period_read);
-      FIELD_GUAR_BYTES: read_value = APB_DATA_W'(guar_bytes_read);
-      FIELD_AGE_TICK: read_value = APB_DATA_W'(age_tick_read);
-      FIELD_AGE_LIMIT: read_value = APB_DATA_W'(age_limit_read);
-      FIELD_Q_RATE: read_value = APB_DATA_W'(q_rate_read);
-      FIELD_Q_BURST: read_value = APB_DATA_W'(q_burst_read);
-      FIELD_NONE: read_value = '0;
-      default: read_value = '0;
+      FIELD_P_RATE: read_data = APB_DATA_W'(p_rate_read);
+      FIELD_P_BURST: read_data = APB_DATA_W'(p_burst_read);
+      FIELD_STRICT: read_data = APB_DATA_W'(strict_read);
+      FIELD_PERIOD: read_data = APB_DATA_W'(period_read);
+      FIELD_GUAR_BYTES: read_data = APB_DATA_W'(guar_bytes_read);
+      FIELD_AGE_TICK: read_data = APB_DATA_W'(age_tick_read);
+      FIELD_AGE_LIMIT: read_data = APB_DATA_W'(age_limit_read);
+      FIELD_Q_RATE: read_data = APB_DATA_W'(q_rate_read);
+      FIELD_Q_BURST: read_data = APB_DATA_W'(q_burst_read);
+      FIELD_NONE: read_data = '0;
+      default: read_data = '0;
     endcase
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_data <= '0;
-    end else if (setup) begin
-      read_data <= pwrite ? '0 : read_value;
-    end
-  end
-
   // Live set
-  logic commit_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      commit_q <= 1'b0;
-    end else begin
-      commit_q <= commit;
-    end
-  end
-
   assign sched_cfg.age_tick = age_tick_live[0];
-  assign sched_cfg.commit   = commit_q;
 
 endmodule

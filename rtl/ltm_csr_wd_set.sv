@@ -1,6 +1,6 @@
 // Shadowed pause-storm watchdog settings with their live copies, and the live storm status.
-// The page is decoded and a write's value checked in the setup phase, and the read word is
-// registered at the end of setup, as in the other register groups.
+// The page is decoded, and the read word and the write check are given, in the setup phase
+// as in the other register groups.
 module ltm_csr_wd_set
   import ltm_pkg::*;
 #(
@@ -11,7 +11,6 @@ module ltm_csr_wd_set
 
     // Setup phase
     input  logic                            setup,
-    input  logic                            pwrite,
     input  logic [          APB_ADDR_W-1:0] paddr,
     input  logic [APB_DATA_W-WD_TIME_W-1:0] wdata_above,
     output logic                            hit,
@@ -108,41 +107,21 @@ module ltm_csr_wd_set
       .live       (restore_live)
   );
 
-  // Read word, registered at the end of setup and zero for anything not ours
-  logic [APB_DATA_W-1:0] read_value;
+  // Read word, zero for anything not ours
 
   always_comb begin
     case (field)
-      FIELD_TIMEOUT: read_value = APB_DATA_W'(timeout_read);
-      FIELD_STATUS_LO: read_value = wd.storm[APB_DATA_W-1:0];
-      FIELD_STATUS_HI: read_value = wd.storm[NUM_QUEUES-1:APB_DATA_W];
-      FIELD_RESTORE: read_value = APB_DATA_W'(restore_read);
-      FIELD_NONE: read_value = '0;
-      default: read_value = '0;
+      FIELD_TIMEOUT: read_data = APB_DATA_W'(timeout_read);
+      FIELD_STATUS_LO: read_data = wd.storm[APB_DATA_W-1:0];
+      FIELD_STATUS_HI: read_data = wd.storm[NUM_QUEUES-1:APB_DATA_W];
+      FIELD_RESTORE: read_data = APB_DATA_W'(restore_read);
+      FIELD_NONE: read_data = '0;
+      default: read_data = '0;
     endcase
   end
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      read_data <= '0;
-    end else if (setup) begin
-      read_data <= pwrite ? '0 : read_value;
-    end
-  end
-
   // Live set
-  logic commit_q;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      commit_q <= 1'b0;
-    end else begin
-      commit_q <= commit;
-    end
-  end
-
   assign wd.timeout = timeout_live[0];
   assign wd.restore = restore_live[0];
-  assign wd.commit  = commit_q;
 
 endmodule

@@ -164,6 +164,24 @@
 #define LTM_INGRESS_USED          0x2010u
 #define LTM_CELLS_MASK            0x7fffu
 
+/* Replica ids, counts from 0 to LTM_NUM_REPLICAS (1024 in the reduced build). The pool and
+   the group fields are shadowed. A group's use is read like a statistic, with one wait
+   state. */
+#define LTM_NUM_REPLICAS                 8192u
+#define LTM_MC_ID_POOL                   0x2014u
+#define LTM_MC_IDS_USED                  0x2018u
+#define LTM_IDS_MASK                     0x3fffu
+#define LTM_G_MC_IDS(g)                  (0x2b00u + 4u * (g))
+#define LTM_G_MC_IDS_LIMIT_MASK          0x00003fffu
+#define LTM_G_MC_IDS_LIMIT_SHIFT         0
+#define LTM_G_MC_IDS_HEADROOM_MASK       0x3fff0000u
+#define LTM_G_MC_IDS_HEADROOM_SHIFT      16
+#define LTM_G_MC_IDS_USED(g)             (0x2c00u + 4u * (g))
+#define LTM_G_MC_IDS_USED_SHARED_MASK    0x00003fffu
+#define LTM_G_MC_IDS_USED_SHARED_SHIFT   0
+#define LTM_G_MC_IDS_USED_HEADROOM_MASK  0x3fff0000u
+#define LTM_G_MC_IDS_USED_HEADROOM_SHIFT 16
+
 /* Admission thresholds (shadowed), limits in cells up to the cell count */
 #define LTM_Q_MIN(q)              (0x2100u + 4u * (q))
 #define LTM_Q_ALPHA(q)            (0x2200u + 4u * (q))
@@ -186,16 +204,37 @@
 #define LTM_ECN_CTRL_DROP         (1u << 1)
 #define LTM_ECN_CTRL_MASK         0x3u
 
-/* Per-queue counters of 48 bits. A low-word read latches the high half, which the next
-   read of any high word returns. */
-#define LTM_QCNT_SLOT(q)          (0x3000u + 64u * (q))
-#define LTM_Q_ENQ_PKTS(q)         (LTM_QCNT_SLOT(q) + 0x00u)
-#define LTM_Q_ENQ_BYTES(q)        (LTM_QCNT_SLOT(q) + 0x08u)
-#define LTM_Q_MARK_PKTS(q)        (LTM_QCNT_SLOT(q) + 0x10u)
-#define LTM_Q_DROP_BYTES(q)       (LTM_QCNT_SLOT(q) + 0x18u)
-#define LTM_Q_DROP_THRESHOLD(q)   (LTM_QCNT_SLOT(q) + 0x20u)
-#define LTM_Q_DROP_LOSSLESS(q)    (LTM_QCNT_SLOT(q) + 0x28u)
-#define LTM_Q_DROP_OTHER(q)       (LTM_QCNT_SLOT(q) + 0x30u)
+/* Per-queue counters of 48 bits, eleven in a 128-byte slot per queue. A low-word read
+   latches the high half, which the next read of any high word returns. */
+#define LTM_QCNT_BASE             0x3000u
+#define LTM_QCNT_STRIDE           128u
+#define LTM_QCNT_END              0x5000u
+#define LTM_QCNT_SLOT(q)          (LTM_QCNT_BASE + LTM_QCNT_STRIDE * (q))
+#define LTM_QCNT_KIND_STRIDE      8u
+#define LTM_QCNT(q, k)            (LTM_QCNT_SLOT(q) + LTM_QCNT_KIND_STRIDE * (k))
+#define LTM_QCNT_ENQ_PKTS         0u
+#define LTM_QCNT_ENQ_BYTES        1u
+#define LTM_QCNT_MARK_PKTS        2u
+#define LTM_QCNT_MARK_BYTES       3u
+#define LTM_QCNT_DROP_BYTES       4u
+#define LTM_QCNT_DROP_THRESHOLD   5u
+#define LTM_QCNT_DROP_LOSSLESS    6u
+#define LTM_QCNT_DROP_STREAM      7u
+#define LTM_QCNT_DROP_PORT_DOWN   8u
+#define LTM_QCNT_DROP_AGED        9u
+#define LTM_QCNT_DROP_STORM       10u
+#define LTM_NUM_QCNT              11u
+#define LTM_Q_ENQ_PKTS(q)         LTM_QCNT(q, LTM_QCNT_ENQ_PKTS)
+#define LTM_Q_ENQ_BYTES(q)        LTM_QCNT(q, LTM_QCNT_ENQ_BYTES)
+#define LTM_Q_MARK_PKTS(q)        LTM_QCNT(q, LTM_QCNT_MARK_PKTS)
+#define LTM_Q_MARK_BYTES(q)       LTM_QCNT(q, LTM_QCNT_MARK_BYTES)
+#define LTM_Q_DROP_BYTES(q)       LTM_QCNT(q, LTM_QCNT_DROP_BYTES)
+#define LTM_Q_DROP_THRESHOLD(q)   LTM_QCNT(q, LTM_QCNT_DROP_THRESHOLD)
+#define LTM_Q_DROP_LOSSLESS(q)    LTM_QCNT(q, LTM_QCNT_DROP_LOSSLESS)
+#define LTM_Q_DROP_STREAM(q)      LTM_QCNT(q, LTM_QCNT_DROP_STREAM)
+#define LTM_Q_DROP_PORT_DOWN(q)   LTM_QCNT(q, LTM_QCNT_DROP_PORT_DOWN)
+#define LTM_Q_DROP_AGED(q)        LTM_QCNT(q, LTM_QCNT_DROP_AGED)
+#define LTM_Q_DROP_STORM(q)       LTM_QCNT(q, LTM_QCNT_DROP_STORM)
 #define LTM_QCNT_LO               0x0u
 #define LTM_QCNT_HI               0x4u
 #define LTM_QCNT_HI_MASK          0xffffu

@@ -32,20 +32,23 @@ module ltm_csr_check
     // Live admission and PFC settings
     input occ_t                    egress_pool,
     input occ_t                    ingress_pool,
-    input occ_t                    q_min        [NUM_QUEUES],
-    input alpha_t                  q_alpha      [NUM_QUEUES],
-    input occ_t                    ecn_kmin     [NUM_QUEUES],
-    input occ_t                    ecn_kmax     [NUM_QUEUES],
-    input prob_t                   ecn_pmax     [NUM_QUEUES],
-    input prob_t                   ecn_slope    [NUM_QUEUES],
+    input occ_t                    q_min           [NUM_QUEUES],
+    input alpha_t                  q_alpha         [NUM_QUEUES],
+    input occ_t                    ecn_kmin        [NUM_QUEUES],
+    input occ_t                    ecn_kmax        [NUM_QUEUES],
+    input prob_t                   ecn_pmax        [NUM_QUEUES],
+    input prob_t                   ecn_slope       [NUM_QUEUES],
     input logic   [NUM_QUEUES-1:0] ecn_enable,
     input logic   [NUM_QUEUES-1:0] ecn_drop,
-    input alpha_t                  g_alpha      [NUM_GROUPS],
-    input occ_t                    g_headroom   [NUM_GROUPS],
-    input occ_t                    g_hyst       [NUM_GROUPS],
-    input logic   [  NUM_PRIS-1:0] lossless     [ NUM_PORTS],
-    input logic   [  QUANTA_W-1:0] pfc_quanta   [ NUM_PORTS],
-    input logic   [ REFRESH_W-1:0] pfc_refresh  [ NUM_PORTS],
+    input alpha_t                  g_alpha         [NUM_GROUPS],
+    input occ_t                    g_headroom      [NUM_GROUPS],
+    input occ_t                    g_hyst          [NUM_GROUPS],
+    input logic   [  NUM_PRIS-1:0] lossless        [ NUM_PORTS],
+    input logic   [  QUANTA_W-1:0] pfc_quanta      [ NUM_PORTS],
+    input logic   [ REFRESH_W-1:0] pfc_refresh     [ NUM_PORTS],
+    input ids_t                    mc_id_pool,
+    input ids_t                    g_mc_id_limit   [NUM_GROUPS],
+    input ids_t                    g_mc_id_headroom[NUM_GROUPS],
     input logic                    thresh_commit,
 
     // Live scheduler, shaper and aging settings
@@ -89,17 +92,18 @@ module ltm_csr_check
 
   assign settings = {mode, port_enable, quantum, int_enable, depths, weights};
 
-  // Wait states by address, one for a statistics read and three for the low word of a
-  // per-queue counter
+  // Wait states by address, one for a statistics or group id read and three for the low
+  // word of a per-queue counter
   logic [1:0] waits_expected;
   logic [1:0] waits_seen;
 
   logic       stat_read;
   logic       counter_low_read;
 
-  assign stat_read = !pwrite && paddr[1:0] == 2'b00 && paddr[15:11] == 5'b00010;
-  assign counter_low_read = !pwrite && paddr[1:0] == 2'b00 && paddr[15:12] == 4'h3
-      && paddr[5:3] != 3'd7 && !paddr[2];
+  assign stat_read = !pwrite && paddr[1:0] == 2'b00
+      && (paddr[15:11] == 5'b00010 || paddr[15:8] == 8'h2c);
+  assign counter_low_read = !pwrite && paddr[1:0] == 2'b00
+      && paddr >= 16'h3000 && paddr < 16'h5000 && paddr[6:3] < 4'd11 && !paddr[2];
 
   always_ff @(posedge clk) begin
     if (setup) begin
@@ -112,7 +116,7 @@ module ltm_csr_check
 
   // Live sets, packed per queue, group, port and class
   localparam int unsigned ADM_QUEUE_W = 3 * OCC_W + ALPHA_W + 2 * PROB_W + 2;
-  localparam int unsigned ADM_GROUP_W = ALPHA_W + 2 * OCC_W;
+  localparam int unsigned ADM_GROUP_W = ALPHA_W + 2 * OCC_W + 2 * IDS_W;
   localparam int unsigned ADM_PORT_W = NUM_PRIS + QUANTA_W + REFRESH_W;
   localparam int unsigned SCHED_QUEUE_W = GUAR_W + RATE_W + BURST_W;
   localparam int unsigned SCHED_PORT_W = NUM_CLASSES + PERIOD_W + RATE_W + BURST_W;
@@ -139,7 +143,9 @@ module ltm_csr_check
       sched_queue_live[q] = {guar_bytes[q], q_rate[q], q_burst[q]};
     end
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-      adm_group_live[g] = {g_alpha[g], g_headroom[g], g_hyst[g]};
+      adm_group_live[g] = {
+        g_alpha[g], g_headroom[g], g_hyst[g], g_mc_id_limit[g], g_mc_id_headroom[g]
+      };
     end
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       adm_port_live[p]   = {lossless[p], pfc_quanta[p], pfc_refresh[p]};
@@ -193,6 +199,8 @@ module ltm_csr_check
   assert property (quantum >= QUANTUM_W'(MIN_QUANTUM));
   a_flush_pulse :
   assert property (flush_valid |=> !flush_valid);
+  a_id_pool_range :
+  assert property (mc_id_pool <= IDS_W'(NUM_REPLICAS));
   a_irq_follows :
   assert property (1'b1 |=> irq == $past(|(int_status & int_enable)));
 
@@ -215,17 +223,27 @@ module ltm_csr_check
   assert property (thresh_commit |=> !thresh_commit);
   // A reset also moves the live sets, back to their reset values
   a_adm_live_on_commit :
-  assert property (!thresh_commit && $past(rst_n) |-> $stable(
-      {egress_pool, ingress_pool, adm_queue_live, adm_group_live, adm_port_live}
+  assert property (!thresh_commit && $past(
+      rst_n
+  ) |-> $stable(
+      {egress_pool, ingress_pool, mc_id_pool, adm_queue_live, adm_group_live, adm_port_live}
   ));
   a_sched_live_on_commit :
-  assert property (!sched_commit && $past(rst_n) |-> $stable(
+  assert property (!sched_commit && $past(
+      rst_n
+  ) |-> $stable(
       {sched_queue_live, sched_port_live, age_tick, age_limit_live}
   ));
 
   // Mode changes and port enables need drained ports, sampled in the setup phase
   a_mode_drained :
   assert property (mode_changed && $past(rst_n) |-> (changed_ports & ~$past(drained, 2)) == '0);
+
+  for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
+    a_id_fields_range :
+    assert property (g_mc_id_limit[g] <= IDS_W'(NUM_REPLICAS)
+        && g_mc_id_headroom[g] <= IDS_W'(NUM_REPLICAS));
+  end
 
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
     a_credit_depth_nonzero :

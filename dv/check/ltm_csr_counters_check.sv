@@ -3,35 +3,40 @@ module ltm_csr_counters_check
   import ltm_pkg::*;
 #(
     parameter int unsigned PKTS_W = 8,
-    parameter int unsigned OTHER_W = 9,
-    parameter int unsigned ENQ_BYTES_W = 21,
+    parameter int unsigned PAIR_W = 9,
+    parameter int unsigned BYTES_W = 21,
     parameter int unsigned DROP_BYTES_W = 23,
-    localparam int unsigned NUM_KINDS = 7,
+    localparam int unsigned NUM_KINDS = 11,
     localparam int unsigned COUNT_W = 48
 ) (
     input logic clk,
     input logic rst_n,
 
     // Event pins
-    input logic                         dec_valid,
-    input logic        [   CLASS_W-1:0] dec_class,
-    input logic        [ NUM_PORTS-1:0] dec_kept,
-    input logic        [ NUM_PORTS-1:0] dec_dropped,
-    input drop_cause_e                  dec_cause,
-    input logic        [     LEN_W-1:0] dec_len,
-    input logic                         dec_ce,
-    input logic                         fail_valid,
-    input logic        [   CLASS_W-1:0] fail_class,
-    input logic        [ NUM_PORTS-1:0] fail_ports,
-    input logic        [     LEN_W-1:0] fail_len,
-    input logic                         pop_valid,
-    input queue_t                       pop_queue,
-    input tier_e                        pop_tier,
-    input logic                         done_valid,
-    input queue_t                       done_queue,
-    input logic        [     LEN_W-1:0] done_len,
-    input tier_e                        done_tier,
-    input logic        [NUM_QUEUES-1:0] storm,
+    input logic                       dec_valid,
+    input logic      [   CLASS_W-1:0] dec_class,
+    input logic      [ NUM_PORTS-1:0] dec_kept,
+    input logic      [ NUM_PORTS-1:0] dec_threshold,
+    input logic      [ NUM_PORTS-1:0] dec_lossless,
+    input logic      [ NUM_PORTS-1:0] dec_stream,
+    input logic      [ NUM_PORTS-1:0] dec_down,
+    input logic      [ NUM_PORTS-1:0] dec_storm,
+    input logic      [     LEN_W-1:0] dec_len,
+    input logic                       dec_ce,
+    input logic                       fail_valid,
+    input logic      [   CLASS_W-1:0] fail_class,
+    input logic      [ NUM_PORTS-1:0] fail_ports,
+    input logic      [     LEN_W-1:0] fail_len,
+    input logic                       pop_valid,
+    input queue_t                     pop_queue,
+    input tier_e                      pop_tier,
+    input logic                       done_valid,
+    input queue_t                     done_queue,
+    input logic      [     LEN_W-1:0] done_len,
+    input tier_e                      done_tier,
+    input breakout_e                  mode,
+    input logic      [ NUM_PORTS-1:0] port_enable,
+    input logic      [NUM_QUEUES-1:0] storm,
 
     // Fold slot and RAM write
     input queue_t                         fold_queue,
@@ -44,21 +49,41 @@ module ltm_csr_counters_check
   endclocking
   default disable iff (!rst_n);
 
-  // Field limits of the delta registers, in counter order
+  // Counters in slot order
+  localparam int unsigned ENQ_PKTS = 0;
+  localparam int unsigned ENQ_BYTES = 1;
+  localparam int unsigned MARK_PKTS = 2;
+  localparam int unsigned MARK_BYTES = 3;
+  localparam int unsigned DROP_BYTES = 4;
+  localparam int unsigned DROP_THRESHOLD = 5;
+  localparam int unsigned DROP_LOSSLESS = 6;
+  localparam int unsigned DROP_STREAM = 7;
+  localparam int unsigned DROP_PORT_DOWN = 8;
+  localparam int unsigned DROP_AGED = 9;
+  localparam int unsigned DROP_STORM = 10;
+
+  // Field limits of the delta registers
   function automatic longint unsigned limit_of(input int unsigned kind);
     case (kind)
-      1: return (64'd1 << ENQ_BYTES_W) - 1;
-      3: return (64'd1 << DROP_BYTES_W) - 1;
-      6: return (64'd1 << OTHER_W) - 1;
+      ENQ_BYTES, MARK_BYTES: return (64'd1 << BYTES_W) - 1;
+      DROP_BYTES: return (64'd1 << DROP_BYTES_W) - 1;
+      DROP_STREAM, DROP_PORT_DOWN, DROP_STORM: return (64'd1 << PAIR_W) - 1;
       default: return (64'd1 << PKTS_W) - 1;
     endcase
   endfunction
 
-  // Events of one cycle per queue, from the pins
-  longint unsigned                  arriving  [NUM_QUEUES][NUM_KINDS];
+  // Removal class of a maintenance pop: the port state and the storm bits the scheduler saw
+  // when it sampled the drain request, two cycles ahead of the pop
+  logic            [ NUM_PORTS-1:0] up_1;
+  logic            [ NUM_PORTS-1:0] up_2;
+  logic            [ NUM_PORTS-1:0] up_3;
   logic            [NUM_QUEUES-1:0] storm_1;
   logic            [NUM_QUEUES-1:0] storm_2;
+  logic                             down_pop;
   logic                             storm_pop;
+
+  // Events of one cycle per queue, from the pins
+  longint unsigned                  arriving  [NUM_QUEUES][NUM_KINDS];
 
   always_comb begin
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
@@ -68,25 +93,37 @@ module ltm_csr_counters_check
       queue_t q;
       q = {PORT_W'(p), dec_class};
       if (dec_valid && dec_kept[p]) begin
-        arriving[q][0] += 1;
-        arriving[q][1] += 64'(dec_len);
-        arriving[q][2] += 64'(dec_ce);
+        arriving[q][ENQ_PKTS] += 1;
+        arriving[q][ENQ_BYTES] += 64'(dec_len);
+        if (dec_ce) begin
+          arriving[q][MARK_PKTS] += 1;
+          arriving[q][MARK_BYTES] += 64'(dec_len);
+        end
       end
-      if (dec_valid && dec_dropped[p]) begin
-        arriving[q][3] += 64'(dec_len);
-        if (dec_cause == DROP_THRESHOLD) arriving[q][4] += 1;
-        else if (dec_cause == DROP_LOSSLESS) arriving[q][5] += 1;
-        else arriving[q][6] += 1;
+      if (dec_valid && (dec_threshold[p] || dec_lossless[p] || dec_stream[p] || dec_down[p]
+                        || dec_storm[p])) begin
+        arriving[q][DROP_BYTES] += 64'(dec_len);
       end
+      if (dec_valid && dec_threshold[p]) arriving[q][DROP_THRESHOLD] += 1;
+      if (dec_valid && dec_lossless[p]) arriving[q][DROP_LOSSLESS] += 1;
+      if (dec_valid && dec_stream[p]) arriving[q][DROP_STREAM] += 1;
+      if (dec_valid && dec_down[p]) arriving[q][DROP_PORT_DOWN] += 1;
+      if (dec_valid && dec_storm[p]) arriving[q][DROP_STORM] += 1;
       q = {PORT_W'(p), fail_class};
       if (fail_valid && fail_ports[p]) begin
-        arriving[q][3] += 64'(fail_len);
-        arriving[q][6] += 1;
+        arriving[q][DROP_BYTES] += 64'(fail_len);
+        arriving[q][DROP_STREAM] += 1;
       end
     end
-    if (done_valid && (done_tier == TIER_AGE || (done_tier == TIER_MAINT && storm_pop))) begin
-      arriving[done_queue][3] += 64'(done_len);
-      arriving[done_queue][6] += 1;
+    if (done_valid && done_tier == TIER_AGE) begin
+      arriving[done_queue][DROP_BYTES] += 64'(done_len);
+      arriving[done_queue][DROP_AGED] += 1;
+    end else if (done_valid && done_tier == TIER_MAINT && down_pop) begin
+      arriving[done_queue][DROP_BYTES] += 64'(done_len);
+      arriving[done_queue][DROP_PORT_DOWN] += 1;
+    end else if (done_valid && done_tier == TIER_MAINT && storm_pop) begin
+      arriving[done_queue][DROP_BYTES] += 64'(done_len);
+      arriving[done_queue][DROP_STORM] += 1;
     end
   end
 
@@ -107,8 +144,12 @@ module ltm_csr_counters_check
           total[q][k]   <= 0;
         end
       end
+      up_1 <= '0;
+      up_2 <= '0;
+      up_3 <= '0;
       storm_1 <= '0;
       storm_2 <= '0;
+      down_pop <= 1'b0;
       storm_pop <= 1'b0;
       expected_valid <= '0;
       overflow <= 1'b0;
@@ -131,7 +172,11 @@ module ltm_csr_counters_check
       end
       expected_row[1] <= expected_row[0];
       expected_valid <= {expected_valid[0], 1'b1};
+      down_pop <= pop_valid && pop_tier == TIER_MAINT && !up_3[port_of_queue(pop_queue)];
       storm_pop <= pop_valid && pop_tier == TIER_MAINT && storm_2[pop_queue];
+      up_3 <= up_2;
+      up_2 <= up_1;
+      up_1 <= port_enable & ports_of_mode(mode);
       storm_2 <= storm_1;
       storm_1 <= storm;
     end
@@ -146,5 +191,13 @@ module ltm_csr_counters_check
   assert property (expected_valid[1] |-> wr_en);
   a_fold_order :
   assert property (wr_en |-> wr_addr == $past(fold_queue, 2));
+
+  // The decision masks are disjoint, so a port counts a packet once
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+    a_port_one_cause :
+    assert property (dec_valid |-> $onehot0(
+        {dec_kept[p], dec_threshold[p], dec_lossless[p], dec_stream[p], dec_down[p], dec_storm[p]}
+    ));
+  end
 
 endmodule

@@ -53,7 +53,8 @@ module tb_csr;
     RULE_RANGE,
     RULE_ALPHA,
     RULE_MASK,
-    RULE_LOSSLESS
+    RULE_LOSSLESS,
+    RULE_ID_FIELDS
   } rule_e;
 
   typedef enum int unsigned {
@@ -83,6 +84,8 @@ module tb_csr;
     S_Q_SHAPE_BURST,
     S_WD_TIMEOUT,
     S_WD_RESTORE,
+    S_MC_ID_POOL,
+    S_G_MC_IDS,
     NUM_SETTINGS
   } setting_e;
 
@@ -101,6 +104,9 @@ module tb_csr;
   localparam int unsigned COMMIT = 32'h2000;
   localparam int unsigned EGRESS_USED = 32'h200c;
   localparam int unsigned INGRESS_USED = 32'h2010;
+  localparam int unsigned MC_IDS_USED = 32'h2018;
+  localparam int unsigned G_MC_IDS_USED = 32'h2c00;
+  localparam int unsigned G_STAT = 32'h1400;
   localparam int unsigned PFC_XOFF_LO = 32'h0c60;
   localparam int unsigned PFC_XOFF_HI = 32'h0c64;
   localparam int unsigned INT_STATUS = 32'h0030;
@@ -109,7 +115,12 @@ module tb_csr;
   localparam int unsigned WD_STATUS_LO = 32'h1804;
   localparam int unsigned WD_STATUS_HI = 32'h1808;
   localparam int unsigned Q_COUNTERS = 32'h3000;
+  localparam int unsigned Q_COUNTERS_END = 32'h5000;
+  localparam int unsigned Q_SLOT = 128;
   localparam int unsigned CELLS = NUM_CELLS;
+  localparam int unsigned IDS = NUM_REPLICAS;
+  localparam int unsigned ID_FIELD_MASK = 32'h3fff;
+  localparam int unsigned HEADROOM_SHIFT = 16;
   localparam int unsigned MAX_24 = 24'hffffff;
   localparam int unsigned MAX_20 = 20'hfffff;
 
@@ -169,6 +180,8 @@ module tb_csr;
         entry("Q_SHAPE_BURST", 'h0804, 8, 64, RULE_RANGE, 1, MAX_20, 0, 18432);
     table_of[S_WD_TIMEOUT] = entry("WD_TIMEOUT", 'h1800, 0, 1, RULE_RANGE, 0, MAX_24, 0, 0);
     table_of[S_WD_RESTORE] = entry("WD_RESTORE", 'h180c, 0, 1, RULE_RANGE, 0, MAX_24, 0, 0);
+    table_of[S_MC_ID_POOL] = entry("MC_ID_POOL", 'h2014, 0, 1, RULE_RANGE, 0, IDS, 0, IDS);
+    table_of[S_G_MC_IDS] = entry("G_MC_IDS", 'h2b00, 4, 64, RULE_ID_FIELDS, 0, IDS, 0, IDS);
   endtask
 
   function automatic int unsigned address_of(input setting_e id, input int unsigned index);
@@ -190,6 +203,10 @@ module tb_csr;
       RULE_ALPHA: return value <= 10 || value == 15;
       RULE_MASK: return 1'b1;
       RULE_LOSSLESS: return ones(value & 'hff) <= 4;
+      RULE_ID_FIELDS: begin
+        return (value & ~(ID_FIELD_MASK | (ID_FIELD_MASK << HEADROOM_SHIFT))) == 0
+            && (value & ID_FIELD_MASK) <= IDS && ((value >> HEADROOM_SHIFT) & ID_FIELD_MASK) <= IDS;
+      end
       default: return 1'b0;
     endcase
   endfunction
@@ -230,15 +247,22 @@ module tb_csr;
       S_Q_SHAPE_BURST: return 32'(sched_cfg.q_burst[i]);
       S_WD_TIMEOUT: return 32'(wd.timeout);
       S_WD_RESTORE: return 32'(wd.restore);
+      S_MC_ID_POOL: return 32'(thresh.mc_id_pool);
+      S_G_MC_IDS: begin
+        return 32'(thresh.g_mc_id_limit[i]) | (32'(thresh.g_mc_id_headroom[i]) << HEADROOM_SHIFT);
+      end
       default: return 0;
     endcase
   endfunction
 
-  // Wait states of a transfer: one for statistics, three for the low word of a counter
+  // Wait states of a transfer: one for statistics and group ids, three for the low word of
+  // a counter
   function automatic int unsigned waits_of(input bit write, input int unsigned addr);
-    if (write) return 0;
-    if (addr >= 'h1000 && addr < 'h1800 && (addr & 'hf) < 'hc) return 1;
-    if (addr >= Q_COUNTERS && addr < 'h4000 && (addr & 'h3f) < 'h38 && (addr & 'h7) == 0) return 3;
+    if (write || (addr & 3) != 0) return 0;
+    if (addr >= 'h1000 && addr < 'h1800) return 1;
+    if (addr >= G_MC_IDS_USED && addr < G_MC_IDS_USED + 'h100) return 1;
+    if (addr >= Q_COUNTERS && addr < Q_COUNTERS_END && (addr % Q_SLOT) < 'h58 && (addr & 'h7) == 0)
+      return 3;
     return 0;
   endfunction
 
@@ -343,6 +367,7 @@ module tb_csr;
       RULE_LOSSLESS: begin
         do value = $urandom; while (!accepts(id, value));
       end
+      RULE_ID_FIELDS: value = $urandom_range(IDS) | ($urandom_range(IDS) << HEADROOM_SHIFT);
       default: value = 0;
     endcase
     return value;
@@ -361,17 +386,21 @@ module tb_csr;
         @(posedge clk);
         if (thresh.commit || sched_cfg.commit || wd.commit) fail("commit pulse in the setup phase");
         @(posedge clk);
-        if (thresh.commit || sched_cfg.commit || wd.commit) fail("commit pulse in the access cycle");
+        if (thresh.commit || sched_cfg.commit || wd.commit)
+          fail("commit pulse in the access cycle");
         check_live();
         @(negedge clk);
         if (thresh.commit != applies || sched_cfg.commit != applies || wd.commit != applies) begin
-          fail($sformatf("COMMIT <= 0x%0x: pulse %0d %0d %0d", data, thresh.commit,
-                         sched_cfg.commit, wd.commit));
+          fail(
+              $sformatf(
+              "COMMIT <= 0x%0x: pulse %0d %0d %0d", data, thresh.commit, sched_cfg.commit, wd.commit
+              ));
         end
         if (applies) live_model = shadow_model;
         check_live();
         @(negedge clk);
-        if (thresh.commit || sched_cfg.commit || wd.commit) fail("commit pulse longer than one cycle");
+        if (thresh.commit || sched_cfg.commit || wd.commit)
+          fail("commit pulse longer than one cycle");
       end
     join
     if (error) fail($sformatf("COMMIT <= 0x%0x refused", data));
@@ -391,13 +420,13 @@ module tb_csr;
     cfg.stat_q_resv = '0;
     cfg.stat_q_shared = '0;
     cfg.stat_g_resv = '0;
-    cfg.stat_g_shared = '0;
     cfg.stat_g_headroom = '0;
     cfg.stat_q_packets = '0;
     cfg.age_event = 1'b0;
     cfg.pfc_xoff = '0;
     thresh.egress_used = '0;
     thresh.ingress_used = '0;
+    thresh.mc_ids_used = '0;
     wd.storm = '0;
     wd.storm_event = 1'b0;
     quiet_events();
@@ -440,6 +469,23 @@ module tb_csr;
         RULE_MASK: values = {values, 32'h1ff, 32'hfffffffe, 32'h2};
         RULE_LOSSLESS:
         values = {values, 32'h0f, 32'hf0, 32'h1f, 32'hf8, 32'hff, 32'h100, 32'hffffff0f, 32'h155};
+        RULE_ID_FIELDS: begin
+          values = {
+            values,
+            IDS,
+            IDS + 1,
+            IDS << HEADROOM_SHIFT,
+            (IDS + 1) << HEADROOM_SHIFT,
+            IDS | (IDS << HEADROOM_SHIFT),
+            ID_FIELD_MASK,
+            ID_FIELD_MASK << HEADROOM_SHIFT,
+            32'h4000,
+            32'h8000,
+            32'h4000_0000,
+            32'h8000_0000 | IDS,
+            32'h0001_0001
+          };
+        end
         default: ;
       endcase
       foreach (values[v]) begin
@@ -507,11 +553,12 @@ module tb_csr;
       'h0c7c,
       'h0c80,
       'h0ffc,
-      'h2014,
+      'h201c,
       'h20fc,
-      'h2b00,
+      'h2d00,
       'h2ffc,
-      'h2c00,
+      'h2b02,
+      'h2c01,
       'h0c02,
       'h2101,
       'h2603,
@@ -520,13 +567,19 @@ module tb_csr;
       'h1900,
       'h1ffc,
       'h1802,
-      'h3038,
-      'h303c,
+      'h3058,
+      'h305c,
+      'h307c,
       'h3ff8,
       'h3ffc,
+      'h4fd8,
+      'h4ffc,
       'h3001,
       'h3006,
-      'h4000
+      'h5000,
+      'h5004,
+      'h8000,
+      'hfffc
     };
     foreach (addresses[a]) begin
       read_expect(addresses[a], 0, 1'b1);
@@ -535,6 +588,9 @@ module tb_csr;
     // Read-only statuses refuse writes
     write_expect(EGRESS_USED, 0, 1'b1);
     write_expect(INGRESS_USED, 0, 1'b1);
+    write_expect(MC_IDS_USED, 0, 1'b1);
+    write_expect(G_MC_IDS_USED, 0, 1'b1);
+    write_expect(G_MC_IDS_USED + 4 * 63, 0, 1'b1);
     write_expect(PFC_XOFF_LO, 0, 1'b1);
     write_expect(PFC_XOFF_HI, 0, 1'b1);
     write_expect(WD_STATUS_LO, 0, 1'b1);
@@ -542,7 +598,9 @@ module tb_csr;
     write_expect(COMMIT, 1, 1'b1, 4'b1110);
     // Counter slots refuse writes
     write_expect(Q_COUNTERS, 0, 1'b1);
-    write_expect(Q_COUNTERS + 64 * 63 + 'h34, 0, 1'b1);
+    write_expect(Q_COUNTERS + Q_SLOT * 31 + 'h54, 0, 1'b1);
+    write_expect(Q_COUNTERS + Q_SLOT * 32, 0, 1'b1);
+    write_expect(Q_COUNTERS + Q_SLOT * 63 + 'h54, 0, 1'b1);
     check_live();
   endtask
 
@@ -556,10 +614,12 @@ module tb_csr;
       wd.storm = storm;
       read_expect(WD_STATUS_LO, storm[31:0]);
       read_expect(WD_STATUS_HI, storm[63:32]);
-      thresh.egress_used = occ_t'($urandom_range(CELLS));
+      thresh.egress_used  = occ_t'($urandom_range(CELLS));
       thresh.ingress_used = occ_t'($urandom_range(CELLS));
       read_expect(EGRESS_USED, 32'(thresh.egress_used));
       read_expect(INGRESS_USED, 32'(thresh.ingress_used));
+      thresh.mc_ids_used = ids_t'($urandom_range(IDS));
+      read_expect(MC_IDS_USED, 32'(thresh.mc_ids_used));
       read_expect(PFC_XOFF_LO, xoff[31:0]);
       read_expect(PFC_XOFF_HI, xoff[63:32]);
     end
@@ -631,40 +691,143 @@ module tb_csr;
     write_expect(INT_ENABLE, 0, 1'b0);
   endtask
 
+  // Group ids and shared cells as admission gives them, registered from the statistics
+  // select in the first access cycle
+  ids_t        group_ids        [NUM_GROUPS];
+  ids_t        group_id_headroom[NUM_GROUPS];
+  occ_t        group_shared     [NUM_GROUPS];
+  int unsigned mark_clears;
+
+  always @(posedge clk) begin
+    cfg.stat_g_ids <= group_ids[cfg.stat_group];
+    cfg.stat_g_id_headroom <= group_id_headroom[cfg.stat_group];
+    cfg.stat_g_shared <= group_shared[cfg.stat_group];
+    if (cfg.stat_g_mark_clear || cfg.stat_q_mark_clear) mark_clears++;
+  end
+
+  function automatic int unsigned ids_word(input int unsigned g);
+    return 32'(group_ids[g]) | (32'(group_id_headroom[g]) << HEADROOM_SHIFT);
+  endfunction
+
+  task automatic test_group_ids();
+    int unsigned group;
+    int unsigned other;
+    mark_clears = 0;
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      group_ids[g] = ids_t'($urandom_range(IDS));
+      group_id_headroom[g] = ids_t'($urandom_range(IDS));
+      group_shared[g] = occ_t'($urandom_range(CELLS));
+    end
+    group_ids[0] = ids_t'(IDS);
+    group_id_headroom[0] = ids_t'(IDS);
+    group_ids[NUM_GROUPS-1] = '0;
+    group_id_headroom[NUM_GROUPS-1] = '0;
+
+    // Every group, then random groups mixed with group statistics, back to back
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) read_expect(G_MC_IDS_USED + 4 * g, ids_word(g));
+    for (int n = 0; n < 200; n++) begin
+      group = $urandom_range(NUM_GROUPS - 1);
+      other = $urandom_range(NUM_GROUPS - 1);
+      if ($urandom_range(2) == 0) read_expect(G_STAT + 16 * other + 4, 32'(group_shared[other]));
+      read_expect(G_MC_IDS_USED + 4 * group, ids_word(group));
+    end
+    if (mark_clears != 0) fail("a group id read cleared a watermark");
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      group_ids[g] = '0;
+      group_id_headroom[g] = '0;
+      group_shared[g] = '0;
+    end
+  endtask
+
   // Per-queue counters
-  localparam int unsigned NUM_KINDS = 7;
+  localparam int unsigned NUM_KINDS = 11;
   localparam int unsigned K_ENQ_PKTS = 0;
   localparam int unsigned K_ENQ_BYTES = 1;
   localparam int unsigned K_MARK_PKTS = 2;
-  localparam int unsigned K_DROP_BYTES = 3;
-  localparam int unsigned K_DROP_THRESHOLD = 4;
-  localparam int unsigned K_DROP_LOSSLESS = 5;
-  localparam int unsigned K_DROP_OTHER = 6;
+  localparam int unsigned K_MARK_BYTES = 3;
+  localparam int unsigned K_DROP_BYTES = 4;
+  localparam int unsigned K_DROP_THRESHOLD = 5;
+  localparam int unsigned K_DROP_LOSSLESS = 6;
+  localparam int unsigned K_DROP_STREAM = 7;
+  localparam int unsigned K_DROP_PORT_DOWN = 8;
+  localparam int unsigned K_DROP_AGED = 9;
+  localparam int unsigned K_DROP_STORM = 10;
   localparam longint unsigned WRAP = 64'h0000_ffff_ffff_ffff;
   localparam int unsigned MAX_LEN = (1 << LEN_W) - 1;
+  localparam int unsigned MODE = 32'h0000;
+  localparam int unsigned PORT_ENABLE = 32'h0004;
 
-  longint unsigned                  counter_model  [NUM_QUEUES] [NUM_KINDS];
+  // Where one port of a decision goes
+  typedef enum int unsigned {
+    CAUSE_NONE,
+    CAUSE_KEPT,
+    CAUSE_THRESHOLD,
+    CAUSE_LOSSLESS,
+    CAUSE_STREAM,
+    CAUSE_DOWN,
+    CAUSE_STORM
+  } cause_e;
+
+  // Maintenance removals by class
+  typedef enum int unsigned {
+    REMOVED_FLUSH,
+    REMOVED_AGED,
+    REMOVED_PORT_DOWN,
+    REMOVED_STORM
+  } removal_e;
+
+  longint unsigned                  counter_model         [NUM_QUEUES] [NUM_KINDS];
   longint unsigned                  held_model;
   int unsigned                      expected_read;
   logic            [NUM_QUEUES-1:0] storm_seen_1;
   logic            [NUM_QUEUES-1:0] storm_seen_2;
+  logic            [ NUM_PORTS-1:0] up_seen_1;
+  logic            [ NUM_PORTS-1:0] up_seen_2;
+  logic            [ NUM_PORTS-1:0] up_seen_3;
+  logic            [ NUM_PORTS-1:0] enable_model;
+  int unsigned                      mode_model;
+  bit                               down_pop_model;
   bit                               storm_pop_model;
   bit                               traffic_on;
   int unsigned                      traffic_mode;
   int unsigned                      hot_queue;
+  cause_e                           hot_cause;
+  tier_e                            hot_tier;
   int unsigned                      counter_reads;
   int unsigned                      eight_queue_decisions;
-  int unsigned                      storm_removals;
+  int unsigned                      removals              [         4];
+  int unsigned                      drops_by_cause        [         7];
+  bit                               queue_saw             [NUM_QUEUES] [        7];
 
   function automatic void count(input int unsigned q, input int unsigned kind,
                                 input longint unsigned amount);
     counter_model[q][kind] = (counter_model[q][kind] + amount) & WRAP;
   endfunction
 
+  // Ports inside a breakout mode: two, four or eight
+  function automatic logic [NUM_PORTS-1:0] mode_ports(input int unsigned mode);
+    return NUM_PORTS'((1 << (2 << mode)) - 1);
+  endfunction
+
+  function automatic cause_e cause_of(input int unsigned port);
+    if (qevent.dec_kept[port]) return CAUSE_KEPT;
+    if (qevent.dec_threshold[port]) return CAUSE_THRESHOLD;
+    if (qevent.dec_lossless[port]) return CAUSE_LOSSLESS;
+    if (qevent.dec_stream[port]) return CAUSE_STREAM;
+    if (qevent.dec_down[port]) return CAUSE_DOWN;
+    if (qevent.dec_storm[port]) return CAUSE_STORM;
+    return CAUSE_NONE;
+  endfunction
+
   // Events as the pins show them, counted at the edge that samples them, and the value a
-  // counter read returns, taken at the edge that ends its setup phase
+  // counter read returns, taken at the edge that ends its setup phase. A maintenance pop is
+  // classed by the port settings and storm bits of the cycle the scheduler sampled its drain
+  // request, two cycles ahead of the pop, and the calendar's port state lags the settings by
+  // one more cycle.
   always @(posedge clk) begin
     int unsigned q;
+    int unsigned kind;
+    cause_e cause;
     if (!rst_n) begin
       for (int unsigned i = 0; i < NUM_QUEUES; i++) begin
         for (int unsigned k = 0; k < NUM_KINDS; k++) counter_model[i][k] = 0;
@@ -672,24 +835,37 @@ module tb_csr;
       held_model = 0;
       storm_seen_1 = '0;
       storm_seen_2 = '0;
+      up_seen_1 = '0;
+      up_seen_2 = '0;
+      up_seen_3 = '0;
+      enable_model = '0;
+      mode_model = 0;
+      down_pop_model = 1'b0;
       storm_pop_model = 1'b0;
     end else begin
       if (qevent.dec_valid) begin
         for (int unsigned p = 0; p < NUM_PORTS; p++) begin
           q = p * NUM_CLASSES + qevent.dec_class;
-          if (qevent.dec_kept[p]) begin
-            count(q, K_ENQ_PKTS, 1);
-            count(q, K_ENQ_BYTES, qevent.dec_len);
-            count(q, K_MARK_PKTS, qevent.dec_ce);
-          end
-          if (qevent.dec_dropped[p]) begin
-            count(q, K_DROP_BYTES, qevent.dec_len);
-            case (qevent.dec_cause)
-              DROP_THRESHOLD: count(q, K_DROP_THRESHOLD, 1);
-              DROP_LOSSLESS: count(q, K_DROP_LOSSLESS, 1);
-              default: count(q, K_DROP_OTHER, 1);
-            endcase
-          end
+          cause = cause_of(p);
+          drops_by_cause[cause]++;
+          queue_saw[q][cause] = 1'b1;
+          case (cause)
+            CAUSE_KEPT: begin
+              count(q, K_ENQ_PKTS, 1);
+              count(q, K_ENQ_BYTES, qevent.dec_len);
+              if (qevent.dec_ce) begin
+                count(q, K_MARK_PKTS, 1);
+                count(q, K_MARK_BYTES, qevent.dec_len);
+              end
+            end
+            CAUSE_THRESHOLD: count(q, K_DROP_THRESHOLD, 1);
+            CAUSE_LOSSLESS: count(q, K_DROP_LOSSLESS, 1);
+            CAUSE_STREAM: count(q, K_DROP_STREAM, 1);
+            CAUSE_DOWN: count(q, K_DROP_PORT_DOWN, 1);
+            CAUSE_STORM: count(q, K_DROP_STORM, 1);
+            default: ;
+          endcase
+          if (cause != CAUSE_NONE && cause != CAUSE_KEPT) count(q, K_DROP_BYTES, qevent.dec_len);
         end
       end
       if (qevent.fail_valid) begin
@@ -697,30 +873,51 @@ module tb_csr;
           if (qevent.fail_ports[p]) begin
             q = p * NUM_CLASSES + qevent.fail_class;
             count(q, K_DROP_BYTES, qevent.fail_len);
-            count(q, K_DROP_OTHER, 1);
+            count(q, K_DROP_STREAM, 1);
           end
         end
       end
-      // Aged heads, and maintenance pops of a queue in storm when the drain was sampled,
-      // two cycles ahead of the pop
-      if (queue.done_valid && (queue.done_tier == TIER_AGE
-                               || (queue.done_tier == TIER_MAINT && storm_pop_model))) begin
+      if (queue.done_valid && queue.done_tier == TIER_AGE) begin
         count(queue.done_queue, K_DROP_BYTES, queue.done_desc.len);
-        count(queue.done_queue, K_DROP_OTHER, 1);
-        if (queue.done_tier == TIER_MAINT) storm_removals++;
+        count(queue.done_queue, K_DROP_AGED, 1);
+        removals[REMOVED_AGED]++;
+      end else if (queue.done_valid && queue.done_tier == TIER_MAINT && down_pop_model) begin
+        count(queue.done_queue, K_DROP_BYTES, queue.done_desc.len);
+        count(queue.done_queue, K_DROP_PORT_DOWN, 1);
+        removals[REMOVED_PORT_DOWN]++;
+      end else if (queue.done_valid && queue.done_tier == TIER_MAINT && storm_pop_model) begin
+        count(queue.done_queue, K_DROP_BYTES, queue.done_desc.len);
+        count(queue.done_queue, K_DROP_STORM, 1);
+        removals[REMOVED_STORM]++;
+      end else if (queue.done_valid && queue.done_tier == TIER_MAINT) begin
+        removals[REMOVED_FLUSH]++;
       end
+      down_pop_model = queue.pop_valid && queue.pop_tier == TIER_MAINT
+          && !up_seen_3[queue.pop_queue/NUM_CLASSES];
       storm_pop_model = queue.pop_valid && queue.pop_tier == TIER_MAINT
           && storm_seen_2[queue.pop_queue];
+      up_seen_3 = up_seen_2;
+      up_seen_2 = up_seen_1;
+      up_seen_1 = enable_model & mode_ports(mode_model);
       storm_seen_2 = storm_seen_1;
       storm_seen_1 = wd.storm;
 
-      if (psel && !penable && !pwrite && paddr >= Q_COUNTERS && paddr < 'h4000) begin
-        q = (paddr >> 6) & 'h3f;
-        if (!paddr[2]) begin
-          expected_read = 32'(counter_model[q][(paddr>>3)&7]);
-          held_model = counter_model[q][(paddr>>3)&7] >> 32;
-        end else begin
-          expected_read = 32'(held_model);
+      // A write takes effect at the edge that ends its access cycle
+      if (psel && penable && pready && pwrite && !pslverr) begin
+        if (paddr == APB_ADDR_W'(MODE)) mode_model = pwdata & 3;
+        if (paddr == APB_ADDR_W'(PORT_ENABLE)) enable_model = pwdata[NUM_PORTS-1:0];
+      end
+
+      if (psel && !penable && !pwrite && paddr >= Q_COUNTERS && paddr < Q_COUNTERS_END) begin
+        q = (paddr - Q_COUNTERS) / Q_SLOT;
+        kind = (paddr % Q_SLOT) >> 3;
+        if (kind < NUM_KINDS && paddr[1:0] == 2'b00) begin
+          if (!paddr[2]) begin
+            expected_read = 32'(counter_model[q][kind]);
+            held_model = counter_model[q][kind] >> 32;
+          end else begin
+            expected_read = 32'(held_model);
+          end
         end
       end
     end
@@ -729,9 +926,7 @@ module tb_csr;
   task automatic quiet_events();
     qevent.dec_valid = 1'b0;
     qevent.dec_class = '0;
-    qevent.dec_kept = '0;
-    qevent.dec_dropped = '0;
-    qevent.dec_cause = DROP_THRESHOLD;
+    clear_masks();
     qevent.dec_len = '0;
     qevent.dec_ce = 1'b0;
     qevent.fail_valid = 1'b0;
@@ -750,8 +945,36 @@ module tb_csr;
     queue.empty = '1;
   endtask
 
+  task automatic clear_masks();
+    qevent.dec_kept = '0;
+    qevent.dec_threshold = '0;
+    qevent.dec_lossless = '0;
+    qevent.dec_stream = '0;
+    qevent.dec_down = '0;
+    qevent.dec_storm = '0;
+  endtask
+
+  // Puts one port of the decision under one cause, so the masks stay disjoint
+  task automatic set_cause(input int unsigned port, input cause_e cause);
+    case (cause)
+      CAUSE_KEPT: qevent.dec_kept[port] = 1'b1;
+      CAUSE_THRESHOLD: qevent.dec_threshold[port] = 1'b1;
+      CAUSE_LOSSLESS: qevent.dec_lossless[port] = 1'b1;
+      CAUSE_STREAM: qevent.dec_stream[port] = 1'b1;
+      CAUSE_DOWN: qevent.dec_down[port] = 1'b1;
+      CAUSE_STORM: qevent.dec_storm[port] = 1'b1;
+      default: ;
+    endcase
+  endtask
+
+  function automatic cause_e random_drop();
+    return cause_e'($urandom_range(CAUSE_STORM, CAUSE_THRESHOLD));
+  endfunction
+
   function automatic logic [LEN_W-1:0] random_len();
-    case ($urandom_range(3))
+    case ($urandom_range(
+        3
+    ))
       0: return LEN_W'(MAX_LEN);
       1: return LEN_W'($urandom_range(MAX_LEN, 1));
       default: return LEN_W'($urandom_range(256, 1));
@@ -773,23 +996,20 @@ module tb_csr;
       queue.done_desc = '0;
       queue.done_desc.len = random_len();
       if (!traffic_on) begin
-        qevent.dec_valid = 1'b0;
+        qevent.dec_valid  = 1'b0;
         qevent.fail_valid = 1'b0;
-        queue.pop_valid = 1'b0;
+        queue.pop_valid   = 1'b0;
         continue;
       end
-      if (traffic_mode != 3 && $urandom_range(63) == 0) begin
+      if ((traffic_mode == 0 || traffic_mode == 2) && $urandom_range(63) == 0) begin
         wd.storm[$urandom_range(NUM_QUEUES-1)] ^= 1'b1;
       end
+      clear_masks();
       case (traffic_mode)
         1: begin
           qevent.dec_valid = 1'b1;
           qevent.dec_class = CLASS_W'(hot_queue % NUM_CLASSES);
-          qevent.dec_kept = '0;
-          qevent.dec_dropped = '0;
-          qevent.dec_kept[hot_queue/NUM_CLASSES] = $urandom_range(1);
-          qevent.dec_dropped[hot_queue/NUM_CLASSES] = !qevent.dec_kept[hot_queue/NUM_CLASSES];
-          qevent.dec_cause = drop_cause_e'($urandom_range(3));
+          set_cause(hot_queue / NUM_CLASSES, hot_cause);
           qevent.dec_len = LEN_W'(MAX_LEN);
           qevent.dec_ce = 1'b1;
           qevent.fail_valid = 1'b1;
@@ -799,19 +1019,15 @@ module tb_csr;
           qevent.fail_len = LEN_W'(MAX_LEN);
           queue.pop_valid = 1'b1;
           queue.pop_queue = queue_t'(hot_queue);
-          queue.pop_tier = TIER_AGE;
+          queue.pop_tier = hot_tier;
           queue.done_desc.len = LEN_W'(MAX_LEN);
         end
         2: begin
           qevent.dec_valid = 1'b1;
           qevent.dec_class = CLASS_W'($urandom);
-          qevent.dec_kept = '1;
-          qevent.dec_dropped = '0;
-          if ($urandom_range(1)) begin
-            qevent.dec_kept = 8'($urandom);
-            qevent.dec_dropped = ~qevent.dec_kept;
+          for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+            set_cause(p, $urandom_range(1) ? CAUSE_KEPT : random_drop());
           end
-          qevent.dec_cause = drop_cause_e'($urandom_range(2));
           qevent.dec_len = random_len();
           qevent.dec_ce = $urandom_range(1);
           qevent.fail_valid = $urandom_range(1);
@@ -831,9 +1047,11 @@ module tb_csr;
         default: begin
           qevent.dec_valid = $urandom_range(1);
           qevent.dec_class = CLASS_W'($urandom);
-          qevent.dec_kept = ($urandom_range(3) == 0) ? 8'($urandom) : 8'(1 << $urandom_range(7));
-          qevent.dec_dropped = ($urandom_range(1) == 0) ? ~qevent.dec_kept & 8'($urandom) : '0;
-          qevent.dec_cause = drop_cause_e'($urandom_range(3));
+          if ($urandom_range(3) == 0) begin
+            for (int unsigned p = 0; p < NUM_PORTS; p++) set_cause(p, cause_e'($urandom_range(6)));
+          end else begin
+            set_cause($urandom_range(NUM_PORTS - 1), cause_e'($urandom_range(6, 1)));
+          end
           qevent.dec_len = random_len();
           qevent.dec_ce = $urandom_range(1);
           qevent.fail_valid = $urandom_range(3) == 0;
@@ -849,7 +1067,7 @@ module tb_csr;
   endtask
 
   function automatic int unsigned counter_address(input int unsigned q, input int unsigned kind);
-    return Q_COUNTERS + 64 * q + 8 * kind;
+    return Q_COUNTERS + Q_SLOT * q + 8 * kind;
   endfunction
 
   // Low word, then high word, each against the model's value at its setup edge
@@ -858,15 +1076,27 @@ module tb_csr;
     bit error;
     apb(1'b0, counter_address(q, kind), 0, 4'h0, rdata, error);
     if (error || rdata != expected_read) begin
-      fail($sformatf("queue %0d counter %0d low: 0x%08x pslverr %0d, expected 0x%08x", q, kind,
-                     rdata, error, expected_read));
+      fail($sformatf(
+           "queue %0d counter %0d low: 0x%08x pslverr %0d, expected 0x%08x",
+           q,
+           kind,
+           rdata,
+           error,
+           expected_read
+           ));
     end
     // Any high word returns the half latched by the last low-word read
-    apb(1'b0, counter_address($urandom_range(NUM_QUEUES - 1), $urandom_range(NUM_KINDS - 1)) + 4,
-        0, 4'h0, rdata, error);
+    apb(1'b0, counter_address($urandom_range(NUM_QUEUES - 1), $urandom_range(NUM_KINDS - 1)) + 4, 0,
+        4'h0, rdata, error);
     if (error || rdata != expected_read) begin
-      fail($sformatf("queue %0d counter %0d high: 0x%08x pslverr %0d, expected 0x%08x", q, kind,
-                     rdata, error, expected_read));
+      fail($sformatf(
+           "queue %0d counter %0d high: 0x%08x pslverr %0d, expected 0x%08x",
+           q,
+           kind,
+           rdata,
+           error,
+           expected_read
+           ));
     end
     counter_reads++;
   endtask
@@ -877,10 +1107,22 @@ module tb_csr;
     end
   endtask
 
+  // Port settings written while traffic runs, every port drained so every value is accepted
+  task automatic write_ports(input int unsigned mode, input int unsigned enable);
+    write_expect(MODE, mode, 1'b0);
+    write_expect(PORT_ENABLE, enable, 1'b0);
+  endtask
+
+  task automatic random_port_write();
+    if ($urandom_range(1)) write_expect(MODE, $urandom_range(2), 1'b0);
+    else write_expect(PORT_ENABLE, $urandom_range(255), 1'b0);
+  endtask
+
   // Loads a counter row straight into the RAM macros, between two folds of its queue and
   // with no read in flight
   task automatic preset_row(input int unsigned q, input longint unsigned values[NUM_KINDS]);
-    logic [NUM_KINDS*48-1:0] row;
+    logic [9*64-1:0] row;
+    row = '0;
     for (int unsigned k = 0; k < NUM_KINDS; k++) row[k*48+:48] = values[k][47:0];
     while (u_dut.u_counters.pass_queue != queue_t'(q + 8)) @(negedge clk);
     u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[0].u_macro.mem[q] = row[0+:64];
@@ -888,8 +1130,10 @@ module tb_csr;
     u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[2].u_macro.mem[q] = row[128+:64];
     u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[3].u_macro.mem[q] = row[192+:64];
     u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[4].u_macro.mem[q] = row[256+:64];
-    u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[5].u_macro.mem[q] =
-        64'(row[NUM_KINDS*48-1:320]);
+    u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[5].u_macro.mem[q] = row[320+:64];
+    u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[6].u_macro.mem[q] = row[384+:64];
+    u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[7].u_macro.mem[q] = row[448+:64];
+    u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[8].u_macro.mem[q] = row[512+:64];
     // The bound checker keeps its own counters, and takes the preset too
     for (int unsigned k = 0; k < NUM_KINDS; k++) begin
       counter_model[q][k] = values[k] & WRAP;
@@ -897,53 +1141,81 @@ module tb_csr;
     end
   endtask
 
+  // One queue under one cause and one removal tier at full rate, read as often as the bus
+  // allows so the pass is held. The port and storm state make the maintenance pops flushes,
+  // port-down or storm removals.
+  task automatic hot_burst(input cause_e cause, input tier_e tier, input bit port_up,
+                           input bit in_storm, input int unsigned reads);
+    int unsigned port;
+    hot_queue = $urandom_range(NUM_QUEUES - 1);
+    port = hot_queue / NUM_CLASSES;
+    write_ports(2, port_up ? 8'hff : ~(8'(1) << port));
+    wd.storm = '0;
+    wd.storm[hot_queue] = in_storm;
+    idle(4);
+    hot_cause = cause;
+    hot_tier = tier;
+    traffic_mode = 1;
+    traffic_on = 1'b1;
+    repeat (reads) read_counter($urandom_range(NUM_QUEUES - 1), $urandom_range(NUM_KINDS - 1));
+    repeat (reads / 4) read_counter(hot_queue, $urandom_range(NUM_KINDS - 1));
+    traffic_on = 1'b0;
+    idle(4);
+    for (int unsigned k = 0; k < NUM_KINDS; k++) read_counter(hot_queue, k);
+    wd.storm = '0;
+  endtask
+
   task automatic test_counters();
     longint unsigned values[NUM_KINDS];
     counter_reads = 0;
     eight_queue_decisions = 0;
-    storm_removals = 0;
+    removals = '{default: 0};
+    drops_by_cause = '{default: 0};
+    queue_saw = '{default: '{default: 1'b0}};
     traffic_on = 1'b0;
     traffic_mode = 0;
     hot_queue = 0;
+    hot_cause = CAUSE_KEPT;
+    hot_tier = TIER_AGE;
 
     // Zero after reset, then counted from the pins
     read_counter(0, 0);
-    read_counter(63, 6);
+    read_counter(31, NUM_KINDS - 1);
+    read_counter(32, 0);
+    read_counter(63, NUM_KINDS - 1);
     fork
       drive_events();
     join_none
 
-    // Random events, with reads racing them
+    // Random events with reads racing them, and port settings changed under the pops
     traffic_on = 1'b1;
-    repeat (600) read_counter($urandom_range(NUM_QUEUES - 1), $urandom_range(NUM_KINDS - 1));
+    for (int n = 0; n < 800; n++) begin
+      if ($urandom_range(7) == 0) random_port_write();
+      else read_counter($urandom_range(NUM_QUEUES - 1), $urandom_range(NUM_KINDS - 1));
+    end
     traffic_on = 1'b0;
     idle(4);
     read_all_counters();
 
     // Decisions to eight queues every cycle
     traffic_mode = 2;
-    traffic_on = 1'b1;
+    traffic_on   = 1'b1;
     repeat (300) read_counter($urandom_range(NUM_QUEUES - 1), $urandom_range(NUM_KINDS - 1));
     traffic_on = 1'b0;
     idle(4);
     read_all_counters();
 
-    // Every event on one queue with the longest length, read back to back so the pass is
-    // held as often as the bus allows
-    traffic_mode = 1;
-    for (int unsigned n = 0; n < 4; n++) begin
-      hot_queue = $urandom_range(NUM_QUEUES - 1);
-      traffic_on = 1'b1;
-      repeat (200) read_counter($urandom_range(NUM_QUEUES - 1), $urandom_range(NUM_KINDS - 1));
-      repeat (50) read_counter(hot_queue, $urandom_range(NUM_KINDS - 1));
-      traffic_on = 1'b0;
-      idle(4);
-      for (int unsigned k = 0; k < NUM_KINDS; k++) read_counter(hot_queue, k);
-    end
+    // Every cause and every removal class at full rate on one queue
+    hot_burst(CAUSE_KEPT, TIER_AGE, 1'b1, 1'b0, 200);
+    hot_burst(CAUSE_STREAM, TIER_MAINT, 1'b1, 1'b0, 200);
+    hot_burst(CAUSE_DOWN, TIER_MAINT, 1'b0, 1'b1, 200);
+    hot_burst(CAUSE_STORM, TIER_MAINT, 1'b1, 1'b1, 200);
+    hot_burst(CAUSE_THRESHOLD, TIER_AGE, 1'b0, 1'b0, 100);
+    hot_burst(CAUSE_LOSSLESS, TIER_MAINT, 1'b1, 1'b0, 100);
 
     // Carry into the high word and the wrap at 2^48, from preset rows
-    traffic_mode = 0;
     for (int unsigned n = 0; n < 6; n++) begin
+      traffic_mode = 0;
       hot_queue = $urandom_range(NUM_QUEUES - 1);
       for (int unsigned k = 0; k < NUM_KINDS; k++) begin
         values[k] = (n % 2 == 0) ? WRAP - $urandom_range(20000) :
@@ -951,38 +1223,59 @@ module tb_csr;
       end
       preset_row(hot_queue, values);
       for (int unsigned k = 0; k < NUM_KINDS; k++) read_counter(hot_queue, k);
+      hot_cause = cause_e'($urandom_range(6, 1));
+      hot_tier = $urandom_range(1) ? TIER_AGE : TIER_MAINT;
+      wd.storm[hot_queue] = $urandom_range(1);
       traffic_mode = 1;
       traffic_on = 1'b1;
       idle(40);
       repeat (10) read_counter(hot_queue, $urandom_range(NUM_KINDS - 1));
       traffic_on = 1'b0;
-      traffic_mode = 0;
       idle(4);
       for (int unsigned k = 0; k < NUM_KINDS; k++) read_counter(hot_queue, k);
     end
+    traffic_mode = 0;
+    wd.storm = '0;
     read_all_counters();
 
-    $display("%0d counter reads, %0d eight-queue decisions, %0d storm removals", counter_reads,
-             eight_queue_decisions, storm_removals);
-    if (eight_queue_decisions < 100 || storm_removals == 0) fail("counter traffic missed a case");
+    $display(
+        "%0d counter reads, %0d eight-queue decisions, removals %0d flushed %0d aged %0d down %0d storm",
+        counter_reads, eight_queue_decisions, removals[REMOVED_FLUSH], removals[REMOVED_AGED],
+        removals[REMOVED_PORT_DOWN], removals[REMOVED_STORM]);
+    if (eight_queue_decisions < 100) fail("counter traffic missed eight-queue decisions");
+    foreach (removals[r]) begin
+      if (removals[r] < 50) fail($sformatf("counter traffic missed removal class %0d", r));
+    end
+    for (int c = CAUSE_KEPT; c <= CAUSE_STORM; c++) begin
+      if (drops_by_cause[c] < 50) fail($sformatf("counter traffic missed cause %0d", c));
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        if (!queue_saw[q][c])
+          fail($sformatf("counter traffic missed cause %0d on queue %0d", c, q));
+      end
+    end
   endtask
 
-  // Maintenance pops from the first cycle after reset, with no queue in a storm, are flushes
-  // and count nothing
-  task automatic test_reset_flush();
-    wd.storm = '0;
+  // Maintenance pops from the first cycle after reset count as port down, because reset
+  // leaves every port disabled
+  task automatic test_reset_pops();
     hot_queue = $urandom_range(NUM_QUEUES - 1);
+    write_ports(2, 8'hff);
+    wd.storm = '0;
+    wd.storm[hot_queue] = 1'b1;
     traffic_mode = 3;
     traffic_on = 1'b1;
+    idle(8);
     rst_n = 1'b0;
     idle(2);
     rst_n = 1'b1;
     idle(8);
-    traffic_on = 1'b0;
+    traffic_on   = 1'b0;
     traffic_mode = 0;
     idle(4);
     read_expect(INT_STATUS, 0);
     for (int unsigned k = 0; k < NUM_KINDS; k++) read_counter(hot_queue, k);
+    if (counter_model[hot_queue][K_DROP_PORT_DOWN] == 0) fail("no pop counted after reset");
+    wd.storm = '0;
   endtask
 
   initial begin
@@ -997,6 +1290,9 @@ module tb_csr;
     checks = 0;
     quiet_inputs();
     build_table();
+    group_ids = '{default: '0};
+    group_id_headroom = '{default: '0};
+    group_shared = '{default: '0};
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
     @(negedge clk);
@@ -1006,6 +1302,7 @@ module tb_csr;
     test_lossless();
     test_unmapped();
     test_statuses();
+    test_group_ids();
     test_fill_and_commit();
     test_ranges();
     commit(1);
@@ -1019,7 +1316,7 @@ module tb_csr;
     rst_n = 1'b1;
     @(negedge clk);
     test_reset_values();
-    test_reset_flush();
+    test_reset_pops();
 
     $display("PASS tb_csr, %0d transfers, NUM_CELLS %0d", checks, NUM_CELLS);
     $finish;
