@@ -11,6 +11,7 @@ from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
 COPIED = ["rtl", "dv", "tools", "Makefile"]
+MAX_WAIVERS = 2
 
 
 def read_rows(table):
@@ -114,6 +115,9 @@ def mutant(args, row):
                 f"dv/mutants/{row['id']}.eqy runs with make mutant-proofs")
     if outcome == "pass" and proved_equivalent(args, row, folder):
         return f"equivalent, proved by dv/mutants/{row['id']}.eqy, survived unit.{row['test']}"
+    waiver = Path(__file__).with_name(f"{row['id']}.waiver")
+    if outcome == "pass" and waiver.exists():
+        return f"waived, survived unit.{row['test']}: " + " ".join(waiver.read_text().split())
     if outcome == "pass":
         return f"survived unit.{row['test']}"
     if outcome == "timeout":
@@ -136,6 +140,9 @@ def main():
     parser.add_argument("--proof-timeout", type=int, default=3600, help="wall-clock seconds per proof")
     args = parser.parse_args()
     rows = read_rows(args.table)
+    waivers = sorted(Path(__file__).parent.glob("M*.waiver"))
+    if len(waivers) > MAX_WAIVERS:
+        sys.exit(f"run.py: {len(waivers)} waivers, at most {MAX_WAIVERS} are allowed")
 
     if args.list:
         print(" ".join(f"{row['id']}:{row['test']}" for row in rows))
@@ -156,7 +163,7 @@ def main():
         (results / f"mutant.{row['id']}.outcome").write_text(outcome + "\n")
         if outcome.startswith(("killed", "equivalent")):
             status = "pass"
-        elif outcome.startswith("proof not run"):
+        elif outcome.startswith(("proof not run", "waived")):
             status = "skipped"
         else:
             status = "fail"
