@@ -3,16 +3,21 @@ import cocotb
 from cocotb.triggers import FallingEdge
 
 from ltm_env import regs
+from ltm_env.counters import DirectReads
 from ltm_env.env import LtmEnv
 from ltm_env.model import ShadowRegisters
-from ltm_env.params import MAX_QUANTUM, MIN_QUANTUM, Mode
+from ltm_env.params import MAX_QUANTUM, MIN_QUANTUM, NUM_GROUPS, NUM_QUEUES, Mode
 from ltm_env.scoreboard import ScoreboardError
 from ltm_env.thresholds import Admission
 
 UNMAPPED = [0x0001, 0x0002, 0x001C, 0x0028, 0x002C, 0x0038, 0x00FC, 0x0144, 0x01FC, 0x0220,
             0x02FC, 0x0340, 0x03FC, 0x0540, 0x05FC, 0x0704, 0x071C, 0x0740, 0x07FC, 0x0C68,
-            0x0C6C, 0x0FFC, 0x1810, 0x1FFC, 0x2014, 0x20FC, 0x2B00, 0x2FFC, 0x3038, 0x303C,
-            0x3FFC, 0x4000, 0x8000, 0xFFFC, 0x2002, 0x0C61, 0x3002]
+            0x0C6C, 0x0FFC, 0x1810, 0x1FFC, 0x201C, 0x20FC, 0x2D00, 0x2FFC, 0x3058, 0x305C,
+            0x307C, 0x3FFC, 0x4058, 0x4FD8, 0x4FFC, 0x5000, 0x5FFC, 0x8000, 0xFFFC, 0x2002,
+            0x0C61, 0x3002, 0x2C02, 0x4FD1]
+
+# Replica ids of the build, by its cell count
+NUM_REPLICAS = {16384: 8192, 2048: 1024}
 
 # Shadowed registers at their bounds: (address, value); the register rules decide the outcome
 SHADOW_BOUNDS = [
@@ -75,6 +80,39 @@ async def reset_values_during_and_after_sweep(dut):
 
 
 @cocotb.test(timeout_time=2, timeout_unit="ms")
+async def replica_ids_and_counter_window(dut):
+    """The replica id registers after reset, and the wait states of every kind of read in
+    them and at both ends of the per-queue counter window."""
+    env = LtmEnv(dut, seed=14)
+    await env.start_and_init()
+    reads = DirectReads(env)
+    replicas = NUM_REPLICAS[env.num_cells]
+    problems = []
+
+    async def read_check(addr, name, value, wait_states):
+        result = await reads.transfer(addr)
+        if result["error"]:
+            problems.append(f"{name} read answered with pslverr")
+            return
+        expect(problems, f"{name} after reset", result["data"], value)
+        if result["wait_states"] != wait_states:
+            problems.append(f"{name} read took {result['wait_states']} wait states, expected {wait_states}")
+
+    await read_check(regs.MC_ID_POOL, "MC_ID_POOL", replicas, 0)
+    await read_check(regs.MC_IDS_USED, "MC_IDS_USED", 0, 0)
+    for group in range(NUM_GROUPS):
+        await read_check(regs.g_mc_ids(group), f"G_MC_IDS{group}", regs.g_mc_ids_value(replicas, 0), 0)
+        await read_check(regs.g_mc_ids_used(group), f"G_MC_IDS_USED{group}", 0, 1)
+    for queue, index in ((0, 0), (0, 3), (17, 7), (32, 0), (NUM_QUEUES - 1, len(regs.QUEUE_COUNTER_NAMES) - 1)):
+        low, high = regs.queue_counter(queue, index)
+        name = f"{regs.QUEUE_COUNTER_NAMES[index]}{queue}"
+        await read_check(low, f"{name}_LO", 0, 3)
+        await read_check(high, f"{name}_HI", 0, 0)
+    if problems:
+        raise ScoreboardError("\n  ".join(["replica id registers and counter window:"] + problems))
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
 async def access_rules(dut):
     env = LtmEnv(dut, seed=12)
     await env.start_and_init()
@@ -110,9 +148,12 @@ async def access_rules(dut):
                        (regs.PFC_XOFF_HI, "PFC_XOFF_HI"), (regs.counter(regs.CNT_LOSSLESS_DROP), "CNT_LOSSLESS_DROP"),
                        (regs.counter(regs.CNT_AGED), "CNT_AGED"), (regs.counter(regs.CNT_WD_DROP), "CNT_WD_DROP"),
                        (regs.WD_STATUS_LO, "WD_STATUS_LO"), (regs.WD_STATUS_HI, "WD_STATUS_HI"),
-                       (regs.queue_counter(7, 3)[0], "Q_DROP_BYTES7_LO"), (regs.q_watermark(5), "Q_WATERMARK5"),
+                       (regs.queue_counter(7, 4)[0], "Q_DROP_BYTES7_LO"), (regs.q_watermark(5), "Q_WATERMARK5"),
                        (regs.g_watermark(9), "G_WATERMARK9"),
-                       (regs.queue_counter(63, 6)[1], "Q_DROP_OTHER63_HI")]:
+                       (regs.queue_counter(63, 10)[1], "Q_DROP_STORM63_HI"),
+                       (regs.queue_counter(32, 0)[0], "Q_ENQ_PKTS32_LO"),
+                       (regs.MC_IDS_USED, "MC_IDS_USED"), (regs.g_mc_ids_used(0), "G_MC_IDS_USED0"),
+                       (regs.g_mc_ids_used(63), "G_MC_IDS_USED63")]:
         await write_check(addr, 0x1, True, name=name)
 
     # Byte strobes other than all four are refused
@@ -149,6 +190,22 @@ async def access_rules(dut):
     for addr, value in SHADOW_BOUNDS:
         stored = shadow.stored(addr, value)
         await write_check(addr, value, stored is None, stored)
+
+    # Replica id settings: each field 0 to NUM_REPLICAS, no other bit
+    replicas = NUM_REPLICAS[env.num_cells]
+    await write_check(regs.MC_ID_POOL, replicas + 1, True, name="MC_ID_POOL")
+    await write_check(regs.MC_ID_POOL, 1 << 14, True, name="MC_ID_POOL")
+    await write_check(regs.MC_ID_POOL, 0, False, 0, name="MC_ID_POOL")
+    await write_check(regs.MC_ID_POOL, replicas, False, replicas, name="MC_ID_POOL")
+    for group in (0, 37, 63):
+        name = f"G_MC_IDS{group}"
+        addr = regs.g_mc_ids(group)
+        await write_check(addr, regs.g_mc_ids_value(replicas + 1, 0), True, name=name)
+        await write_check(addr, regs.g_mc_ids_value(0, replicas + 1), True, name=name)
+        await write_check(addr, regs.g_mc_ids_value(5, 0) | 1 << 14, True, name=name)
+        await write_check(addr, regs.g_mc_ids_value(5, 7) | 1 << 31, True, name=name)
+        await write_check(addr, regs.g_mc_ids_value(0, replicas), False, regs.g_mc_ids_value(0, replicas), name=name)
+        await write_check(addr, regs.g_mc_ids_value(replicas, 0), False, regs.g_mc_ids_value(replicas, 0), name=name)
     error = await apb.write(regs.g_alpha(1), 3, strb=0b0111)
     if not error:
         problems.append("G_ALPHA1 write with pstrb 0111 without pslverr")

@@ -3,7 +3,7 @@ in storm, flushed and dropped at admission until its pause has been clear long e
 import cocotb
 
 from ltm_env import regs
-from ltm_env.counters import DirectReads, QueueCounters, wd_bit
+from ltm_env.counters import Q_DROP_BYTES, Q_DROP_STORM, Q_ENQ_PKTS, DirectReads, QueueCounters, wd_bit
 from ltm_env.egress import FRAME_OVERHEAD_BYTES
 from ltm_env.env import LtmEnv
 from ltm_env.maintenance import FreedEarly, free_queue, poll
@@ -226,6 +226,11 @@ async def storm_beside_lossy_line_rate(dut):
     await closing_checks(env, admission, counters, problems)
     if counters.wd_drops != 8:
         problems.append(f"model: {counters.wd_drops} watchdog drops, the case sends 8")
+    # The ten paused packets are drained by the storm and the eight sent in it are dropped
+    for index, value in ((Q_ENQ_PKTS, 15), (Q_DROP_STORM, 18), (Q_DROP_BYTES, 18 * 1500)):
+        seen = await counters.read(storm_queue, index)
+        if seen != value:
+            problems.append(f"{regs.QUEUE_COUNTER_NAMES[index]}{storm_queue} is {seen}, the case gives {value}")
     offered = lossy_rate(mode, 1500)
     if before < RATE_KEPT * offered:
         problems.append(f"lossy queue {lossy_queue} ran at {before:.4f} cells per cycle before the storm, "

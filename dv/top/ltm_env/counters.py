@@ -1,5 +1,7 @@
 """Per-queue counters, watermarks and the pause-storm watchdog in the reference model."""
 from bisect import bisect_right
+from collections import Counter
+from dataclasses import replace
 
 from . import regs
 from .hooks import CycleHooks, DirectApb
@@ -10,12 +12,12 @@ from .regs import (CNT_WD_DROP, INT_STORM, QUEUE_COUNTER_NAMES, WD_MAX, WD_RESTO
 from .scoreboard import ScoreboardError
 
 # Counter index in a queue's slot
-(Q_ENQ_PKTS, Q_ENQ_BYTES, Q_MARK_PKTS, Q_DROP_BYTES, Q_DROP_THRESHOLD, Q_DROP_LOSSLESS,
- Q_DROP_OTHER) = range(7)
+(Q_ENQ_PKTS, Q_ENQ_BYTES, Q_MARK_PKTS, Q_MARK_BYTES, Q_DROP_BYTES, Q_DROP_THRESHOLD, Q_DROP_LOSSLESS,
+ Q_DROP_STREAM, Q_DROP_PORT_DOWN, Q_DROP_AGED, Q_DROP_STORM) = range(11)
 NUM_QUEUE_COUNTERS = len(QUEUE_COUNTER_NAMES)
 QUEUE_COUNTER_MASK = (1 << 48) - 1
-# Offsets +0x38 and +0x3C of a counter slot
-QUEUE_COUNTER_UNMAPPED = (0x38, 0x3C)
+# Offsets +0x58 to +0x7C of a counter slot
+QUEUE_COUNTER_UNMAPPED = tuple(range(0x58, 0x80, 4))
 
 # A read whose setup phase is four cycles after a first beat was accepted counts its packet
 EVENT_LAG = 4
@@ -29,33 +31,36 @@ def wd_bit(port, tc):
     return port * NUM_CLASSES + tc
 
 
-# Drop outcomes and the counter each one counts in
+def mask_ports(mask):
+    return [port for port in range(NUM_PORTS) if (mask >> port) & 1]
+
+
+# Counter of each drop outcome on a queue whose port is up and not in a storm
 WD_DROP = "WD_DROP"
-STREAM_ERROR = "STREAM_ERROR"
-AGED = "AGED"
-STORM_FLUSH = "STORM_FLUSH"
-DROP_COUNTER = {
+CAUSE = {
     Event.THRESHOLD: Q_DROP_THRESHOLD,
     ECN_DROP: Q_DROP_THRESHOLD,
     Event.MCAST: Q_DROP_THRESHOLD,
     LOSSLESS_DROP: Q_DROP_LOSSLESS,
-    Event.PORT_DOWN: Q_DROP_OTHER,
-    Event.DISCARD: Q_DROP_OTHER,
-    Event.BAD_LEN: Q_DROP_OTHER,
-    WD_DROP: Q_DROP_OTHER,
-    STREAM_ERROR: Q_DROP_OTHER,
-    AGED: Q_DROP_OTHER,
-    STORM_FLUSH: Q_DROP_OTHER,
+    Event.BAD_LEN: Q_DROP_STREAM,
+    Event.DISCARD: Q_DROP_STREAM,
+    Event.PORT_DOWN: Q_DROP_PORT_DOWN,
+    WD_DROP: Q_DROP_STORM,
 }
+# Decisions made before ports in a storm leave the mask
+BEFORE_STORM = (Event.BAD_LEN, Event.EMPTY_MASK, Event.PORT_DOWN, Event.DISCARD)
 
 
 class QueueCounters:
-    """Seven counters per queue, the watchdog drop counter and the storm state, kept by
-    wrapping the model's decisions, admissions, failures and resolutions.
+    """Eleven counters per queue, the watchdog drop counter and the storm state, kept by
+    wrapping the model's beats, decisions, admissions, failures and resolutions.
 
     Install after any replacement of the model (multicast) and before the first packet.
-    Removals that the ports do not show (aging, a storm flush) are counted by the test
-    through count_aging() and storm_begins().
+    Removals that the ports do not show are counted when the test reports them: aging
+    through count_aging(), a storm drain through storm_begins(), and the drain of a port
+    when the environment takes it down. Packets already scheduled toward that port are not
+    counted, and only Q_PACKETS tells them apart, so a port is taken down right after a
+    quiet point with nothing picked since (its classes paused or its credits used up).
     """
 
     def __init__(self, env):
@@ -69,9 +74,12 @@ class QueueCounters:
         self.counts = [[0] * NUM_QUEUE_COUNTERS for _ in range(NUM_QUEUES)]
         self.history = [[([-1], [0]) for _ in range(NUM_QUEUE_COUNTERS)] for _ in range(NUM_QUEUES)]
         self.wd_drops = 0
-        self.bad_lengths = 0
+        self.bad_lengths_up = 0
+        self.bad_lengths_down = 0
+        self.port_drained = 0
         self.storm_flushed = 0
         self.storm = set()
+        self.first = None
         self.shadow = {WD_TIMEOUT: 0, WD_RESTORE: 0}
 
     # Counting
@@ -87,126 +95,188 @@ class QueueCounters:
             cycles.append(cycle)
             values.append(value)
 
-    def _drop(self, queues, kind, length):
-        for queue in queues:
-            self.add(queue, DROP_COUNTER[kind], 1)
-            self.add(queue, Q_DROP_BYTES, length)
+    def drop(self, queue, cause, length):
+        self.add(queue, cause, 1)
+        self.add(queue, Q_DROP_BYTES, length)
 
     def _admitted(self, queues, length, sign=1):
         for queue in queues:
             self.add(queue, Q_ENQ_PKTS, sign)
             self.add(queue, Q_ENQ_BYTES, sign * length)
 
+    def _marked(self, queue, length):
+        self.add(queue, Q_MARK_PKTS, 1)
+        self.add(queue, Q_MARK_BYTES, length)
+
     def value_at(self, queue, index, cycle):
         """The model's count after every event of beats accepted up to a cycle."""
         cycles, values = self.history[queue][index]
         return values[bisect_right(cycles, cycle) - 1]
 
-    # Hooks into the model
+    # Decisions
 
-    def _addressed(self, beat):
-        """Queues a packet is addressed to: its one queue, or the queues of the ports of
-        a multicast mask that are up."""
-        ports = [port for port in range(NUM_PORTS) if (beat.port_mask >> port) & 1]
-        if len(ports) > 1:
-            ports = [port for port in ports if self.model.config.port_up(port)] or ports
-        return [queue_of(port, beat.tc) for port in ports]
+    def _storm_ports(self, beat):
+        """Ports of the mask that are up and whose queue is in a storm, for a packet that
+        reaches the storm rule."""
+        if (not self.storm or beat.length == 0 or beat.length > MAX_PKT_BYTES or not beat.port_mask
+                or beat.discard):
+            return []
+        config = self.model.config
+        return [port for port in mask_ports(beat.port_mask)
+                if config.port_up(port) and queue_of(port, beat.tc) in self.storm]
 
-    def _storm_drop(self, beat):
-        """Arrivals to a queue in storm are dropped after the port and discard rules, in
-        place of the threshold and headroom checks."""
-        if not self.storm or beat.length == 0 or beat.length > MAX_PKT_BYTES:
-            return False
+    def _without_storm_ports(self, beat):
+        """A multicast mask loses its ports in a storm before the threshold rules. A mask
+        whose ports up are all in a storm is left whole and dropped by the storm rule."""
+        storm_ports = self._storm_ports(beat)
+        if not storm_ports or len(mask_ports(beat.port_mask)) < 2:
+            return beat
+        config = self.model.config
+        up = [port for port in mask_ports(beat.port_mask) if config.port_up(port)]
+        if len(storm_ports) == len(up):
+            return beat
         mask = beat.port_mask
-        if not mask or mask & (mask - 1) or beat.discard:
-            return False
-        port = mask.bit_length() - 1
-        return self.model.config.port_up(port) and queue_of(port, beat.tc) in self.storm
+        for port in storm_ports:
+            mask &= ~(1 << port)
+        return replace(beat, port_mask=mask)
 
-    def _decided(self, beat, decision):
+    def _port_cause(self, port, queue, decision):
+        if not self.model.config.port_up(port):
+            return Q_DROP_PORT_DOWN
+        if decision in (Event.BAD_LEN, Event.DISCARD):
+            return Q_DROP_STREAM
+        if queue in self.storm:
+            return Q_DROP_STORM
         if decision == Event.ADMIT:
-            verdict = getattr(self.model, "mverdict", None)
-            if verdict is not None:
-                kept = set(verdict.queues)
-                self._drop([queue for queue in self._addressed(beat) if queue not in kept],
-                           Event.THRESHOLD, beat.length)
-            return
+            # A replica dropped by its queue check
+            return Q_DROP_THRESHOLD
+        return CAUSE[decision]
+
+    def _kept(self, beat):
+        """Queues an admitted packet went to, from the model's verdict."""
+        verdict = getattr(self.model, "mverdict", None)
+        if verdict is not None:
+            return set(verdict.queues)
+        return {queue_of(beat.port_mask.bit_length() - 1, beat.tc)}
+
+    def _decided(self, first, beat, decision):
+        """Every queue of the packet's mask counts a drop under one cause, except the ones
+        it was admitted to."""
         if decision == Event.EMPTY_MASK:
             return
-        if decision == Event.BAD_LEN:
-            # The first rule, so every port of the mask drops it
-            self.bad_lengths += bool(beat.port_mask)
-            self._drop([queue_of(port, beat.tc) for port in range(NUM_PORTS) if (beat.port_mask >> port) & 1],
-                       decision, beat.length)
-            return
-        self._drop(self._addressed(beat), decision, beat.length)
+        kept = self._kept(beat) if decision == Event.ADMIT else set()
+        config = self.model.config
+        for port in mask_ports(first.port_mask):
+            queue = queue_of(port, first.tc)
+            if queue in kept:
+                continue
+            if decision == Event.BAD_LEN:
+                if config.port_up(port):
+                    self.bad_lengths_up += 1
+                else:
+                    self.bad_lengths_down += 1
+            self.drop(queue, self._port_cause(port, queue, decision), first.length)
+
+    # Hooks into the model
 
     def _install(self):
         model = self.model
+        on_beat = model.on_beat
         decide = model.decide
         admit = model._admit
         fail = model._fail
         resolve_mark = model.resolve_mark
         resolve_drop = model.resolve_drop
+        port_down = model.port_down
+
+        def beating(beat, serial=None):
+            if beat.sop:
+                self.first = beat
+                beat = self._without_storm_ports(beat)
+            return on_beat(beat, serial)
 
         def deciding(beat):
-            if self._storm_drop(beat):
+            first = self.first if self.first is not None else beat
+            self.first = None
+            storm_ports = self._storm_ports(first)
+            config = model.config
+            up = [port for port in mask_ports(first.port_mask) if config.port_up(port)]
+            if storm_ports and len(storm_ports) == len(up):
+                decision = WD_DROP
+            else:
+                decision = decide(beat)
+            if storm_ports and decision not in BEFORE_STORM:
                 self.wd_drops += 1
-                self._drop(self._addressed(beat), WD_DROP, beat.length)
-                return WD_DROP
-            decision = decide(beat)
-            self._decided(beat, decision)
+            self._decided(first, beat, decision)
             return decision
 
         def admitting(beat):
             packet = admit(beat)
             self._admitted(getattr(packet, "queues", None) or [packet.queue], packet.length)
             if getattr(packet, "ce", 0) == 1:
-                self.add(packet.queue, Q_MARK_PKTS, 1)
+                self._marked(packet.queue, packet.length)
             return packet
 
         def failing(open_packet):
             packet = open_packet.packet
             queues = list(getattr(packet, "queues", None) or [packet.queue])
             fail(open_packet)
-            self._drop(queues, STREAM_ERROR, packet.length)
+            for queue in queues:
+                self.drop(queue, Q_DROP_STREAM, packet.length)
 
         def marking(packet, marked):
             resolve_mark(packet, marked)
             if marked:
-                self.add(packet.queue, Q_MARK_PKTS, 1)
+                self._marked(packet.queue, packet.length)
 
         def dropping(packet, dropped):
             kind = packet.pending_drop
             resolve_drop(packet, dropped)
             if dropped and kind is not None:
                 self._admitted([packet.queue], packet.length, -1)
-                self._drop([packet.queue], kind, packet.length)
+                self.drop(packet.queue, CAUSE[kind], packet.length)
 
+        def going_down(port):
+            # Packets not yet scheduled are removed by the port's drain
+            for tc in range(NUM_CLASSES):
+                queue = queue_of(port, tc)
+                for packet in model.pending[queue]:
+                    if not packet.popped:
+                        self.port_drained += 1
+                        self.drop(queue, Q_DROP_PORT_DOWN, packet.length)
+            port_down(port)
+
+        model.on_beat = beating
         model.decide = deciding
         model._admit = admitting
         model._fail = failing
         model.resolve_mark = marking
         model.resolve_drop = dropping
+        model.port_down = going_down
 
         resolve = getattr(model, "resolve", None)
         if resolve is not None:
-            def resolving(packet, dropped):
+            def resolving(packet, dropped, *args, **kwargs):
                 doubtful = packet.maybe_dropped
-                resolve(packet, dropped)
+                before = Counter(model.events)
+                resolve(packet, dropped, *args, **kwargs)
                 if doubtful and dropped:
+                    # The event the multicast model settled on gives the cause
+                    kind = next((kind for kind in (LOSSLESS_DROP, Event.MCAST, Event.THRESHOLD)
+                                 if model.events[kind] > before[kind]), Event.MCAST)
                     self._admitted(packet.queues, packet.length, -1)
-                    self._drop(packet.queues, Event.MCAST, packet.length)
+                    for queue in packet.queues:
+                        self.drop(queue, CAUSE[kind], packet.length)
 
             model.resolve = resolving
 
     def count_aging(self, aged_heads):
-        """Every packet an AgedHeads finds removed counts as dropped (other)."""
+        """Every packet an AgedHeads finds removed counts as aged."""
         remove = aged_heads.remove
 
         def removing(packet, cycle):
             remove(packet, cycle)
-            self._drop([packet.queue], AGED, packet.length)
+            self.drop(packet.queue, Q_DROP_AGED, packet.length)
 
         aged_heads.remove = removing
 
@@ -230,7 +300,7 @@ class QueueCounters:
         for packet in self.model.pending[queue]:
             if not packet.popped:
                 self.storm_flushed += 1
-                self._drop([queue], STORM_FLUSH, packet.length)
+                self.drop(queue, Q_DROP_STORM, packet.length)
 
     def storm_ends(self, queue):
         self.storm.discard(queue)
@@ -285,9 +355,11 @@ class QueueCounters:
             Q_MARK_PKTS: events[ECN_MARK],
             Q_DROP_THRESHOLD: events[Event.THRESHOLD] + events[ECN_DROP],
             Q_DROP_LOSSLESS: events[LOSSLESS_DROP],
-            Q_DROP_OTHER: (events[Event.PORT_DOWN] + events[Event.DISCARD] + events[Event.CELL_COUNT]
-                           + self.bad_lengths
-                           + events[Event.SOP_INSIDE] + self.model.aged + self.wd_drops + self.storm_flushed),
+            Q_DROP_STREAM: (events[Event.DISCARD] + self.bad_lengths_up + events[Event.CELL_COUNT]
+                            + events[Event.SOP_INSIDE]),
+            Q_DROP_PORT_DOWN: events[Event.PORT_DOWN] + self.bad_lengths_down + self.port_drained,
+            Q_DROP_AGED: self.model.aged,
+            Q_DROP_STORM: self.wd_drops + self.storm_flushed,
         }
         return [f"model: {QUEUE_COUNTER_NAMES[index]} sums to {totals[index]} over the queues, the "
                 f"events give {value}" for index, value in expected.items() if totals[index] != value]
