@@ -1171,7 +1171,7 @@ module tb_csr;
     eight_queue_decisions = 0;
     removals = '{default: 0};
     drops_by_cause = '{default: 0};
-    queue_saw = '{default: '{default: 1'b0}};
+    queue_saw = '{default: 1'b0};
     traffic_on = 1'b0;
     traffic_mode = 0;
     hot_queue = 0;
