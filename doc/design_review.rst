@@ -39,7 +39,7 @@ First review
      - A multicast packet to eight ports with one replica admitted needs eight counter updates in one cycle, more than the counter RAM's one read-modify-write.
      - medium
      - Per-queue delta registers folded into the counter RAM round robin.
-     - ``unit.csr`` (eight queues in one cycle on the event pins). The top-level case needs multicast admission, not built yet.
+     - ``unit.csr`` (eight queues in one cycle on the event pins), ``top.test_counters`` (DR-5 case, a multicast packet updating eight queues)
    * - DR-6
      - A 36-cell packet is charged, then ends after two beats. Only two cells were uncharged, so counters drift up by 34 cells per error.
      - high
@@ -106,13 +106,13 @@ Second review
    * - SR-3
      - Lossless multicast to eight ports uses up the replica ids with few cells occupied, so packets are dropped with no pause sent.
      - high
-     - Replica ids are accounted per lossless group like cells, with an XOFF limit and reserved ids for the round trip. Rule stated in the specification.
-     - Multicast is not built yet. The case is in the test plan.
+     - Replica ids are accounted per priority group like cells: a shared id pool, a limit per group, an id headroom per lossless group for the round trip's packets times eight, and id terms in the XOFF rule. The ids were doubled to 8,192 and the partition inequality takes the id headroom.
+     - ``top.test_multicast_sr`` (SR-3 case), ``top.test_multicast_ids``, ``unit.pfc_gen``
    * - SR-4
      - Lossy broadcast needs more append cycles than exist, stalls ``enq_ready`` for all sources, and lossless packets pile up before admission, where no pause covers them.
      - high
-     - Replicas are appended from a bounded side FIFO in spare cycles. When it fills, lossy multicast is dropped and lossless multicast asserts XOFF early. Rule stated in the specification.
-     - Multicast is not built yet. The case is in the test plan.
+     - Replicas are appended from a side FIFO in spare cycles. The FIFO holds ``NUM_REPLICAS`` / 2 packets in RAM, so it cannot fill before the ids run out, and the id rules of SR-3 drop lossy multicast and pause lossless multicast early enough.
+     - ``top.test_multicast_sr`` (SR-4 case, lossy broadcast), ``top.test_multicast_fifo`` (SR-4 with lossless broadcast), ``unit.mc_replicator``
    * - SR-5
      - With the minimum quantum, DWRR turns are larger than a queue can hold. Queues of weights 128 and 64 offered 75% each empty during their turns and each gets 50%.
      - high

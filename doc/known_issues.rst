@@ -6,13 +6,7 @@ Each entry gives one line and its reason. An entry that starts with a test name 
 Failing tests
 -------------
 
-- ``top.test_multicast_sr.sr3_lossless_multicast_to_paused_ports``: the SR-3 protection (replica ids of lossless multicast accounted per group with an XOFF limit) is not built, so lossless broadcasts to paused ports are dropped as multicast drops once the replica ids run out and no XOFF is sent.
-- ``top-vl.test_multicast_sr.sr3_lossless_multicast_to_paused_ports``: the same test under Verilator, same reason.
-
-Features not built yet
-----------------------
-
-- The lossless protections of multicast (SR-3, SR-4): replica ids are not accounted per lossless group, and a full replica FIFO sends no XOFF. A lossless multicast packet that finds no replica id or FIFO entry is dropped and counted as a multicast drop.
+None at present.
 
 Checks not in CI yet
 --------------------
@@ -21,13 +15,13 @@ Checks not in CI yet
 - No SymbiYosys proofs exist yet.
 - ``make pnr`` (layout of the reduced build) and the equivalence check of its netlist are not built yet.
 - The equivalence proofs of mutants M26 and M29 take about 24 and 14 minutes, so ``make mutant-proofs`` runs them outside CI (both proved equivalent at their last run), and CI reports the two rows as skipped.
+- Mutants M20 and M31 survive their unit tests and are waived, the two waivers the mutant rules allow, each with its reason in ``dv/mutants/<id>.waiver``. Neither can be seen from outside the block: M20 changes the reset value of a storm flag that the counters never use while every port is down after reset, and M31 leaves the token buckets empty until the first commit, which every shaped rate needs and which fills them. A proof of M20 at depth 5 did not finish in 15 minutes, and M31 is not equivalent at the scheduler's own boundary, where the live rates are free inputs. CI reports the two rows as skipped.
 - ``make check`` takes about 13 minutes on 8 cores (``.ci/run`` runs it with one job per core), over the ten minutes aimed at.
 - The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1 make top-test_sched_share`` (about 19 minutes of simulation), not in CI. CI reports it as skipped.
 
 Weaknesses
 ----------
 
-- A multicast packet that loses ports both to a pause storm and to queue thresholds reports all its dropped ports with one cause, other, to the per-queue counters.
 - A multicast packet with two or more ports left takes no ECN ramp, and each of its replicas is checked against the same egress free count, so the egress pool's use can exceed its size by up to (R - 1) x n cells through one packet. The interface document states both.
 - The synthesized netlist meets 384 MHz with 122 ps, but the layout estimate of the same run leaves only 47 ps, on the path from admission's check stage into the queue watermarks.
 - ``ltm_admission.sv`` is about 760 lines, over the 600 lines of logic at which a module is split, and admission has no unit testbench of its own.
@@ -43,7 +37,12 @@ Weaknesses
 - Under a slow port shaper, a DWRR queue that was not yet backlogged when its port stepped to a new sub-round waits for the next round. At a port rate of 200 Mb/s one queue got nothing for 300,000 cycles in the unit test.
 - A guaranteed queue can overrun its credit by about three picks, which is carried as overdraft into the next period.
 - Short-term shaper accuracy: buckets are refilled round robin, so a bucket trails an ideal one by up to one refill (2,083 bytes for a 100 Gb/s queue), and a shaped queue can go negative by about three small packets before its charges land. The long-run rate is exact.
-- The replicator's side FIFO holds 16 multicast packets, far less than a pause round trip of small lossless multicast frames. This needs a RAM-based FIFO or per-group reservations before lossless multicast can be covered (SR-3, SR-4).
+- Lossless multicast of small frames is covered only as far as the 8,192 replica ids reach: eight groups at 1 m, three to six at 100 m, one 25G or 50G group at 1 km and none at 10 km (the specification's id headroom table). It is a capacity limit of the id pool like DR-13 for cells.
+- The replica FIFO has no overflow guard of its own. It relies on admission's id rules, under which it cannot fill, and an assertion checks it in simulation.
+- A replica id given back by a pop can reach the id counts up to three cycles late, so a decision near an id limit can send a packet to id headroom, or drop it, where an exact count would not. The interface document states it.
+- With traffic flowing, the top-level model cannot see a pop before the replica starts to leave, so id decisions near a limit are settled from the ports: about 400 of 550 decisions of ``test_multicast_ids.ids_near_limits_under_traffic`` were left open, and that run checks consistency rather than each decision. The directed cases with paused ports check every decision. Where the model leaves a group's split between shared ids and id headroom open, the next quiet point checks only the group's total and then takes the split it reads.
+- Each macro of the per-queue counter RAM (64 rows of 528 bits over nine 128 x 64 register files) has half of its rows unused.
+- ``test_counters``, ``test_multicast_ids`` and ``test_multicast_fifo`` take about 1.5 to 2 minutes each on the simulator, over the minute aimed at for a test module, mostly in the 16,384-cycle start-up sweep of each case.
 - Raising ``PFC_QUANTA`` and ``PFC_REFRESH`` in one commit can let the partner's pause expire, because the partner keeps the last frame's quanta. The specification gives the order that avoids it.
 - Watchdog removals are counted as maintenance pops whose queue was in a storm two cycles earlier, the scheduler's gap between drain sample and pop. The checker uses the same rule, so it would not see a change of that gap.
 - About 26,000 flops hold the shadow and live register sets, a large share of the block's area.

@@ -52,8 +52,8 @@ Units
      - ``ltm_queue_link``
      - queue table, packet link RAM, cell link RAM
    * - Admission and accounting
-     - ``ltm_admission``
-     - enqueue stream checks, decisions, both occupancy views
+     - ``ltm_admission``, ``ltm_adm_parse``, ``ltm_adm_check``, ``ltm_adm_mcast_check``, ``ltm_adm_counters``, ``ltm_adm_decide``, ``ltm_adm_ids``
+     - enqueue stream checks, decisions, both occupancy views, replica ids per group
    * - Egress scheduler
      - ``ltm_scheduler``, ``ltm_sched_dwrr``, ``ltm_sched_guar``, ``ltm_sched_shaper``
      - per-queue backlog and picks in flight, strict and guaranteed tiers, DWRR deficits, token buckets, maintenance and aging pops
@@ -145,7 +145,9 @@ The ingress pipeline takes free addresses from the allocation port, writes the c
 
 A packet's settings are read from the live register set as its first beat enters the first stage and ride with the beat, so a decision never mixes two sets and a commit needs no handshake with admission. The second stage forms the queue and group counts that the decision will see, with the charge, reversal and departures landing in the same cycle, and evaluates every limit, pool-free and headroom compare at once for both outcomes of a pool borrow and both cases of the reserved split, so only selects follow the sums. A dynamic limit is written as count x 128 <= free x 2^c, one sum and a compare. The limits use the pool use after the cycle's charge but before its departures, which keeps a multiplexer and a sum off the tightest path in the block; for one decision a limit can be lower than exact by the cells that leave in that cycle, so it can only drop a packet that an exact limit would admit. The pool-free checks, the reserved split and headroom are exact. Two counters, E and I, keep the shared use of the egress and ingress pools beside the per-queue and per-group counters.
 
-Multicast takes the ports that are down, and those whose queue is in a pause storm, out of the mask in the first stage, and checks the packet's group once with all its cells shared. The second stage checks the queue of the packet's class on every port in parallel, each on its own forwarded counts, so the replica checks add compares beside the unicast ones and no adder in series. A charge or reversal names a port mask and a class, so up to eight queues charged in one cycle are forwarded exactly. The decision stage keeps the replicas whose queues passed (all of them for a lossless packet), sends a packet with one kept replica as unicast, and for two or more reserves R replica ids and one replica FIFO entry against the replicator's registered counts in its decision cycle. A multicast packet that fails before its append is reversed on every kept queue in one step, and its reservation is cancelled one cycle later.
+Multicast takes the ports that are down, and those whose queue is in a pause storm, out of the mask in the first stage, and checks the packet's group once with all its cells shared. The second stage checks the queue of the packet's class on every port in parallel, each on its own forwarded counts, so the replica checks add compares beside the unicast ones and no adder in series. A charge or reversal names a port mask and a class, so up to eight queues charged in one cycle are forwarded exactly. The decision stage keeps the replicas whose queues passed (all of them for a lossless packet), sends a packet with one kept replica as unicast, and for two or more charges R replica ids to the packet's group and reserves them against the replicator's registered count of free ids in its decision cycle. A multicast packet that fails before its append is reversed on every kept queue in one step, and its reservation is cancelled one cycle later.
+
+The replica id counts of the groups (``ltm_adm_ids``) are kept apart from the cell counts. While a beat moves into the decision stage, its group's rooms in the shared ids and in its id headroom are formed from the counters and the cancel of that cycle, and the charge the decision stage makes in the same cycle is known too late to be added, so the rooms are formed for each of its nine possible sizes, for a charge to the same group and to another one, and the charge only selects among them. The rooms are registered saturated at 8, so the decision only compares the packet's replica count, 4 bits, with them. A pop is registered before it takes its id back from the counts, so a decision sees the returns of pops up to three cycles before it only later, which can only make it see more ids held.
 
 The ECN ramp position is taken from the queue count in the first stage, multiplied out in the second and compared in the decision cycle with a 16-bit LFSR, so the count that sets the probability is two cycles old. The third stage stamps the descriptor with the aging timestamp and reports each admitted packet's group to the PFC generator with its counts after the charge.
 
@@ -193,7 +195,7 @@ The in-flight term covers the pointers held by the ingress side, the prefetch FI
 Priority flow control
 ~~~~~~~~~~~~~~~~~~~~~
 
-The PFC generator keeps one XOFF bit per priority group. Admission reports every admitted packet's group with its counts after the charge, and the generator scans one group per cycle, which admission answers from its counter registers. Both are registered, and the rule of the interface document is applied in the next cycle together with each port's pause vector, so an XOFF shows on ``pfc_xoff`` and ``pfc_send`` two cycles after the packet's decision, five after its first beat was accepted, and an XON by the scan within 65 cycles. The ``pfc_xoff`` register also holds the vector of the port's last frame, so a frame goes out whenever the vector changes, and a 24-bit counter per port, restarted by every frame, sends the refresh once it reaches ``PFC_REFRESH`` while the vector is not zero.
+The PFC generator keeps one XOFF bit per priority group. Admission reports every admitted packet's group with its cell and replica id counts after the charge, and the generator scans one group per cycle, which admission answers from its counter registers. Both are registered, and the rule of the interface document is applied in the next cycle together with each port's pause vector, so an XOFF shows on ``pfc_xoff`` and ``pfc_send`` two cycles after the packet's decision, five after its first beat was accepted, and an XON by the scan within 65 cycles. The ``pfc_xoff`` register also holds the vector of the port's last frame, so a frame goes out whenever the vector changes, and a 24-bit counter per port, restarted by every frame, sends the refresh once it reaches ``PFC_REFRESH`` while the vector is not zero.
 
 .. include:: headroom.rst
 
@@ -220,7 +222,7 @@ The replicator sits between admission and the queue link manager. Unicast append
 Counters and watchdog
 ~~~~~~~~~~~~~~~~~~~~~
 
-Admission reports each decision with its kept and dropped ports, its cause and its length, one cycle after the decision. The per-queue counters keep seven 48-bit counts per queue in one 64 x 336-bit RAM tiled from the register-file macros. Each event is added to a small delta register of its queue, wide enough for 128 cycles of events, and a pass folds one queue per cycle into the RAM by read-modify-write with forwarding of the row written the cycle before, while a counter read takes the pass's slot for its own queue and returns the fold's sum after three wait states (DR-5). Queue and group watermarks are flops beside admission's counters, updated from the counters' next values.
+Admission reports each decision one cycle after it, with its length, its kept ports and one port mask per drop cause, so every port of the packet's mask counts the packet exactly once. The per-queue counters keep eleven 48-bit counts per queue in one 64 x 528-bit RAM tiled from nine register-file macros. A packet removed by a maintenance pop is classed by the state its queue had when the scheduler sampled the drain request, two cycles before the pop: aged, port down (from the register block's own port enables and mode), storm, or a flush that is not counted. Each event is added to a small delta register of its queue, wide enough for 128 cycles of events, and a pass folds one queue per cycle into the RAM by read-modify-write with forwarding of the row written the cycle before, while a counter read takes the pass's slot for its own queue and returns the fold's sum after three wait states (DR-5). Queue and group watermarks are flops beside admission's counters, updated from the counters' next values.
 
 The pause-storm watchdog keeps a 24-bit timer per port and lossless class that counts the cycles in which the class is paused, its queue holds a packet and nothing of it is popped. A queue whose timer reaches ``WD_TIMEOUT`` is in a storm: the dequeue engine drains it by maintenance pops like a flushed queue, admission drops its new packets before the threshold rules, and the storm ends once its pause has been clear for ``WD_RESTORE`` cycles.
 

@@ -21,11 +21,11 @@ Unit tests
    * - ``unit.scheduler``
      - Picks in flight in 2x100G (a queue with k packets picked exactly k times, maintenance pops counted), the committed-cell limit per mode, paused classes and down ports never picked, maintenance spacing, DWRR shares against an independent fair-share model (128:64, 3:1 with mixed lengths, 1:2:4:8, and the second review's capped 75% case), one pop per cycle in every mode. Strict classes starving the lower tiers and yielding under pause, guarantee plus weighted excess for mixed guaranteed and DWRR queues, queue and port shaper rates from RATE 213 up, aging pops never taken while a pick of the queue is in flight.
    * - ``unit.pfc_gen``
-     - The XOFF/XON rule against a model every cycle, with random arrivals and scan answers, refresh periods, quanta and commits; SR-1, DR-10, an arrival meeting a stale scan of its group, refresh while XOFF holds, the XON frame, a lossless mask change in XOFF.
+     - The XOFF/XON rule against a model every cycle, with random arrivals and scan answers, refresh periods, quanta and commits; SR-1, DR-10, an arrival meeting a stale scan of its group, refresh while XOFF holds, the XON frame, a lossless mask change in XOFF; the replica id terms at rooms 7, 8, 15 and 16, a group with no ids and no room, cells and ids holding XOFF together.
    * - ``unit.csr``
-     - Every register's reset value, range checks and read-back, shadow and live sets and COMMIT, the per-queue counters against a model of the event pins (multicast decisions on eight queues in one cycle, reads racing updates, the latched high half, the carry into the high word).
+     - Every register's reset value, range checks and read-back, shadow and live sets and COMMIT, the replica id settings and statistics, the eleven per-queue counters against a model of the event pins (every drop cause, the removal classes of maintenance pops, mark bytes, multicast decisions on eight queues in one cycle, reads racing updates, the latched high half, the carry into the high word, the 48-bit wrap).
    * - ``unit.mc_replicator``
-     - Unicast passing through, multicast appends of two to eight ports with reservations and cancels, id returns in random order: every replica appended once in append order, no id handed out twice, unicast never delayed, reset in mid-replication.
+     - Unicast passing through, multicast appends of two to eight ports with reservations and cancels, id returns in random order: every replica appended once in append order, no id handed out twice, unicast never delayed, the side FIFO filled to its 4,096 packets (512 reduced), packets back to back and into an empty FIFO, RAM read and write in one cycle, reset with a deep FIFO.
    * - ``unit.watchdog``
      - Timer, storm entry at the timeout, restore, a pop restarting the timer, lossless mask changes, timeout 0 off.
    * - ``unit.port_calendar``
@@ -84,13 +84,27 @@ Top-level tests
      - Queue and port shapers at 10 Mb/s, 1 Gb/s, 10 Gb/s and line rate against the document's bound, commits that apply a rate and refill, shaped queues holding back nothing else.
    * - ``test_aging``
      - Aging settings through commit, removal between the limit and its bound with ``CNT_AGED``, DR-3 in 2x100G, aging beside a line-rate class, multi-cell heads with pointer conservation, eight classes of one port aging together, aging meeting a flush.
+   * - ``test_multicast``
+     - Random multicast to one to eight ports among line-rate unicast in 8x25G and 4x50G: every cell freed exactly once, each queue in FIFO order, ``enq_ready`` never low, the ownership invariant at quiet points.
+   * - ``test_multicast_cases``
+     - The last port of a multicast packet going down mid-replication, a replica flushed before it is sent, masks and replica counts (R = 0, 1, 2 to 8), a multicast packet failing after admission, a replica aged in a paused queue.
+   * - ``test_multicast_pointers``
+     - DR-2 at the top level (a multicast count reaching R, a unicast release and a dropped beat in one cycle), reset mid-replication, replica ids used up and returned.
+   * - ``test_multicast_ids``
+     - The replica id rules: shared ids, then id headroom, then a lossless drop, with XOFF at a room below 8 and XON at 16; a lossy group stopped by its limit beside others, the shared id pool, a broken partition dropping a lossless packet as a multicast drop, a failed packet giving its ids back, ids near their limits under traffic, and the id registers.
+   * - ``test_multicast_sr``
+     - SR-4 with lossy broadcast at 37.2 Mpps beside line-rate lossless unicast (no lossless drop, ``enq_ready`` never low) and SR-3, lossless broadcasts to eight paused ports with the id headroom of the specification's formula (XOFF at the exact broadcast, no drop, every packet delivered after the pause).
+   * - ``test_multicast_fifo``
+     - SR-4 with lossless broadcast at line rate beside line-rate lossless unicast (XOFF on ids while replication falls behind, no drop anywhere, ``enq_ready`` never low), hundreds of packets held in the replica FIFO behind unicast, a port taken down with replicas still in the FIFO, reset with the FIFO deep.
+   * - ``test_counters``
+     - Every per-queue counter against the model at quiet points in random traffic; a directed case of every drop cause (threshold, ECN drop and mark, lossless, replica ids short in a lossy and a lossless group, bad length, discard, cell count and sop inside after admission, port down and outside the mode on unicast and multicast masks, aged heads, a flush that counts nothing, storm drain and storm drops, the drain of a port taken down); DR-5 with eight queues updated by one packet; reads racing the updates, refused writes, watermarks.
+   * - ``test_watchdog``
+     - A pause storm on one class beside line-rate lossy traffic (the requirements' corner case): storm within its timeout, the lossy rate kept, no other lossless drop, recovery; a pop restarting the timer, the watchdog off and shadowed, storm timing and its end.
 
 The cases of the cell ownership model that the built design can show are tests of their own in ``test_ownership_cases``: a second failure while the walker is busy with a partial chain (``enq_ready`` holds the beat), and cells returned the cycle after they leave with only a few cells in circulation, which needs every link read before the cell is freed. The pipeline model's three counterexamples are directed cases of ``unit.queue_link``.
 
-Planned tests for parts not built yet
--------------------------------------
-
-These cases come from the reviews and the requirements' corner cases. Each becomes a test when its unit is built.
+Planned tests
+-------------
 
 .. list-table::
    :header-rows: 1
@@ -98,15 +112,7 @@ These cases come from the reviews and the requirements' corner cases. Each becom
 
    * - Case
      - Test to add
-   * - SR-3
-     - Lossless multicast to eight paused ports up to the replica-id limit: XOFF is sent before ids run out and no lossless packet is dropped.
-   * - SR-4
-     - Lossy broadcast at 37.2 Mpps to seven ports with 260 Mpps of lossless unicast: no lossless packet is lost and ``enq_ready`` does not stall the unicast sources.
-   * - DR-5
-     - A multicast packet to eight ports with one replica admitted updates eight counters in one cycle, with an APB read of them in the same burst.
    * - DR-13, small frames
      - The 7:1 incast with 64-byte frames at the cable lengths the headroom table says fit; ``test_incast`` runs jumbo frames only.
    * - Ownership model cases
      - The tag of a multicast packet's partial chain, a replica appended to a port that is down, and a port taken down mid-packet with reserved cells (the hand-over must carry the cell's index so ``resv`` stays right).
-   * - Requirements' corner cases
-     - A multicast packet whose last port goes down mid-replication, a pause storm on one class alongside line-rate lossy traffic.
