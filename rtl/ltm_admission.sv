@@ -1,12 +1,12 @@
-// Admission and accounting, a three-stage pipeline with one beat per cycle.
-// S1 parses a beat, finds its queue, group, the ports it goes to and the drop causes of the
-// first beat, takes the packet's settings from the live set and starts its ECN ramp from the
-// queue's cell count. S2 makes the threshold checks, including one queue check per port for
-// a multicast packet, on counts that already include this cycle's updates and multiplies
-// out the ramp. S3 decides, charges and drives the outputs. While S3 stalls, S2 rereads the
-// counts every cycle.
+// Admission and accounting, a three-stage pipeline with one beat per cycle. S1, in
+// ltm_adm_parse, finds a beat's queue, group, ports and first-beat drop causes, takes its
+// settings from the live set and starts its ECN ramp. S2 makes the threshold checks, with one
+// queue check per port for multicast, on counts that already include this cycle's updates,
+// and S3 decides, charges and drives the outputs. While S3 stalls, S2 rereads the counts every
+// cycle.
 module ltm_admission
   import ltm_pkg::*;
+  import ltm_adm_pkg::*;
 (
     input  logic                                clk,
     input  logic                                rst_n,
@@ -37,73 +37,11 @@ module ltm_admission
            ltm_cfg_if.adm                       cfg
 );
 
-  typedef logic [PKT_CELLS_W-1:0] cells_t;
   typedef logic [OCC_W+PROB_W-1:0] product_t;
   typedef logic [$clog2(NUM_PORTS + 1)-1:0] replica_count_t;
 
   localparam prob_t LFSR_TAPS = 16'hB400;
   localparam prob_t LFSR_SEED = 16'h0001;
-
-  typedef struct packed {
-    cell_t                ptr;
-    logic                 sop;
-    logic                 eop;
-    logic [LEN_W-1:0]     len;
-    port_t                src_port;
-    logic [PRI_W-1:0]     pri;
-    logic [CLASS_W-1:0]   tc;
-    logic [NUM_PORTS-1:0] port_mask;
-    logic                 ect;
-    logic                 discard;
-  } raw_beat_t;
-
-  // Settings of one packet, read once from the live set
-  typedef struct packed {
-    occ_t   q_min;
-    alpha_t q_alpha;
-    alpha_t g_alpha;
-    occ_t   g_headroom;
-    logic   lossless;
-    occ_t   egress_pool;
-    occ_t   ingress_pool;
-    occ_t   ecn_kmin;
-    occ_t   ecn_kmax;
-    prob_t  ecn_pmax;
-    prob_t  ecn_slope;
-    logic   ecn_enable;
-    logic   ecn_drop;
-    ids_t   id_limit;
-    ids_t   id_headroom;
-    ids_t   id_pool;
-  } setting_t;
-
-  // ECN ramp position of the queue's cell count
-  typedef struct packed {
-    logic below;
-    logic above;
-    occ_t excess;
-  } ramp_t;
-
-  typedef struct packed {
-    cell_t                  ptr;
-    logic                   sop;
-    logic                   eop;
-    queue_t                 dest;
-    logic [NUM_PORTS-1:0]   ports;
-    logic [NUM_PORTS-1:0]   down;
-    logic                   mcast;
-    logic [NUM_CLASSES-1:0] class_sel;
-    alpha_t [NUM_PORTS-1:0] mc_alpha;
-    port_t                  src_port;
-    logic [PRI_W-1:0]       pri;
-    logic [LEN_W-1:0]       len;
-    cells_t                 cells;
-    logic [NUM_QUEUES-1:0]  dest_sel;
-    logic [NUM_GROUPS-1:0]  group_sel;
-    logic                   ect;
-    logic [ADM_EV_W-1:0]    drop_event;
-    setting_t               setting;
-  } parsed_beat_t;
 
   typedef struct packed {
     parsed_beat_t         beat;
@@ -120,12 +58,6 @@ module ltm_admission
     occ_t                 seen_g_headroom;
     occ_t                 seen_ingress_use;
   } checked_beat_t;
-
-  function automatic ramp_t ramp_of(input occ_t count, input occ_t kmin, input occ_t kmax);
-    ramp_of.below  = count < kmin;
-    ramp_of.above  = count >= kmax;
-    ramp_of.excess = count - kmin;
-  endfunction
 
   // Draw below min((o - kmin) x slope, pmax), or always at and above kmax
   function automatic logic ramp_hit(input ramp_t ramp, input prob_t slope, input prob_t pmax,
@@ -153,176 +85,64 @@ module ltm_admission
     return (scaled > scaled_t'({OCC_W{1'b1}})) ? '1 : occ_t'(scaled);
   endfunction
 
-  // Input skid, closed until the cell pool has finished its sweep
-  logic      accept_en;
-  logic      in_ready;
-  logic      raw_valid;
-  logic      raw_ready;
-  raw_beat_t raw;
+  // S1 parse and register
+  logic         [NUM_PORTS-1:0] parse_pending;
+  queue_t                       ramp_queue;
+  occ_t                         ramp_count;
+  logic                         s1_valid;
+  parsed_beat_t                 s1;
+  ramp_t                        s1_ramp;
+  logic                         s2_valid;
+  logic                         s2_ready;
+  logic                         commit;
+  occ_t                         ahead_q_resv;
+  occ_t                         ahead_q_shared;
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      accept_en <= 1'b0;
-    end else begin
-      accept_en <= cfg.init_done;
-    end
-  end
+  assign s2_ready = !s2_valid || commit;
 
-  assign enq_ready = rst_n && accept_en && in_ready;
-
-  // First-beat fields are don't-care on later beats, so they are zeroed there
-  raw_beat_t enq_beat;
-
-  always_comb begin
-    enq_beat     = '0;
-    enq_beat.ptr = enq_cell;
-    enq_beat.sop = enq_sop;
-    enq_beat.eop = enq_eop;
-    if (enq_sop) begin
-      enq_beat.len       = enq_len;
-      enq_beat.src_port  = enq_src_port;
-      enq_beat.pri       = enq_pri;
-      enq_beat.tc        = enq_tc;
-      enq_beat.port_mask = enq_port_mask;
-      enq_beat.ect       = enq_ect;
-      enq_beat.discard   = enq_discard;
-    end
-  end
-
-  ltm_skid #(
-      .WIDTH($bits(raw_beat_t))
-  ) u_in_skid (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .in_valid (enq_valid && accept_en),
-      .in_ready (in_ready),
-      .in_data  (enq_beat),
-      .out_valid(raw_valid),
-      .out_ready(raw_ready),
-      .out_data (raw)
+  ltm_adm_parse u_parse (
+      .clk             (clk),
+      .rst_n           (rst_n),
+      .init_done       (cfg.init_done),
+      .enq_valid       (enq_valid),
+      .enq_ready       (enq_ready),
+      .enq_cell        (enq_cell),
+      .enq_sop         (enq_sop),
+      .enq_eop         (enq_eop),
+      .enq_len         (enq_len),
+      .enq_src_port    (enq_src_port),
+      .enq_pri         (enq_pri),
+      .enq_tc          (enq_tc),
+      .enq_port_mask   (enq_port_mask),
+      .enq_ect         (enq_ect),
+      .enq_discard     (enq_discard),
+      .port_up         (port.up),
+      .egress_pool     (thresh.egress_pool),
+      .ingress_pool    (thresh.ingress_pool),
+      .q_min           (thresh.q_min),
+      .q_alpha         (thresh.q_alpha),
+      .ecn_kmin        (thresh.ecn_kmin),
+      .ecn_kmax        (thresh.ecn_kmax),
+      .ecn_pmax        (thresh.ecn_pmax),
+      .ecn_slope       (thresh.ecn_slope),
+      .ecn_enable      (thresh.ecn_enable),
+      .ecn_drop        (thresh.ecn_drop),
+      .g_alpha         (thresh.g_alpha),
+      .g_headroom      (thresh.g_headroom),
+      .mc_id_pool      (thresh.mc_id_pool),
+      .g_mc_id_limit   (thresh.g_mc_id_limit),
+      .g_mc_id_headroom(thresh.g_mc_id_headroom),
+      .lossless        (thresh.lossless),
+      .pending_ports   (parse_pending),
+      .ramp_queue      (ramp_queue),
+      .ramp_count      (ramp_count),
+      .s2_ready        (s2_ready),
+      .s1_valid        (s1_valid),
+      .s1              (s1),
+      .s1_ramp         (s1_ramp),
+      .ahead_q_resv    (ahead_q_resv),
+      .ahead_q_shared  (ahead_q_shared)
   );
-
-  // S1 parse. Ports that are down leave a multicast mask here, and a packet with one
-  // port left goes on as unicast.
-  parsed_beat_t                 parsed;
-  logic         [NUM_PORTS-1:0] up_ports;
-  logic         [NUM_PORTS-1:0] addressed;
-  logic                         fanout;
-  port_t                        mask_port;
-  group_t                       parsed_group;
-  occ_t                         parsed_count;
-  ramp_t                        parsed_ramp;
-
-  assign up_ports  = raw.port_mask & port.up;
-  assign addressed = (up_ports != '0) ? up_ports : raw.port_mask;
-  assign fanout    = (up_ports & (up_ports - 1'b1)) != '0;
-
-  always_comb begin
-    mask_port = '0;
-    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
-      if (addressed[p]) mask_port = port_t'(p);
-    end
-  end
-
-  assign parsed_group = {raw.src_port, raw.pri};
-
-  always_comb begin
-    parsed                         = '0;
-    parsed.ptr                     = raw.ptr;
-    parsed.sop                     = raw.sop;
-    parsed.eop                     = raw.eop;
-    parsed.dest                    = {mask_port, raw.tc};
-    parsed.ports                   = addressed;
-    parsed.down                    = raw.port_mask & ~port.up;
-    parsed.mcast                   = fanout;
-    parsed.class_sel[raw.tc]       = 1'b1;
-    parsed.src_port                = raw.src_port;
-    parsed.pri                     = raw.pri;
-    parsed.len                     = raw.len;
-    parsed.cells                   = cells_of_len(raw.len);
-    parsed.ect                     = raw.ect;
-    parsed.dest_sel[parsed.dest]   = 1'b1;
-    parsed.group_sel[parsed_group] = 1'b1;
-    if (raw.sop) begin
-      if (raw.len == '0 || raw.len > LEN_W'(MAX_PKT_BYTES)) begin
-        parsed.drop_event[EV_BAD_LEN] = 1'b1;
-      end else if (raw.port_mask == '0) begin
-        parsed.drop_event[EV_EMPTY_MASK] = 1'b1;
-      end else if (up_ports == '0) begin
-        parsed.drop_event[EV_PORT_DOWN] = 1'b1;
-      end else if (raw.discard) begin
-        parsed.drop_event[EV_DISCARD] = 1'b1;
-      end
-    end
-
-    // Settings from the live set, read as the beat enters S1
-    parsed.setting.q_min        = thresh.q_min[parsed.dest];
-    parsed.setting.q_alpha      = thresh.q_alpha[parsed.dest];
-    parsed.setting.g_alpha      = thresh.g_alpha[parsed_group];
-    parsed.setting.g_headroom   = thresh.g_headroom[parsed_group];
-    parsed.setting.lossless     = thresh.lossless[raw.src_port][raw.pri];
-    parsed.setting.egress_pool  = thresh.egress_pool;
-    parsed.setting.ingress_pool = thresh.ingress_pool;
-    parsed.setting.ecn_kmin     = thresh.ecn_kmin[parsed.dest];
-    parsed.setting.ecn_kmax     = thresh.ecn_kmax[parsed.dest];
-    parsed.setting.ecn_pmax     = thresh.ecn_pmax[parsed.dest];
-    parsed.setting.ecn_slope    = thresh.ecn_slope[parsed.dest];
-    parsed.setting.ecn_enable   = thresh.ecn_enable[parsed.dest];
-    parsed.setting.ecn_drop     = thresh.ecn_drop[parsed.dest];
-    parsed.setting.id_limit     = thresh.g_mc_id_limit[parsed_group];
-    parsed.setting.id_headroom  = thresh.g_mc_id_headroom[parsed_group];
-    parsed.setting.id_pool      = thresh.mc_id_pool;
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      parsed.mc_alpha[p] = thresh.q_alpha[{port_t'(p), raw.tc}];
-    end
-
-    // Multicast takes no queue minimum and no ECN ramp
-    if (fanout) begin
-      parsed.setting.q_min      = '0;
-      parsed.setting.ecn_enable = 1'b0;
-      parsed.setting.ecn_drop   = 1'b0;
-    end
-  end
-
-  assign parsed_ramp = ramp_of(parsed_count, parsed.setting.ecn_kmin, parsed.setting.ecn_kmax);
-
-  // S1 register
-  logic         s1_valid;
-  logic         s1_ready;
-  parsed_beat_t s1;
-  ramp_t        s1_ramp;
-  logic         s2_valid;
-  logic         s2_ready;
-  logic         commit;
-
-  assign s2_ready  = !s2_valid || commit;
-  assign s1_ready  = !s1_valid || s2_ready;
-  assign raw_ready = s1_ready;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      s1_valid <= 1'b0;
-    end else if (s1_ready) begin
-      s1_valid <= raw_valid;
-    end
-  end
-
-  always_ff @(posedge clk) begin
-    if (s1_ready) begin
-      s1 <= parsed;
-    end
-  end
-
-  // The ramp of a held beat follows its queue, so its count lags by two cycles at most
-  occ_t ahead_q_resv;
-  occ_t ahead_q_shared;
-  occ_t hold_q_resv;
-  occ_t hold_q_shared;
-
-  always_ff @(posedge clk) begin
-    s1_ramp <= s1_ready ? parsed_ramp :
-        ramp_of(ahead_q_resv + ahead_q_shared, s1.setting.ecn_kmin, s1.setting.ecn_kmax);
-  end
 
   // S2 threshold checks and ECN draws
   typedef logic [PKT_CELLS_W:0] leave_t;
@@ -336,6 +156,8 @@ module ltm_admission
   leave_t                        ahead_g_leave;
   cells_t                        ahead_g_add_shared;
   cells_t                        ahead_g_add_headroom;
+  occ_t                          hold_q_resv;
+  occ_t                          hold_q_shared;
   leave_t                        hold_q_leave;
   occ_t                          hold_g_shared;
   occ_t                          hold_g_headroom;
@@ -713,8 +535,8 @@ module ltm_admission
       .ahead_i_leave       (ahead_i_leave),
       .hold_e_leave        (hold_e_leave),
       .hold_i_leave        (hold_i_leave),
-      .ramp_queue          (parsed.dest),
-      .ramp_count          (parsed_count),
+      .ramp_queue          (ramp_queue),
+      .ramp_count          (ramp_count),
       .scan_group          (pfc.scan_group),
       .scan_shared         (pfc.scan_shared),
       .scan_headroom       (pfc.scan_headroom),
@@ -799,17 +621,7 @@ module ltm_admission
   // Idle report, from first beats that can still be admitted and admitted packets in S3
   logic [NUM_PORTS-1:0] pending;
 
-  function automatic logic [NUM_PORTS-1:0] admissible_ports(input logic valid, input logic sop,
-                                                            input logic [ADM_EV_W-1:0] drop_event,
-                                                            input logic [NUM_PORTS-1:0] ports);
-    return (valid && sop && drop_event == '0) ? ports : '0;
-  endfunction
-
-  assign pending = admissible_ports(
-      raw_valid, parsed.sop, parsed.drop_event, parsed.ports
-  ) | admissible_ports(
-      s1_valid, s1.sop, s1.drop_event, s1.ports
-  ) | admissible_ports(
+  assign pending = parse_pending | admissible_ports(
       s2_valid, s2.beat.sop, s2.beat.drop_event, s2.beat.ports
   ) | busy_ports;
 

@@ -1,4 +1,5 @@
 rtl/ltm_pkg.sv
+rtl/ltm_adm_pkg.sv
 rtl/ifc/ltm_link_if.sv
 rtl/ifc/ltm_queue_if.sv
 rtl/ifc/ltm_cell_link_if.sv
@@ -51,3 +52,4 @@ rtl/ltm_csr_wd_set.sv
 rtl/ltm_watchdog.sv
 rtl/ltm_adm_mcast_check.sv
 rtl/ltm_adm_ids.sv
+rtl/ltm_adm_parse.sv
