@@ -24,7 +24,7 @@ Weaknesses
 
 - A multicast packet with two or more ports left takes no ECN ramp, and each of its replicas is checked against the same egress free count, so the egress pool's use can exceed its size by up to (R - 1) x n cells through one packet. The interface document states both.
 - The synthesized netlist meets 384 MHz with 122 ps, but the layout estimate of the same run leaves only 47 ps, on the path from admission's check stage into the queue watermarks.
-- ``ltm_admission.sv`` is about 760 lines, over the 600 lines of logic at which a module is split, and admission has no unit testbench of its own.
+- Admission has no unit testbench of its own.
 - The 48-bit counter wrap and a latched high half that is not zero are tested only in the register block's unit testbench, which presets a counter row through the RAM model.
 - While ``WD_TIMEOUT`` is 0 a watchdog timer holds its count, so raising the timeout from 0 under a long pause fires a storm after the new timeout, measured from the commit.
 - The dynamic limits use the pool use after a decision's own-cycle charge but before its own-cycle departures, so a limit can be lower than exact by the alpha-scaled cells that leave in that cycle. It can only drop a packet that an exact limit would admit. The interface document states it.
