@@ -2,7 +2,7 @@
 // headroom. We work out the id rooms of a beat one cycle before its decision, from the
 // counters plus the cancel and the charge that the decision stage makes in that cycle, so the
 // decision only compares its replica count with two small registered rooms. The charge is
-// known late in the cycle, so it meets the rooms through a select over its nine sizes.
+// known late in the cycle, so it meets the rooms through a select over every size it can have.
 module ltm_adm_ids
   import ltm_pkg::*;
 #(
@@ -64,6 +64,8 @@ module ltm_adm_ids
   localparam int unsigned GAP_W = IDS_W + 2;
   localparam int unsigned CLIP_W = COUNT_W + 1;
   localparam logic [CLIP_W-1:0] CLIP_MAX = CLIP_W'(2 * NUM_PORTS);
+  // Every value of a charge count has a room entry, so no read passes the end
+  localparam int unsigned SIZES = 2 ** COUNT_W;
 
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [CLIP_W-1:0] clip_t;
@@ -238,16 +240,16 @@ module ltm_adm_ids
   clip_t  limit_clip;
   clip_t  pool_clip;
   clip_t  headroom_clip;
-  count_t room_same          [NUM_PORTS+1];
-  count_t room_other         [NUM_PORTS+1];
-  count_t headroom_room_after[NUM_PORTS+1];
+  count_t room_same          [SIZES];
+  count_t room_other         [SIZES];
+  count_t headroom_room_after[SIZES];
 
   assign limit_clip = clip(ahead_limit_gap);
   assign pool_clip = clip(ahead_pool_gap);
   assign headroom_clip = clip(ahead_headroom_gap);
 
   always_comb begin
-    for (int unsigned size = 0; size <= NUM_PORTS; size++) begin
+    for (int unsigned size = 0; size < SIZES; size++) begin
       room_same[size] = saturate(less(smaller(limit_clip, pool_clip), count_t'(size)));
       room_other[size] = saturate(smaller(limit_clip, less(pool_clip, count_t'(size))));
       headroom_room_after[size] = saturate(less(headroom_clip, count_t'(size)));
