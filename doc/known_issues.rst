@@ -23,7 +23,7 @@ Weaknesses
 ----------
 
 - A multicast packet with two or more ports left takes no ECN ramp, and each of its replicas is checked against the same egress free count, so the egress pool's use can exceed its size by up to (R - 1) x n cells through one packet. The interface document states both.
-- The synthesized netlist meets 384 MHz with 122 ps, but the layout estimate of the same run leaves only 47 ps, on the path from admission's check stage into the queue watermarks.
+- The synthesized netlist meets 384 MHz with 98 ps, but the layout estimate of the same run leaves only 62 ps, and the worst path runs from admission's ingress pool use through the second stage's checks into its register (``make synth``).
 - Admission has no unit testbench of its own.
 - The 48-bit counter wrap and a latched high half that is not zero are tested only in the register block's unit testbench, which presets a counter row through the RAM model.
 - While ``WD_TIMEOUT`` is 0 a watchdog timer holds its count, so raising the timeout from 0 under a long pause fires a storm after the new timeout, measured from the commit.
