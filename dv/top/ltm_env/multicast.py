@@ -10,7 +10,7 @@ from .params import (MAX_PKT_BYTES, NUM_CLASSES, NUM_GROUPS, NUM_PORTS, Event, T
                      group_of, line_rate_bytes_per_cycle, queue_of)
 from .pfc import combined_xoff_rule, id_xoff_rule
 from .scoreboard import ScoreboardError
-from .sources import CATCH_UP, PacedSource
+from .sources import PacedSource
 
 # Admission's append comes this many cycles after the beat is accepted
 APPEND_LATENCY = 4
@@ -1225,28 +1225,8 @@ class McastSource(PacedSource):
         ports = flow.mask_ports if getattr(flow, "fanout", None) else port_list(mask) if mask else [flow.port]
         return any(self.occupancy(queue_of(port, flow.tc)) >= flow.cap for port in ports)
 
-    def __next__(self):
-        if self.stopped:
-            raise StopIteration
-        now = self.env.cycle
-        best = None
-        for flow in self.flows:
-            if not flow.enabled:
-                continue
-            if self._capped(flow):
-                flow.next_time = max(flow.next_time, now)
-                flow.capped_calls += 1
-                continue
-            if best is None or flow.next_time < best.next_time:
-                best = flow
-        if best is None or best.next_time > now:
-            return []
-        length = self.rng.randint(*best.lengths)
-        best.next_time = max(best.next_time, now - CATCH_UP) + cells_of_len(length) / best.rate
-        best.offered_packets += 1
-        best.offered_bytes += length
-        return self.factory.packet(length, port_mask=self._mask(best), tc=best.tc, src_port=best.src_port,
-                                   pri=best.pri)
+    def _destination(self, flow):
+        return {"port_mask": self._mask(flow)}
 
 
 def line_rate_cells(mode, length):

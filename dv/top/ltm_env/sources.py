@@ -54,6 +54,12 @@ class PacedSource:
         occ = self.env.model.occ
         return occ.queue_resv[queue] + occ.queue_shared[queue]
 
+    def _capped(self, flow):
+        return self.occupancy(flow.queue) >= flow.cap
+
+    def _destination(self, flow):
+        return {"port": flow.port}
+
     def __iter__(self):
         return self
 
@@ -65,7 +71,7 @@ class PacedSource:
         for flow in self.flows:
             if not flow.enabled:
                 continue
-            if self.occupancy(flow.queue) >= flow.cap:
+            if self._capped(flow):
                 flow.next_time = max(flow.next_time, now)
                 flow.capped_calls += 1
                 continue
@@ -78,5 +84,5 @@ class PacedSource:
         best.next_time = max(best.next_time, now - CATCH_UP) + cells_of_len(length) / best.rate
         best.offered_packets += 1
         best.offered_bytes += length
-        return self.factory.packet(length, port=best.port, tc=best.tc, src_port=best.src_port,
+        return self.factory.packet(length, **self._destination(best), tc=best.tc, src_port=best.src_port,
                                    pri=best.pri)
