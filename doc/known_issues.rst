@@ -16,7 +16,7 @@ Checks not in CI yet
 - ``make pnr`` (layout of the reduced build) and the equivalence check of its netlist are not built yet.
 - The equivalence proofs of mutants M26 and M29 take about 24 and 14 minutes, so ``make mutant-proofs`` runs them outside CI (both proved equivalent at their last run), and CI reports the two rows as skipped.
 - Mutants M20 and M31 survive their unit tests and are waived, the two waivers the mutant rules allow, each with its reason in ``dv/mutants/<id>.waiver``. Neither can be seen from outside the block: M20 changes the reset value of a storm flag that the counters never use while every port is down after reset, and M31 leaves the token buckets empty until the first commit, which every shaped rate needs and which fills them. A proof of M20 at depth 5 did not finish in 15 minutes, and M31 is not equivalent at the scheduler's own boundary, where the live rates are free inputs. CI reports the two rows as skipped.
-- ``make check`` takes about 13 minutes on 8 cores (``.ci/run`` runs it with one job per core), over the ten minutes aimed at.
+- ``make check`` takes about 16 minutes on 8 cores (``.ci/run`` runs it with one job per core), over the ten minutes aimed at. The multicast, counter and id tests added about three minutes.
 - The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1 make top-test_sched_share`` (about 19 minutes of simulation), not in CI. CI reports it as skipped.
 
 Weaknesses
