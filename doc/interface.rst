@@ -438,6 +438,12 @@ Requests that meet
      - The group goes to XOFF within 72 cycles, by the scan, without waiting for an arrival.
    * - Aging and a scheduler pick of the same head
      - The pick wins and the packet leaves normally. The packet behind it is then judged on its own stamp.
+   * - Write to a shadowed register and ``COMMIT``
+     - APB carries one transfer at a time. A ``COMMIT`` copies every shadow value written by a transfer before it, and a shadow write after it waits for the next ``COMMIT``.
+   * - Per-queue counter read and an event of the same queue
+     - The read returns every event whose report reached the counters by the edge that ends its setup phase, which for a packet means a first beat accepted four or more cycles earlier when admission does not stall. A later event waits in the queue's delta register for the next read, so none is lost (DR-5).
+   * - ``QUEUE_FLUSH`` and a pick or an append of the same queue
+     - A packet picked before the flush leaves normally on the egress side. Every other packet of the queue is removed, including packets appended while the flush is pending, and ``FLUSH_DONE`` returns to 1 the first time the queue is empty with nothing picked, in flight or still being freed.
 
 Power-on and first cycles
 -------------------------
