@@ -2,7 +2,11 @@
 package ltm_pkg;
 
   // Buffer size, the reduced build is used for layout
-`ifdef LTM_REDUCED
+`ifdef LTM_FORMAL
+  // Proof size of the buffer core
+  localparam int unsigned NUM_CELLS = 16;
+  localparam int unsigned NUM_REPLICAS = 8;
+`elsif LTM_REDUCED
   localparam int unsigned NUM_CELLS = 2048;
   localparam int unsigned NUM_REPLICAS = 1024;
 `else
