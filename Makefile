@@ -123,11 +123,12 @@ coverage: venv
 	python3 dv/coverage.py $(COVERAGE)/ltm.info | tee $(COVERAGE)/summary.txt
 
 include dv/mutants/mutants.mk
+include formal/formal.mk
 
 TESTS  := $(addprefix unit.,$(UNITS)) $(addprefix unit-reduced.,$(UNITS)) \
   $(addprefix top.,$(TOP_TESTS)) $(addprefix top-vl.,$(TOP_TESTS))
 CHECKS := lint.verilator.full lint.verilator.reduced lint.slang.full lint.slang.reduced \
-  elab.full elab.reduced $(TESTS) $(addprefix mutant.,$(MUTANT_IDS))
+  elab.full elab.reduced $(TESTS) $(addprefix mutant.,$(MUTANT_IDS)) $(FORMAL_CHECKS)
 
 test:
 	rm -rf $(RESULTS)/unit.* $(RESULTS)/unit-reduced.* $(RESULTS)/top.* $(RESULTS)/top-vl.*
@@ -137,7 +138,7 @@ test:
 # Everything CI runs, one summary line at the end
 check:
 	rm -rf $(RESULTS)
-	-$(MAKE) -k lint elab unit unit-reduced top-tests top-verilator mutants
+	-$(MAKE) -k lint elab unit unit-reduced top-tests top-verilator mutants formal
 	python3 dv/summary.py $(RESULTS) doc/known_issues.rst $(CHECKS)
 
 model:

@@ -1,0 +1,30 @@
+# Formal proofs of the buffer core, one result per proof: formal.<harness>.<task>
+FORMAL_BUILD   := $(BUILD)/formal
+FORMAL_PROOFS  := pool.conservation pool.progress queue.ordering queue.occupancy \
+  deq.conservation deq.progress
+FORMAL_CHECKS  := $(addprefix formal.,$(FORMAL_PROOFS))
+FORMAL_TIMEOUT ?= 900
+
+.PHONY: formal formal-faults formal-cover
+formal: $(addprefix formal-,$(FORMAL_PROOFS))
+
+# A proof that fails, is undecided or runs out of time leaves fail
+formal-%:
+	mkdir -p $(RESULTS) $(FORMAL_BUILD)
+	rm -f $(RESULTS)/formal.$*.status
+	timeout $(FORMAL_TIMEOUT) sby -f formal/$(word 1,$(subst ., ,$*)).sby $(word 2,$(subst ., ,$*)) \
+	  -d $(FORMAL_BUILD)/$* > $(FORMAL_BUILD)/$*.log 2>&1 \
+	  && echo pass > $(RESULTS)/formal.$*.status || echo fail > $(RESULTS)/formal.$*.status
+	@grep -h "summary:\|DONE" $(FORMAL_BUILD)/$*.log | tail -4
+
+# Planted faults, each on a copy of the tree, each must fail its proof
+formal-faults:
+	python3 formal/faults.py formal/faults.tsv $(FORMAL_BUILD)/faults
+
+# Reachability of the proofs' main events at their depths, outside CI
+formal-cover:
+	mkdir -p $(FORMAL_BUILD)
+	for harness in pool queue deq; do \
+	  sby -f formal/$$harness.sby cover -d $(FORMAL_BUILD)/$$harness.cover > $(FORMAL_BUILD)/$$harness.cover.log 2>&1; \
+	  grep -h "Reached cover\|Unreached cover\|DONE" $(FORMAL_BUILD)/$$harness.cover.log; \
+	done
