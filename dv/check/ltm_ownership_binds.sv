@@ -1,0 +1,63 @@
+// Binds of the ownership, order and occupancy checkers that the formal proofs share
+bind ltm_free_list ltm_free_list_own_check #(
+    .WIDTH(WIDTH),
+    .COUNT(COUNT)
+) u_free_list_own_check (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .push_valid    (push_valid),
+    .push_entry    (push_entry),
+    .pop_valid     (pop_valid),
+    .pop_ready     (pop_ready),
+    .pop_entry     (pop_entry),
+    .free_count    (free_count),
+    .prefetch      (prefetch),
+    .prefetch_head (prefetch_head),
+    .prefetch_level(prefetch_level),
+    .spill         (spill),
+    .spill_head    (spill_head),
+    .spill_level   (spill_level),
+    .spill_write   (spill_write),
+    .spill_word    (spill_word),
+    .refill_valid  (refill_valid),
+    .refill_fresh  (refill_fresh),
+    .refill_entry  (refill_entry),
+    .fresh_word    (fresh_word)
+);
+
+bind ltm_cell_pool ltm_pool_release_check u_pool_release_check (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .init_done   (init_done),
+    .rel_valid   (rel_valid),
+    .rel_cell    (rel_cell),
+    .lane_valid  (lane_valid),
+    .lane_counted(lane_counted),
+    .lane_cell   (lane_cell),
+    .lane_tag    (lane_tag),
+    .drop_held   (drop_held),
+    .grant_drop  (grant_drop),
+    .free_valid  (free_valid),
+    .free_cell   (free_cell)
+);
+
+bind ltm_queue_link ltm_queue_order_check #(
+    .COUNT_W(COUNT_W)
+) u_queue_order_check (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .link_app_valid(link.app_valid),
+    .link_app_queue(link.app_queue),
+    .link_app_node (link.app_node),
+    .link_app_desc (link.app_desc),
+    .pop_valid     (queue.pop_valid),
+    .pop_queue     (queue.pop_queue),
+    .done_valid    (queue.done_valid),
+    .done_queue    (queue.done_queue),
+    .done_node     (queue.done_node),
+    .done_desc     (queue.done_desc),
+    .app_valid     (queue.app_valid),
+    .app_queue     (queue.app_queue),
+    .empty         (queue.empty),
+    .count         (count)
+);
