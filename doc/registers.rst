@@ -429,12 +429,14 @@ otherwise under the threshold or lossless cause that dropped the packet. A
 packet that fails after its decision counts as admitted at its decision and as
 a stream drop when it fails, on every queue it was admitted to.
 
-A packet removed from a queue by a maintenance pop is counted by the state of
-its queue at the pop: an aged packet as aged, a packet removed while its port
-is down as port down, and otherwise one removed while its queue is in a pause
-storm as a storm drop. Packets removed by ``QUEUE_FLUSH`` from a queue whose
-port is up and which is not in a storm are not counted, and neither are
-packets already scheduled toward a port when it goes down.
+A packet removed from a queue by a maintenance pop is counted by what removed
+it. A queue that is being drained (its port down, its queue in a pause storm or
+a ``QUEUE_FLUSH`` pending) loses every packet to the drain, aged or not, and
+the drain counts it as port down when the port is down, otherwise as a storm
+drop when the queue is in a storm, and otherwise not at all. Aging counts a
+head as aged only on a queue that is not being drained, so an aged head that
+aging popped in the cycles before its port went down still counts as aged.
+Packets already scheduled toward a port when it goes down are not counted.
 
 A counter is read as two words, the low word at its offset and the high word at
 offset + 4. A read of a low word takes exactly three wait states and latches the
