@@ -278,11 +278,38 @@ The charge lands in both views at the decision. The queue gets r reserved and s 
 
 The reset values let every packet through: both pools hold ``NUM_CELLS``, every alpha code is 15, and minimums, headroom and the lossless masks are zero.
 
-The buffer is partitioned by software, and the partition must satisfy
+Buffer partition
+~~~~~~~~~~~~~~~~
 
-   sum(``Q_MIN``) + ``EGRESS_POOL`` + ``INGRESS_POOL`` + sum(``G_HEADROOM``) + in flight <= ``NUM_CELLS``
+Every admitted cell is held by the ingress view from its decision until its release, so the cells in use are bounded by the ingress view alone. The egress view counts the same cells again, and lossless packets never meet its check, so the egress pool takes no part in the partition. The buffer is partitioned by software, and the partition must satisfy
 
-where the in-flight term is the addresses held by the ingress side, 16 in the allocation prefetch, five descriptors of up to 36 cells per enabled port and every port's credit depth. While it holds, the allocation port never runs dry before admission would drop, and a lossless packet within its headroom is never dropped.
+   sum(``Q_MIN``) + ``INGRESS_POOL`` + sum(``G_HEADROOM``) + in flight <= ``NUM_CELLS``
+
+while ``EGRESS_POOL`` may be set anywhere from 0 to ``NUM_CELLS``. It only limits lossy packets. The in-flight term counts the cells that are allocated but held by no view, and the reserved cells that a pop has already given back to their queue's minimum:
+
+   in flight = A + 9 + F + T
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 60 30
+
+   * - Term
+     - Cells
+     - Largest value
+   * - A
+     - Addresses the ingress side holds before sending them in a beat, counting the one it is taking. The charge of an admitted packet covers its later cells from its first beat on, so this counts them twice, which is safe.
+     - as the ingress side is built
+   * - 9
+     - Four beats accepted and not yet decided (two in the input skid, one in each of the first two stages), and five cells of dropped beats on their way to the free list (two in admission's drop hand-off, one at the internal release port, two in the release-count pipeline).
+     - 9
+   * - F
+     - Cells already linked by packets that failed after their decision (see Enqueue). Their charge is reversed at the failure, and the maintenance walker frees them about one every two cycles. Up to 36 per failed packet and up to twelve packets at once (two in admission's hand-off, one held by the dequeue engine, eight in the maintenance work queue, one being walked).
+     - 432, or 0 for a stream without errors
+   * - T
+     - Cells whose tag has ``resv`` set, popped from their queue and not yet released. The pop restores the queue's reserved room at once, while the ingress view keeps the cell as reserved until its release. Per enabled port: the picked cells not yet emitted (at most 39, 38 or 37 in 2x100G, 4x50G and 8x25G), plus the cells the egress side holds between ``egr_valid`` and their release. Further, 3 released cells on each of the two release ports not yet taken off the counts, and up to nine flushed, aged, storm or port-down packets of 36 cells queued for the maintenance walker.
+     - 0 when every ``Q_MIN`` is 0
+
+The allocation prefetch is not part of the term, because the cells in it are free and offered. ``alloc_valid`` falls only when the free count is zero. While the inequality holds with the settings under which the cells in use were charged, at least one address is free whenever the ingress side asks for one, so ``alloc_valid`` never falls and admission drops instead, and a lossless packet within its headroom is never dropped for lack of cells. For example, in 8x25G with no queue minimums, an ingress side that holds at most 32 addresses and a stream without errors, the term is 41 cells, and with 9,072 cells of headroom the ingress pool can take 16,384 - 9,072 - 41 = 7,271 cells.
 
 ECN marking
 -----------

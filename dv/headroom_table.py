@@ -14,9 +14,8 @@ NUM_REPLICAS = 8192
 MAX_REPLICAS = 8
 ID_POOL = 512
 
-PREFETCH = 16
-DESCRIPTORS = 5
-CREDIT_DEPTH = 16
+# Beats before their decision and dropped cells on their way to the free list
+UNCOUNTED = 9
 
 MODES = [(100, 2), (50, 4), (25, 8)]
 CABLES = [(1, "1 m"), (100, "100 m"), (1000, "1 km"), (10000, "10 km")]
@@ -64,18 +63,24 @@ def print_table(header, rows):
 
 
 def free_for_headroom(ports):
-    """Cells left with no queue minimums, one maximum frame per port in each shared pool
-    and the in-flight term (one packet under reception per ingress port)."""
-    in_flight = PREFETCH + ports * (DESCRIPTORS * MAX_FRAME_CELLS + CREDIT_DEPTH + MAX_FRAME_CELLS)
-    pools = 2 * ports * MAX_FRAME_CELLS
-    return NUM_CELLS - in_flight - pools
+    """Cells left with no queue minimums, an ingress shared pool of one maximum frame per port
+    and the in-flight term of a stream without errors (one packet under reception per ingress
+    port). The egress pool is not part of the partition."""
+    in_flight = ports * MAX_FRAME_CELLS + UNCOUNTED
+    pool = ports * MAX_FRAME_CELLS
+    return NUM_CELLS - in_flight - pool
+
+
+def incast_in_flight():
+    """In-flight term of the 8x25G incast: one packet under reception per ingress port."""
+    return 8 * MAX_FRAME_CELLS + UNCOUNTED
 
 
 def main():
     header = ["Cable", "Delay", "Frame"]
     for gbps, _ in MODES:
         header += [f"{gbps}G", "Fit"]
-    header.append("7:1 at 25G")
+    header += ["7:1 at 25G", "Pool"]
     rows = []
     for metres, name in CABLES:
         delay = delay_cycles(metres)
@@ -85,7 +90,9 @@ def main():
                 cells = headroom(gbps, frame, delay)
                 row += [f"{cells:,}", str(min(4, free_for_headroom(ports) // (cells * ports)))]
             incast = 7 * headroom(25, frame, delay)
+            pool = NUM_CELLS - incast - incast_in_flight()
             row.append(f"{incast:,}" + ("" if incast <= free_for_headroom(8) else ", no"))
+            row.append(f"{pool:,}" if incast <= free_for_headroom(8) else "-")
             rows.append(row)
     print_table(header, rows)
 
