@@ -317,11 +317,13 @@ Here h_g, i_g and room_g are the group's replica id counts (see Replica ids). An
    * - ``pfc_xoff[8p+i]``
      - Level: group (p, i) is in XOFF and priority i is lossless on port p.
    * - ``pfc_send[p]``
-     - One-cycle pulse: the MAC of port p sends one PFC frame now. It pulses when the port's 8-bit ``pfc_xoff`` vector differs from the vector of the port's last pulse, and, while the vector is not zero, ``PFC_REFRESH[p]`` cycles after the last pulse.
+     - One-cycle pulse: the MAC of port p sends one PFC frame now. It pulses when the port's 8-bit ``pfc_xoff`` vector differs from the vector of the port's last pulse, and, while the vector is not zero, ``PFC_REFRESH[p]`` cycles after the last pulse and after a commit that changes ``PFC_QUANTA[p]`` or ``PFC_REFRESH[p]``.
    * - ``pfc_quanta[16p+15:16p]``
      - ``PFC_QUANTA[p]``. The frame carries this quanta for every priority whose ``pfc_xoff`` bit is set and zero (XON) for the others.
 
-A packet whose charge puts its group into XOFF raises the ``pfc_xoff`` bit, with a ``pfc_send`` pulse, at most 8 cycles after its first beat is accepted, when admission does not stall. A group that meets the XON rule without an arrival returns to XON within 72 cycles. Software must set ``PFC_REFRESH`` below the time the partner's pause timer takes to run out at the port's speed.
+A packet whose charge puts its group into XOFF raises the ``pfc_xoff`` bit, with a ``pfc_send`` pulse, at most 8 cycles after its first beat is accepted, when admission does not stall. A group that meets the XON rule without an arrival returns to XON within 72 cycles. Software must set ``PFC_REFRESH`` below the time the partner's pause timer takes to run out at the port's speed for the ``PFC_QUANTA`` committed with it.
+
+The partner keeps the quanta of the last frame it received, so a commit that changes ``PFC_QUANTA[p]`` or ``PFC_REFRESH[p]``, or both, sends a frame at once while port p's ``pfc_xoff`` vector is not zero. The ``pfc_send[p]`` pulse comes exactly two cycles after the access cycle of the ``COMMIT`` write, ``pfc_quanta`` shows the new quanta from that same cycle, and the port's refresh period restarts from the pulse. For example, with the access cycle at t, the frame goes out at t + 2 and, while the vector stays the same, the next one at t + 2 + ``PFC_REFRESH[p]``. A commit that writes back the values already live, or changes them while the port's vector is zero, sends no frame of its own. So every committed pair that meets the rule above keeps the partner paused, whatever the order of the writes before the commit.
 
 The headroom that a lossless group needs is given in the specification, with the cable lengths it covers.
 
