@@ -195,7 +195,7 @@ The in-flight term covers the pointers held by the ingress side, the prefetch FI
 Priority flow control
 ~~~~~~~~~~~~~~~~~~~~~
 
-The PFC generator keeps one XOFF bit per priority group. Admission reports every admitted packet's group with its cell and replica id counts after the charge, and the generator scans one group per cycle, which admission answers from its counter registers. Both are registered, and the rule of the interface document is applied in the next cycle together with each port's pause vector, so an XOFF shows on ``pfc_xoff`` and ``pfc_send`` two cycles after the packet's decision, five after its first beat was accepted, and an XON by the scan within 65 cycles. The ``pfc_xoff`` register also holds the vector of the port's last frame, so a frame goes out whenever the vector changes, and a 24-bit counter per port, restarted by every frame, sends the refresh once it reaches ``PFC_REFRESH`` while the vector is not zero.
+The PFC generator keeps one XOFF bit per priority group. Admission reports every admitted packet's group with its cell and replica id counts after the charge, and the generator scans one group per cycle, which admission answers from its counter registers. Both are registered, and the rule of the interface document is applied in the next cycle together with each port's pause vector, so an XOFF shows on ``pfc_xoff`` and ``pfc_send`` two cycles after the packet's decision, five after its first beat was accepted, and an XON by the scan within 65 cycles. The ``pfc_xoff`` register also holds the vector of the port's last frame, so a frame goes out whenever the vector changes, and a 24-bit counter per port, restarted by every frame, sends the refresh once it reaches ``PFC_REFRESH`` while the vector is not zero. A commit that changes a port's quanta or period also sends a frame while its vector is not zero, in the cycle the new quanta reach ``pfc_quanta``. We find the change by comparing the live values in the commit cycle with the quanta output register and a copy of the live period from the cycle before. The partner keeps the quanta of the last frame, so without this frame a longer period could outlast the old quanta.
 
 .. include:: headroom.rst
 

@@ -3,7 +3,8 @@
 // from a scan that reads one group per cycle, so each group is seen at least once every 64
 // cycles. Both inputs are registered and the rule is applied in the next cycle, together
 // with the port's pause vector, its send pulse and its refresh timer, so an arrival reaches
-// the outputs two cycles after its decision.
+// the outputs two cycles after its decision. A commit that changes a port's quanta or
+// refresh period sends a frame at once while any priority of the port is in XOFF.
 module ltm_pfc_gen
   import ltm_pkg::*;
 (
@@ -42,6 +43,7 @@ module ltm_pfc_gen
   sample_t                          scan;
   logic    [        NUM_GROUPS-1:0] xoff_state;
   logic    [         REFRESH_W-1:0] elapsed      [NUM_PORTS];
+  logic    [         REFRESH_W-1:0] refresh_last [NUM_PORTS];
 
   logic                             arrival_xoff;
   logic                             arrival_xon;
@@ -131,16 +133,23 @@ module ltm_pfc_gen
   // Pause vectors and send pulses
   // The pfc_xoff register holds the vector of the last pulse, because the vector only
   // changes together with a pulse.
+  // A commit that changes a port's quanta or period resends its frame at once, because the
+  // partner keeps the last frame's quanta and a longer period could outlast them. In the
+  // commit cycle the quanta register still holds the old live value.
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       logic [NUM_PRIS-1:0] vector;
       logic                changed;
       logic                due;
+      logic                renew;
       vector = xoff_next[p*NUM_PRIS+:NUM_PRIS] & thresh.lossless[p];
       changed = vector != pfc_xoff[p*NUM_PRIS+:NUM_PRIS];
       due = vector != '0 && elapsed[p] >= thresh.pfc_refresh[p];
+      renew = vector != '0 && thresh.commit
+          && (thresh.pfc_quanta[p] != pfc_quanta[p*QUANTA_W+:QUANTA_W]
+              || thresh.pfc_refresh[p] != refresh_last[p]);
       vector_next[p*NUM_PRIS+:NUM_PRIS] = vector;
-      send_next[p] = changed || due;
+      send_next[p] = changed || due || renew;
     end
   end
 
@@ -179,6 +188,15 @@ module ltm_pfc_gen
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         pfc_quanta[p*QUANTA_W+:QUANTA_W] <= thresh.pfc_quanta[p];
       end
+    end
+  end
+
+  // Live refresh periods of the last cycle, to see a commit change them
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      refresh_last <= '{default: '0};
+    end else begin
+      refresh_last <= thresh.pfc_refresh;
     end
   end
 

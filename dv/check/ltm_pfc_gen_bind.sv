@@ -9,5 +9,6 @@ bind ltm_pfc_gen ltm_pfc_gen_check u_pfc_gen_check (
     .status_xoff(cfg.pfc_xoff),
     .lossless   (thresh.lossless),
     .quanta     (thresh.pfc_quanta),
-    .refresh    (thresh.pfc_refresh)
+    .refresh    (thresh.pfc_refresh),
+    .commit     (thresh.commit)
 );

@@ -11,7 +11,8 @@ module ltm_pfc_gen_check
     input logic   [        NUM_GROUPS-1:0] status_xoff,
     input logic   [          NUM_PRIS-1:0] lossless   [NUM_PORTS],
     input logic   [          QUANTA_W-1:0] quanta     [NUM_PORTS],
-    input logic   [         REFRESH_W-1:0] refresh    [NUM_PORTS]
+    input logic   [         REFRESH_W-1:0] refresh    [NUM_PORTS],
+    input logic                            commit
 );
   default clocking cb @(posedge clk);
   endclocking
@@ -21,10 +22,12 @@ module ltm_pfc_gen_check
   localparam logic [SINCE_W-1:0] SINCE_MAX = '1;
 
   logic   rst_n_last;
+  logic   commit_last;
   group_t scan_group_last;
 
   always_ff @(posedge clk) begin
     rst_n_last      <= rst_n;
+    commit_last     <= commit;
     scan_group_last <= scan_group;
   end
 
@@ -44,12 +47,17 @@ module ltm_pfc_gen_check
     logic [NUM_PRIS-1:0] lossless_last;
     logic [QUANTA_W-1:0] quanta_last;
     logic [ SINCE_W-1:0] refresh_last;
+    logic [QUANTA_W-1:0] quanta_before;
+    logic [ SINCE_W-1:0] refresh_before;
     logic                changed;
     logic                due;
+    logic                renewed;
 
     assign vector  = pfc_xoff[p*NUM_PRIS+:NUM_PRIS];
     assign changed = vector != sent;
     assign due     = vector != '0 && since >= refresh_last;
+    assign renewed = vector != '0 && commit_last
+        && (quanta_last != quanta_before || refresh_last != refresh_before);
 
     // Vector of the last pulse and cycles since it
     always_ff @(posedge clk) begin
@@ -65,20 +73,25 @@ module ltm_pfc_gen_check
     end
 
     always_ff @(posedge clk) begin
-      lossless_last <= lossless[p];
-      quanta_last   <= quanta[p];
-      refresh_last  <= SINCE_W'(refresh[p]);
+      lossless_last  <= lossless[p];
+      quanta_last    <= quanta[p];
+      refresh_last   <= SINCE_W'(refresh[p]);
+      quanta_before  <= quanta_last;
+      refresh_before <= refresh_last;
     end
 
     // Lossy priorities never pause
     a_lossy_quiet :
     assert property (rst_n_last |-> (vector & ~lossless_last) == '0);
 
-    // A pulse only on a change or a refresh, and every change is sent
+    // A pulse only on a change, a refresh or a commit of new quanta or period, and every
+    // change and such commit is sent
     a_send_cause :
-    assert property (pfc_send[p] |-> changed || due);
+    assert property (pfc_send[p] |-> changed || due || renewed);
     a_change_sent :
     assert property (changed |-> pfc_send[p]);
+    a_commit_sent :
+    assert property (rst_n_last && renewed |-> pfc_send[p]);
 
     // A port in XOFF is refreshed within its period
     a_refresh :

@@ -14,6 +14,8 @@ module tb_pfc_gen;
   localparam int unsigned MAX_IDS = NUM_REPLICAS;
   localparam int unsigned ID_ROOM_XOFF = 8;
   localparam int unsigned ID_ROOM_XON = 16;
+  // Partner's pause quantum in cycles, about 25 Gb/s
+  localparam int unsigned QUANTUM_CYCLES = 8;
 
   typedef struct {
     bit          valid;
@@ -101,6 +103,10 @@ module tb_pfc_gen;
   int unsigned                          stale_scans;
   int unsigned                          commits;
   int unsigned                          id_xoffs;
+  int unsigned                          renewals;
+
+  // Ports whose quanta or period the commit of this cycle changed
+  bit          [         NUM_PORTS-1:0] renew;
 
   task automatic fail(input string text);
     $fatal(1, "FAIL cycle %0d: %s", cycle, text);
@@ -330,7 +336,7 @@ module tb_pfc_gen;
     int unsigned p;
     p = $urandom_range(NUM_PORTS - 1);
     case ($urandom_range(
-        3
+        4
     ))
       0: begin
         shadow_lossless[p] = '0;
@@ -338,6 +344,10 @@ module tb_pfc_gen;
       end
       1: shadow_refresh[p] = ($urandom_range(7) == 0) ? 1 : $urandom_range(300, 1);
       2: shadow_quanta[p] = $urandom_range(16'hffff);
+      3: begin
+        shadow_refresh[p] = $urandom_range(300, 1);
+        shadow_quanta[p]  = $urandom_range(16'hffff);
+      end
       default: begin
         repeat (8) shadow_hyst[$urandom_range(NUM_GROUPS-1)] = $urandom_range(60);
       end
@@ -367,7 +377,11 @@ module tb_pfc_gen;
     end
 
     thresh.commit = 1'b0;
+    renew = '0;
     if (commit_request) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        renew[p] = shadow_quanta[p] != live_quanta[p] || shadow_refresh[p] != live_refresh[p];
+      end
       live_hyst = shadow_hyst;
       live_lossless = shadow_lossless;
       live_quanta = shadow_quanta;
@@ -419,12 +433,13 @@ module tb_pfc_gen;
       changed = v != sent[p];
       refresh = v != '0 && cycle + 1 - last_pulse[p] >= live_refresh[p];
       xoff_expect[p*NUM_PRIS+:NUM_PRIS] = v;
-      send_expect[p] = changed || refresh;
-      if (changed || refresh) begin
+      send_expect[p] = changed || refresh || (renew[p] && v != '0);
+      if (send_expect[p]) begin
         sent[p] = v;
         last_pulse[p] = cycle + 1;
         pulses++;
-        if (!changed) refresh_pulses++;
+        if (!changed && refresh) refresh_pulses++;
+        if (!changed && !refresh) renewals++;
       end
       quanta_expect[p*QUANTA_W+:QUANTA_W] = QUANTA_W'(live_quanta[p]);
     end
@@ -798,6 +813,156 @@ module tb_pfc_gen;
     $display("ids: ok");
   endtask
 
+  // The frame of a commit comes one cycle after the commit pulse, which is two after the
+  // COMMIT write's access cycle at the top level
+  task automatic expect_commit_frame(input int unsigned p, input string what);
+    step();
+    if (pfc_send[p]) fail($sformatf("%s: frame before the commit", what));
+    step();
+    if (!pfc_send[p]) fail($sformatf("%s: no frame one cycle after the commit", what));
+    if (pfc_quanta[p*QUANTA_W+:QUANTA_W] !== QUANTA_W'(live_quanta[p]))
+      fail($sformatf("%s: frame with quanta %h", what, pfc_quanta[p*QUANTA_W+:QUANTA_W]));
+  endtask
+
+  task automatic expect_no_frame(input int unsigned p, input int unsigned cycles,
+                                 input string what);
+    repeat (cycles) begin
+      step();
+      if (pfc_send[p]) fail($sformatf("%s: frame on port %0d", what, p));
+    end
+  endtask
+
+  task automatic expect_refresh_after(input int unsigned p, input int unsigned period,
+                                      input string what);
+    int unsigned from;
+    from = cycle;
+    step();
+    while (!pfc_send[p]) begin
+      if (cycle - from > period) fail($sformatf("%s: no refresh within %0d cycles", what, period));
+      step();
+    end
+    if (cycle - from != period)
+      fail($sformatf("%s: refresh %0d cycles after the commit frame, period %0d", what,
+                     cycle - from, period));
+  endtask
+
+  // A commit of new quanta or a new period resends a paused port's frame at once and restarts
+  // its period. A commit that changes neither, or a port in XON, sends nothing of its own.
+  task automatic test_commit_frame();
+    reset_dut();
+    set_port(2, 8'h10, 1000);
+    set_port(4, 8'h01, 1000);
+    run(2);
+    arrive(20, 0, 1);
+    expect_arrival_latency(20, "commit frame XOFF");
+    run(300);
+
+    shadow_quanta[2] = 16'h0100;
+    commit_request   = 1'b1;
+    expect_commit_frame(2, "new quanta");
+    expect_refresh_after(2, 1000, "new quanta");
+    run(500);
+
+    shadow_quanta[2]  = 16'hff00;
+    shadow_refresh[2] = 3000;
+    commit_request    = 1'b1;
+    expect_commit_frame(2, "both raised");
+    expect_refresh_after(2, 3000, "both raised");
+    run(2990);
+
+    // Lowered period just before the refresh falls due
+    shadow_refresh[2] = 700;
+    commit_request = 1'b1;
+    expect_commit_frame(2, "period lowered");
+    expect_refresh_after(2, 700, "period lowered");
+
+    // Values written back, a hysteresis change and new quanta of a port in XON
+    run(100);
+    commit_request = 1'b1;
+    expect_no_frame(2, 50, "values written back");
+    set_group(20, 5);
+    expect_no_frame(2, 50, "hysteresis only");
+    shadow_quanta[4] = 16'h0042;
+    shadow_refresh[4] = 10;
+    commit_request = 1'b1;
+    expect_no_frame(4, 200, "port in XON");
+
+    // A commit that also clears the mask sends the XON frame
+    shadow_quanta[2] = 16'h0007;
+    shadow_lossless[2] = '0;
+    commit_request = 1'b1;
+    expect_commit_frame(2, "mask cleared");
+    if (pfc_xoff[23:16] != '0) fail("mask cleared: vector not zero");
+    expect_no_frame(2, 800, "mask cleared");
+    $display("commit frame: ok");
+  endtask
+
+  // A partner that holds each frame's pause for its quanta. Every change between two pairs
+  // whose period is below the pause time, at any point of the period, in one commit or in
+  // two with the quanta raised first, keeps it paused.
+  task automatic partner_run(input int unsigned p, input int unsigned cycles,
+                             inout int unsigned pause_until);
+    repeat (cycles) begin
+      step();
+      if (pfc_send[p]) begin
+        pause_until = cycle + pfc_quanta[p*QUANTA_W+:QUANTA_W] * QUANTUM_CYCLES;
+      end else if (pfc_xoff[p*NUM_PRIS+:NUM_PRIS] != '0 && cycle >= pause_until) begin
+        fail($sformatf("partner's pause on port %0d lapsed at cycle %0d", p, pause_until));
+      end
+    end
+  endtask
+
+  task automatic test_no_lapse();
+    int unsigned pause_until;
+    int unsigned low_quanta  [3] = '{100, 60, 300};
+    int unsigned low_refresh [3] = '{500, 400, 2000};
+    int unsigned high_quanta [3] = '{1000, 800, 700};
+    int unsigned high_refresh[3] = '{5000, 6000, 5000};
+    reset_dut();
+    shadow_quanta[6] = low_quanta[0];
+    set_port(6, 8'h0c, low_refresh[0]);
+    run(2);
+    arrive(50, 0, 2);
+    run(OUTPUT_LATENCY);
+    pause_until = cycle + low_quanta[0] * QUANTUM_CYCLES;
+    for (int unsigned trial = 0; trial < 12; trial++) begin
+      int unsigned pair;
+      int unsigned offset;
+      pair = trial % 3;
+      offset = (trial < 3) ? low_refresh[pair] - 1 : $urandom_range(low_refresh[pair] - 1);
+      shadow_quanta[6] = low_quanta[pair];
+      shadow_refresh[6] = low_refresh[pair];
+      commit_request = 1'b1;
+      partner_run(6, 2 * low_refresh[pair], pause_until);
+      while (!pfc_send[6]) partner_run(6, 1, pause_until);
+      partner_run(6, offset, pause_until);
+
+      // Raise in one commit, or the quanta first and the period a few cycles later
+      shadow_quanta[6] = high_quanta[pair];
+      if (trial % 2 == 0) begin
+        commit_request = 1'b1;
+        partner_run(6, $urandom_range(20, 2), pause_until);
+      end
+      shadow_refresh[6] = high_refresh[pair];
+      commit_request = 1'b1;
+      partner_run(6, 2 * high_refresh[pair] + 10, pause_until);
+
+      // Lower in one commit, or the period first
+      offset = $urandom_range(high_refresh[pair] - 1);
+      partner_run(6, offset, pause_until);
+      shadow_refresh[6] = low_refresh[pair];
+      if (trial % 2 == 1) begin
+        commit_request = 1'b1;
+        partner_run(6, $urandom_range(20, 2), pause_until);
+      end
+      shadow_quanta[6] = low_quanta[pair];
+      commit_request = 1'b1;
+      partner_run(6, 2 * low_refresh[pair], pause_until);
+    end
+    if (pfc_xoff[55:48] != 8'h04) fail("no lapse: port 6 left XOFF");
+    $display("no lapse: ok");
+  endtask
+
   task automatic test_random(input int unsigned cycles, input int unsigned groups);
     reset_dut();
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -831,6 +996,7 @@ module tb_pfc_gen;
     stale_scans = 0;
     commits = 0;
     id_xoffs = 0;
+    renewals = 0;
 
     test_sr1();
     test_dr10();
@@ -842,15 +1008,17 @@ module tb_pfc_gen;
     test_quanta();
     test_reset_clears();
     test_ids();
+    test_commit_frame();
+    test_no_lapse();
     test_random(20000, 64);
     test_random(20000, 6);
     test_random(20000, 2);
 
     $display(
-        "%0d pulses (%0d refreshes), %0d XOFF and %0d XON changes, %0d stale scans, %0d commits, %0d XOFF by ids",
-        pulses, refresh_pulses, xoff_rises, xon_falls, stale_scans, commits, id_xoffs);
-    if (refresh_pulses == 0 || xoff_rises < 100 || xon_falls < 100 || stale_scans == 0 ||
-        id_xoffs < 100) begin
+        "%0d pulses (%0d refreshes, %0d after commits), %0d XOFF and %0d XON changes, %0d stale scans, %0d commits, %0d XOFF by ids",
+        pulses, refresh_pulses, renewals, xoff_rises, xon_falls, stale_scans, commits, id_xoffs);
+    if (refresh_pulses == 0 || renewals < 20 || xoff_rises < 100 || xon_falls < 100 ||
+        stale_scans == 0 || id_xoffs < 100) begin
       fail("random traffic missed a case");
     end
     $display("PASS");
