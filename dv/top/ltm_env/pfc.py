@@ -105,6 +105,12 @@ class PfcMonitor:
         self.waiting = False
         self.deadline = 0
         self.max_problems = 50
+        # A commit that changes a port's quanta or refresh resends its frame. The model may
+        # take the commit a few cycles after the frame, so such a pulse waits for it.
+        self.quanta_seen = list(self.model.config.pfc_quanta)
+        self.refresh_seen = list(self.model.config.pfc_refresh)
+        self.renewed_at = [None] * NUM_PORTS
+        self.unexplained = [None] * NUM_PORTS
         env.link.listeners.append(self.sample)
 
     def commit_seen(self, cycle):
@@ -120,7 +126,26 @@ class PfcMonitor:
             mask |= (bits & 0xFF) << (8 * port)
         return mask
 
+    def _pfc_settings(self, cycle):
+        config = self.model.config
+        if config.pfc_quanta == self.quanta_seen and config.pfc_refresh == self.refresh_seen:
+            return
+        for port in range(NUM_PORTS):
+            if (config.pfc_quanta[port], config.pfc_refresh[port]) != (self.quanta_seen[port],
+                                                                       self.refresh_seen[port]):
+                self.renewed_at[port] = cycle
+                pending = self.unexplained[port]
+                if pending is not None and cycle - pending[0] <= COMMIT_GRACE:
+                    self.unexplained[port] = None
+        self.quanta_seen = list(config.pfc_quanta)
+        self.refresh_seen = list(config.pfc_refresh)
+
     def sample(self, cycle, xoff, send, quanta):
+        self._pfc_settings(cycle)
+        for port, pending in enumerate(self.unexplained):
+            if pending is not None and cycle - pending[0] > COMMIT_GRACE:
+                self._problem(*pending)
+                self.unexplained[port] = None
         changed = xoff != self.xoff
         if changed:
             self.xoff_changes.append((cycle, xoff, self.xoff))
@@ -140,7 +165,7 @@ class PfcMonitor:
             self.lossy_since = None
 
         # Nothing to look at per port in most cycles
-        if not send and not changed and not self.waiting and cycle < self.deadline:
+        if not send and not changed and not self.waiting and cycle < self.deadline and not any(self.unexplained):
             return
         config = self.model.config
         self.waiting = False
@@ -153,8 +178,13 @@ class PfcMonitor:
                 since = None if last is None else cycle - last
                 frame_quanta = (quanta >> (16 * port)) & 0xFFFF
                 if vector == self.last_vector[port] and not (vector and since is not None and since >= refresh):
-                    self._problem(cycle, f"pfc_send of port {port} with vector 0x{vector:02x} unchanged "
-                                         f"{since} cycles after the last pulse (refresh {refresh})")
+                    text = (f"pfc_send of port {port} with vector 0x{vector:02x} unchanged {since} cycles after "
+                            f"the last pulse (refresh {refresh}) and no commit of new quanta or refresh")
+                    renewed = self.renewed_at[port]
+                    if not vector:
+                        self._problem(cycle, text)
+                    elif renewed is None or cycle - renewed > COMMIT_GRACE:
+                        self.unexplained[port] = (cycle, text)
                 if frame_quanta != config.pfc_quanta[port]:
                     self._problem(cycle, f"pfc_quanta of port {port} is 0x{frame_quanta:04x} in a frame, "
                                          f"expected 0x{config.pfc_quanta[port]:04x}")
