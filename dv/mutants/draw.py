@@ -24,7 +24,18 @@ UNITS = {
             "rtl/ltm_csr_sched_set.sv", "rtl/ltm_csr_counters.sv", "rtl/ltm_csr_wd_set.sv"],
     "mc_replicator": ["rtl/ltm_mc_replicator.sv"],
     "watchdog": ["rtl/ltm_watchdog.sv"],
+    "dequeue": ["rtl/ltm_dequeue.sv", "rtl/ltm_port_walker.sv", "rtl/ltm_maint_walker.sv"],
+    "aging": ["rtl/ltm_aging.sv"],
+    "sched_guar": ["rtl/ltm_sched_guar.sv"],
+    "sched_shaper": ["rtl/ltm_sched_shaper.sv"],
+    "admission": ["rtl/ltm_admission.sv", "rtl/ltm_adm_parse.sv", "rtl/ltm_adm_check.sv",
+                  "rtl/ltm_adm_mcast_check.sv", "rtl/ltm_adm_counters.sv", "rtl/ltm_adm_decide.sv",
+                  "rtl/ltm_adm_ids.sv"],
 }
+
+# Test a drawn row names until it is set by hand: a unit testbench, or top.MODULE[.CASE]
+DEFAULT_TEST = {"sched_guar": "scheduler", "sched_shaper": "scheduler", "dequeue": "top.test_flush",
+                "aging": "top.test_aging"}
 
 # Statement shapes: the text an operator may touch and the name it drives
 CONDITION = re.compile(r"^(?:end\s+else\s+|else\s+)?if\s*\((?P<expr>.*)\)\s*begin$")
@@ -51,8 +62,8 @@ VALUES = re.compile(
     r"open_next|^tc$|hyst|^offset$|^result$|held_high|_pool$|^timeout$|^restore$|^age_tick$|"
     r"^word$|^entry$|^shaper$|port_shaper|class_of|^waits|^arrival$|^scan$|scan_group$|stat_group_q$"
 )
-SECOND = ("scheduler", "pfc_gen", "csr", "mc_replicator", "watchdog")
-DATAPATH_OF = {unit: VALUES if unit in SECOND else DATAPATH for unit in UNITS}
+FIRST = ("cell_pool", "queue_link", "port_calendar")
+DATAPATH_OF = {unit: DATAPATH if unit in FIRST else VALUES for unit in UNITS}
 
 SWAP = {"==": "!=", "!=": "==", "<": "<=", "<=": "<", ">": ">=", ">=": ">", "&&": "||", "||": "&&"}
 
@@ -183,6 +194,12 @@ def logic_lines(files, revision):
     return count
 
 
+def own_files(unit):
+    """A unit's files less those that a unit later in the list split off from it."""
+    later = list(UNITS)[list(UNITS).index(unit) + 1:]
+    return [name for name in UNITS[unit] if not any(name in UNITS[other] for other in later)]
+
+
 def largest_remainder(total, weights):
     exact = {key: total * weight / sum(weights.values()) for key, weight in weights.items()}
     shares = {key: int(value) for key, value in exact.items()}
@@ -229,8 +246,14 @@ def next_number(header, rows):
 
 
 def draw(args, header, rows):
-    weights = {unit: logic_lines(UNITS[unit], args.rev) for unit in args.units}
-    shares = largest_remainder(args.count, weights)
+    if args.design:
+        weights = {unit: logic_lines(own_files(unit), args.rev) for unit in UNITS}
+        shares = largest_remainder(args.design, weights)
+        args.count = sum(shares[unit] for unit in args.units)
+        args.weights = weights
+    else:
+        weights = {unit: logic_lines(UNITS[unit], args.rev) for unit in args.units}
+        shares = largest_remainder(args.count, weights)
     control = {unit: shares[unit] // 2 for unit in args.units}
     odd = sorted((unit for unit in args.units if shares[unit] % 2), key=lambda unit: -shares[unit])
     for unit in odd[: args.control - sum(control.values())]:
@@ -261,7 +284,8 @@ def draw(args, header, rows):
                     name, line_number, line, (operator, _, new) = candidates[key]
                     added.append({
                         "id": f"M{number:02d}", "unit": unit, "file": name, "line": line_number,
-                        "kind": kind, "operator": operator, "old": line, "new": new, "test": unit,
+                        "kind": kind, "operator": operator, "old": line, "new": new,
+                        "test": DEFAULT_TEST.get(unit, unit),
                     })
                     taken.add((name, line))
                     number += 1
@@ -289,6 +313,8 @@ def main():
     parser.add_argument("units", nargs="*", help=f"units to draw from: {', '.join(UNITS)}")
     parser.add_argument("--seed", help="seed of this draw, a new one for every draw")
     parser.add_argument("--count", type=int, help="rows to add")
+    parser.add_argument("--design", type=int, help="rows of the whole design, each named unit taking its "
+                        "share by the lines of logic of every unit, instead of --count")
     parser.add_argument("--control", type=int, help="how many of them in control logic")
     parser.add_argument("--table", type=Path, default=TABLE)
     parser.add_argument("--rev", default="HEAD", help="commit whose RTL is drawn from")
@@ -324,17 +350,25 @@ def main():
         write_table(args.table, header, rows)
         return 0
 
-    if not (args.units and args.seed and args.count is not None and args.control is not None):
-        parser.error("a draw needs units, --seed, --count and --control")
+    if not (args.units and args.seed and (args.count is None) != (args.design is None)
+            and args.control is not None):
+        parser.error("a draw needs units, --seed, --count or --design, and --control")
     if any(line.startswith("# draw") and f"--seed {args.seed} " in line for line in header):
         sys.exit(f"draw.py: seed {args.seed} was drawn already, pick a new one")
 
     shares, control, added = draw(args, header, rows)
-    command = (f"python3 dv/mutants/draw.py --seed {args.seed} --count {args.count} "
+    size = f"--design {args.design}" if args.design else f"--count {args.count}"
+    command = (f"python3 dv/mutants/draw.py --seed {args.seed} {size} "
                f"--control {args.control} --rev {commit(args.rev)} {' '.join(args.units)}")
     split = ", ".join(f"{unit} {control[unit]}+{shares[unit] - control[unit]}" for unit in args.units)
     note = [f"# draw {added[0]['id']}-{added[-1]['id']}: {command}",
             f"#   control+datapath rows per unit: {split}"]
+    if args.design:
+        total = sum(args.weights.values())
+        exact = ", ".join(f"{unit} {lines} ({args.design * lines / total:.3f})"
+                          for unit, lines in args.weights.items())
+        note += [f"#   lines of logic per unit (share of {args.design}): {exact}; all units {total}",
+                 f"#   rows by largest remainder: {', '.join(f'{u} {shares[u]}' for u in UNITS)}"]
     if args.dry_run:
         write_rows(sys.stdout, note, added)
         return 0

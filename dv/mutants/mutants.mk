@@ -1,12 +1,13 @@
-# Mutants: each row of the table runs its unit test in a copy of the tree under
-# $(MUTANT_BUILD), after the unmutated test has passed in a copy of its own
+# Mutants: each row of the table runs its test (a unit testbench, or a top-level test module or
+# one case of it) in a copy of the tree under $(MUTANT_BUILD), after the unmutated test has
+# passed in a copy of its own
 
 MUTANT_TABLE   := dv/mutants/mutants.tsv
 MUTANT_BUILD    = $(BUILD)/mutants
 MUTANT_TIMEOUT ?= 900
 MUTANT_SOURCE  ?= .
 MUTANT_RUN      = python3 dv/mutants/run.py --table $(MUTANT_TABLE) --build $(MUTANT_BUILD) \
-  --source $(MUTANT_SOURCE) --seed $(SEED) --timeout $(MUTANT_TIMEOUT)
+  --source $(MUTANT_SOURCE) --seed $(SEED) --timeout $(MUTANT_TIMEOUT) --venv $(VENV)
 
 MUTANT_ROWS  := $(shell python3 dv/mutants/run.py --table $(MUTANT_TABLE) --list)
 MUTANT_IDS   := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
@@ -21,7 +22,7 @@ mutant-proofs:
 	$(MUTANT_RUN) --proofs --results $(RESULTS) $(MUTANT_PROVED)
 
 # A failed reference is recorded in its folder and fails every row of its test
-mutant-reference-%:
+mutant-reference-%: venv
 	-$(MUTANT_RUN) --reference $*
 
 mutant-%:

@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Apply mutants of the mutant table to copies of the tree and run each row's unit test."""
+"""Apply mutants of the mutant table to copies of the tree and run each row's test."""
 import argparse
 import csv
 import os
@@ -7,6 +7,7 @@ import shutil
 import signal
 import subprocess
 import sys
+import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
@@ -42,21 +43,54 @@ def apply(row, folder):
     return True
 
 
+def split_test(test):
+    """(module, case) of a row's test top.MODULE or top.MODULE.CASE, (None, None) for a unit testbench."""
+    parts = test.split(".")
+    if parts[0] == "top":
+        return parts[1], (parts[2] if len(parts) > 2 else None)
+    return None, None
+
+
 def builds(folder, test):
-    """The mutated testbench elaborates in an open front end, so a failed run is a real kill."""
-    command = ["slang", "-q", "--top", f"tb_{test}", "-f", "rtl/ltm_full.f", "-f", "dv/sim.f",
-               "-f", f"dv/unit/{test}/tb.f"]
+    """The mutated testbench elaborates in an open front end, so a failed run is a real kill. A
+    top-level test or a unit testbench that is not in SystemVerilog elaborates the whole design."""
+    if split_test(test)[0] is None and (folder / "dv" / "unit" / test / "tb.f").exists():
+        command = ["slang", "-q", "--top", f"tb_{test}", "-f", "rtl/ltm_full.f", "-f", "dv/sim.f",
+                   "-f", f"dv/unit/{test}/tb.f"]
+    else:
+        command = ["slang", "-q", "--top", "ltm_top", "-f", "rtl/ltm_full.f", "-f", "dv/sim.f",
+                   "-f", "dv/top/tb.f"]
     result = subprocess.run(command, cwd=folder, capture_output=True, text=True)
     return result.returncode == 0, (result.stdout + result.stderr).strip().splitlines()[:3]
 
 
-def unit_test(folder, test, seed, timeout):
-    """Run the unit test in the copy: 'pass', 'fail' or 'timeout'."""
+def top_outcome(results, case):
+    """'pass' when every test case ran and passed, and the named one ran if one is named."""
+    if not results.exists():
+        return "no status"
+    cases = list(ElementTree.parse(results).getroot().iter("testcase"))
+    if not cases or (case and [item.get("name") for item in cases] != [case]):
+        return "no status"
+    if any(item.find("failure") is not None or item.find("error") is not None for item in cases):
+        return "fail"
+    return "pass" if all(item.find("skipped") is None for item in cases) else "no status"
+
+
+def unit_test(folder, test, seed, timeout, venv):
+    """Run the row's test in the copy: 'pass', 'fail' or 'timeout'."""
     environment = {key: value for key, value in os.environ.items()
-                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL")}
-    status = folder / "build" / "results" / f"unit.{test}.status"
+                   if key not in ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL", "COCOTB_TEST_FILTER")}
+    module, case = split_test(test)
+    if module:
+        status = folder / "build" / "results" / f"top.{module}.xml"
+        target = [f"top-{module}", f"VENV={venv}"]
+        if case:
+            environment["COCOTB_TEST_FILTER"] = rf"\.{case}$"
+    else:
+        status = folder / "build" / "results" / f"unit.{test}.status"
+        target = [f"unit-{test}"]
     status.unlink(missing_ok=True)
-    command = ["make", "-C", str(folder), f"unit-{test}", "BUILD=build", f"SEED={seed}"]
+    command = ["make", "-C", str(folder), *target, "BUILD=build", f"SEED={seed}"]
     process = subprocess.Popen(command, env=environment, stdout=subprocess.DEVNULL,
                                stderr=subprocess.DEVNULL, start_new_session=True)
     try:
@@ -65,6 +99,8 @@ def unit_test(folder, test, seed, timeout):
         os.killpg(process.pid, signal.SIGKILL)
         process.wait()
         return "timeout"
+    if module:
+        return top_outcome(status, case)
     return status.read_text().strip() if status.exists() else "no status"
 
 
@@ -87,10 +123,14 @@ def proved_equivalent(args, row, folder):
 def reference(args, test):
     folder = args.build / f"reference.{test}"
     copy_tree(args.source, folder)
-    outcome = unit_test(folder, test, args.seed, args.timeout)
+    outcome = unit_test(folder, test, args.seed, args.timeout, args.venv)
     (folder / "reference.outcome").write_text(outcome + "\n")
     print(f"reference {test}: {outcome}")
     return outcome
+
+
+def test_name(row):
+    return row["test"] if split_test(row["test"])[0] else f"unit.{row['test']}"
 
 
 def mutant(args, row):
@@ -106,20 +146,22 @@ def mutant(args, row):
     built, messages = builds(folder, row["test"])
     if not built:
         return "does not build: " + " | ".join(messages)
-    outcome = unit_test(folder, row["test"], args.seed, args.timeout)
+    outcome = unit_test(folder, row["test"], args.seed, args.timeout, args.venv)
+    module = split_test(row["test"])[0]
+    log = f"build/top/{module}.log" if module else f"build/unit/{row['test']}.log"
     if outcome == "fail":
-        return f"killed by unit.{row['test']}, log in {folder}/build/unit/{row['test']}.log"
+        return f"killed by {test_name(row)}, log in {folder}/{log}"
     has_proof = Path(__file__).with_name(f"{row['id']}.eqy").exists()
     if outcome == "pass" and has_proof and not args.proofs:
-        return (f"proof not run, survived unit.{row['test']}; its equivalence proof "
+        return (f"proof not run, survived {test_name(row)}; its equivalence proof "
                 f"dv/mutants/{row['id']}.eqy runs with make mutant-proofs")
     if outcome == "pass" and proved_equivalent(args, row, folder):
-        return f"equivalent, proved by dv/mutants/{row['id']}.eqy, survived unit.{row['test']}"
+        return f"equivalent, proved by dv/mutants/{row['id']}.eqy, survived {test_name(row)}"
     waiver = Path(__file__).with_name(f"{row['id']}.waiver")
     if outcome == "pass" and waiver.exists():
-        return f"waived, survived unit.{row['test']}: " + " ".join(waiver.read_text().split())
+        return f"waived, survived {test_name(row)}: " + " ".join(waiver.read_text().split())
     if outcome == "pass":
-        return f"survived unit.{row['test']}"
+        return f"survived {test_name(row)}"
     if outcome == "timeout":
         return f"timeout, undecided after {args.timeout} s"
     return f"undecided, the unit test left {outcome}"
@@ -133,6 +175,8 @@ def main():
     parser.add_argument("--results", type=Path, help="folder of the status files")
     parser.add_argument("--source", type=Path, default=ROOT, help="tree the copies are taken from")
     parser.add_argument("--seed", default="1")
+    parser.add_argument("--venv", type=Path, default=ROOT / "build" / "venv",
+                        help="Python environment of the top-level tests")
     parser.add_argument("--timeout", type=int, default=900, help="wall-clock seconds per run")
     parser.add_argument("--reference", help="run the unmutated unit test of this name")
     parser.add_argument("--list", action="store_true", help="print id:test for every row")
@@ -149,6 +193,7 @@ def main():
         return 0
     args.build = args.build.resolve()
     args.source = args.source.resolve()
+    args.venv = args.venv.resolve()
     if args.reference:
         return 0 if reference(args, args.reference) == "pass" else 1
 
