@@ -200,6 +200,9 @@ Each packet gets one decision, made at its first beat. The first rule that appli
    * - multicast packet none of whose replicas passes its queue check
      - threshold
      - dropped
+   * - lossy multicast packet each of whose replicas that pass their queue checks is dropped on its own queue's ECN ramp
+     - ECN drop
+     - dropped
    * - lossy multicast packet keeping two or more replicas, without room for their replica ids in its group
      - multicast
      - dropped
@@ -213,7 +216,7 @@ Each packet gets one decision, made at its first beat. The first rule that appli
      - admitted, and ECN mark if marked
      - charged and queued
 
-Ports that are disabled or outside the breakout mode leave a multicast mask first, and so do ports whose queue is in a pause storm, before the threshold rules. A packet that reaches the storm rule and loses at least one port to it also counts as a watchdog drop. A mask left with one port is a unicast packet to that port. Multicast is described in its own section below.
+Ports that are disabled or outside the breakout mode leave a multicast mask first, and so do ports whose queue is in a pause storm, before the threshold rules. A packet that reaches the storm rule and loses at least one port to it also counts as a watchdog drop. A mask that disabled ports leave with one port is a unicast packet to that port. A mask that a pause storm leaves with one port is handled as a multicast packet with one replica (see Multicast). Multicast is described in its own section below.
 
 A dropped packet is never charged. Its cells are freed as its beats arrive, up to its last beat or the next first beat, and its beat count is not checked.
 
@@ -251,7 +254,7 @@ The shared cells are checked against two pools. The egress pool has the size ``E
 
 The free count that sets a dynamic limit may still count as used the shared cells that leave in the decision's own cycle, so a limit can be lower than the exact one by the alpha-scaled number of those cells. The free-count checks themselves use exact counts.
 
-A packet is lossless when its priority is set in ``LOSSLESS`` of its ingress port, and lossless packets skip the queue check.
+A packet is lossless when its priority is set in ``LOSSLESS`` of its ingress port, and lossless packets skip the queue check. Lossy admission therefore never takes E past ``EGRESS_POOL``, while lossless packets can, and lossless multicast, which is charged once to each kept queue, can take E past ``NUM_CELLS``. ``EGRESS_USED`` then reads its largest value (32,767, or 4,095 in the reduced build) until E is back in range, and the checks use the exact E throughout.
 
 .. list-table::
    :header-rows: 1
@@ -314,15 +317,19 @@ The allocation prefetch is not part of the term, because the cells in it are fre
 ECN marking
 -----------
 
-Each queue has a marking ramp, set by ``ECN_KMIN``, ``ECN_KMAX``, ``ECN_PMAX`` and ``ECN_SLOPE`` and switched on by ``ECN_CTRL``. Take o as the queue's cell count (reserved plus shared) seen by the packet's decision, without the packet itself. The marking probability P, in units of 1/65536, is
+Each queue has a marking ramp, set by ``ECN_KMIN``, ``ECN_KMAX``, ``ECN_PMAX`` and ``ECN_SLOPE`` and switched on by ``ECN_CTRL``. A unicast packet takes the ramp of its queue, and each replica of a multicast packet the ramp of its own queue. Take o as the queue's cell count (reserved plus shared) seen by the decision, without the packet itself. The marking probability P, in units of 1/65536, is
 
 * 0 for o < ``ECN_KMIN``,
-* min((o - ``ECN_KMIN``) x ``ECN_SLOPE``, ``ECN_PMAX``) for ``ECN_KMIN`` <= o < ``ECN_KMAX``,
-* 65536 (always) for o >= ``ECN_KMAX``.
+* 65536 (always) for o >= ``ECN_KMIN`` and o >= ``ECN_KMAX``,
+* min((o - ``ECN_KMIN``) x ``ECN_SLOPE``, ``ECN_PMAX``) for ``ECN_KMIN`` <= o < ``ECN_KMAX``.
 
-Software sets ``ECN_SLOPE`` to ``ECN_PMAX`` / (``ECN_KMAX`` - ``ECN_KMIN``), rounded, so the probability rises linearly from 0 at the minimum to ``ECN_PMAX`` at the maximum. The block has no divider.
+Software sets ``ECN_SLOPE`` to ``ECN_PMAX`` / (``ECN_KMAX`` - ``ECN_KMIN``), rounded, so the probability rises linearly from 0 at the minimum to ``ECN_PMAX`` at the maximum. The block has no divider. A ramp whose ``ECN_KMAX`` is at or below its ``ECN_KMIN`` is a step at ``ECN_KMIN``: P is 0 below it and 65536 at and above it, whatever ``ECN_PMAX`` and ``ECN_SLOPE`` hold. For example, with ``ECN_KMIN`` = 100 and ``ECN_KMAX`` = 40, a packet is never marked at o = 99 and always at o = 100.
 
-A 16-bit maximal-length LFSR runs freely from reset, and each packet takes the value of its decision cycle as its draw, uniform over 1 to 65535. An admitted ECN-capable packet (``enq_ect``) to a queue with ``ECN_CTRL.ENABLE`` set is marked when its draw is below P: ``egr_ce`` is set on every cell of the packet and the ECN mark counter counts it. A lossy packet that is not ECN-capable, to a queue with ``ECN_CTRL.DROP`` set, is dropped when its draw is below P and counted as an ECN drop. The count o may lag the exact count by up to four cycles of charges and departures, so the ramp is checked statistically.
+The draws come from eight 16-bit maximal-length LFSRs, one per egress port, which step once per cycle from reset as x -> (x >> 1) XOR (x[0] ? 0xB400 : 0). The LFSR of port 0 holds 0x0001 while ``rst_n`` is low, and the LFSR of port p runs 8,192 x p steps of the same sequence ahead of it (reset values 0x0001, 0xE27B, 0x718C, 0x1AA2, 0x0362, 0x312F, 0x2D25 and 0x5FA2 for ports 0 to 7). A unicast packet to port p, and the replica on port p of a multicast packet, take the value of port p's LFSR in the packet's decision cycle as their draw, uniform over 1 to 65535. The replicas of one packet thus draw at points of the sequence that are multiples of 8,192 steps apart, far enough that the marks of two replicas of one packet occur together as often as independent draws would give.
+
+An admitted packet or replica that is ECN-capable (``enq_ect``), in a queue with ``ECN_CTRL.ENABLE`` set, is marked when its draw is below P. ``egr_ce`` is then set on every cell of that packet or replica only, and the per-queue mark counters of its queue count it. A lossy packet or replica that is not ECN-capable, in a queue with ``ECN_CTRL.DROP`` set, is dropped when its draw is below P. The count o may lag the exact count by up to four cycles of charges and departures, and by the cycles the decision stage waits when admission stalls, so the ramp is checked statistically: over many decisions at a steady o, the fraction of marked or dropped packets of a queue converges to (P - 1) / 65535 for P >= 1, and is 0 for P = 0.
+
+The ECN mark counter (``CNT_ECN_MARK``) counts a packet once when it, or at least one of its kept replicas, is marked. The ECN drop counter (``CNT_ECN_DROP``) counts a unicast packet dropped on its ramp, and a multicast packet only when it is dropped whole by the rule of the decision table. A replica dropped on its ramp while others of the packet are kept counts only in its queue's ``Q_DROP_THRESHOLD``.
 
 Priority flow control
 ---------------------
@@ -390,15 +397,23 @@ One unit of ``RATE`` is 2^-16 bytes per cycle, 46.875 kb/s at 384 MHz, so ``RATE
 Multicast
 ---------
 
-A packet whose ``enq_port_mask`` has two or more bits set is multicast. Admission first takes out of the mask every port that is disabled or outside the breakout mode, and every port whose queue is in a pause storm. A packet with no port left is dropped, and a packet with one port left is handled as a unicast packet to that port, with its queue minimum and ECN ramp.
+A packet whose ``enq_port_mask`` has two or more bits set is multicast. Admission first takes out of the mask every port that is disabled or outside the breakout mode. A packet with no port left is dropped, and a packet with one port left is a unicast packet to that port, with its queue minimum and ECN ramp. Then every port whose queue is in a pause storm leaves the mask. A packet that this leaves with one port stays multicast and goes through the rules below with one candidate.
 
-The packet is then checked once for its ingress group with all of its n cells shared, because a multicast packet never uses queue minimums or reserved cells (DR-1). The outcomes are those of a unicast packet: a lossy packet that fails the group check is dropped (threshold), and a lossless one goes to headroom or is dropped (lossless drop). Each remaining port p then gets a replica in queue p x 8 + ``enq_tc``. A lossy packet keeps the replica only if that queue's check passes for n shared cells (q_shared + n <= limit(``Q_ALPHA[q]``, F_e) and n <= F_e, each queue judged on its own counts). A lossless packet keeps every replica. With R replicas kept:
+The packet is checked once for its ingress group with all of its n cells shared, because a multicast packet never uses queue minimums or reserved cells (DR-1). The outcomes are those of a unicast packet: a lossy packet that fails the group check is dropped (threshold), and a lossless one goes to headroom or is dropped (lossless drop). Each remaining port p then has a candidate replica in queue p x 8 + ``enq_tc``, which is decided in three steps.
 
-* R = 0: the packet is dropped (threshold).
-* R = 1: the packet is queued as a unicast packet to that queue, with all its cells shared and ``mcast`` clear in its tags.
+1. Queue check. A lossy packet's replica passes when its queue's check passes for n shared cells (q_shared + n <= limit(``Q_ALPHA[q]``, F_e) and n <= F_e, each queue judged on its own counts). Every replica of a lossless packet passes.
+2. ECN. Each replica that passed takes its own queue's ramp with its own draw (see ECN marking). An ECN-capable replica may be marked. A replica of a lossy packet that is not ECN-capable is dropped when its queue has ``ECN_CTRL.DROP`` set and its draw falls below P.
+3. Egress pool. A lossless packet keeps every replica left. A lossy packet keeps the replicas left in port order, lowest port first, as long as they fit in the egress pool together: the k-th of them is kept when k x n <= F_e, so with m replicas left it keeps min(m, floor(F_e / n)) of them and its charge of R x n cells never exceeds F_e.
+
+For example, a lossy 4-cell packet to ports 1, 2, 5 and 6 with F_e = 10, where the queue of port 2 fails its check and the replica on port 5 is dropped on its ramp, has replicas on ports 1 and 6 left and keeps both (8 cells), while the queues of ports 2 and 5 each count a drop in ``Q_DROP_THRESHOLD``. With F_e = 7 it keeps only port 1, and the queue of port 6 counts a drop too.
+
+With R replicas kept:
+
+* R = 0: the packet is dropped, as a threshold drop when no replica passed its queue check, and as an ECN drop otherwise.
+* R = 1: the packet is queued as a unicast packet to that queue, with all its cells shared, ``mcast`` clear in its tags and the replica's own mark.
 * R >= 2: the packet needs R replica ids, charged to its group by the rules below. A lossy packet whose group has no room for them is dropped and counted as a multicast drop (``CNT_MCAST``, ``INT_STATUS.MCAST``), and a lossless one is dropped and counted as a lossless drop (``CNT_LOSSLESS_DROP``).
 
-An admitted multicast packet is charged once to its group (n cells, shared or headroom) and n shared cells to each kept queue. A multicast packet with two or more ports left takes no ECN ramp: it is never marked and never ECN-dropped. The egress pool is charged n cells for each kept replica, and each replica is checked against the same free count, so the egress pool's use can exceed its size by up to (R - 1) x n cells through one packet.
+An admitted multicast packet is charged once to its group (n cells, shared or headroom), n shared cells to each kept queue and R x n cells to the egress pool. Every port of the mask counts once in the per-queue counters: a kept replica as admitted (and marked, if it is), and a replica that failed its queue check, was dropped on its ramp or did not fit in the egress pool as a threshold drop of its queue. Each kept replica carries its own mark to the egress side, on ``egr_ce`` of its cells.
 
 The replicas wait in a FIFO of ``NUM_REPLICAS`` / 2 multicast packets (4,096, or 512 in the reduced build) and are appended to their queues in port order, lowest port first, one per cycle, in cycles without a unicast append, so they can follow unicast packets that arrived later on the same queue; queue order is append order. Every packet in the FIFO holds at least two replica ids, except the one being appended, which holds at least one, so the FIFO cannot fill before the ids run out and only the id rules below decide admission (SR-4). Replication never holds ``enq_ready`` low. Each replica leaves from its queue like a unicast packet, on every cell with ``mcast`` set and ``rcount_m1`` = R - 1 in its tag. The egress side returns every cell of every replica, and a cell is freed, and leaves its group, at its R-th release. A replica that is flushed, aged or removed by port down is released internally, cell by cell, with the same tag, so a packet whose last port goes down mid-replication is freed exactly once.
 
@@ -461,6 +476,8 @@ Requests that meet
      - Takes effect from the cycle after the access. A breakout mode write or a port re-enable that is refused changes nothing. Weights and the quantum apply from the next decision of the queue's port.
    * - ``COMMIT`` write and an admission decision
      - Each decision uses either the old or the new live set, whole. A packet whose first beat is accepted four or more cycles after the write's access cycle is decided with the new set.
+   * - ``PORT_ENABLE`` write and an admission decision
+     - A packet whose first beat is accepted in the cycle after the write's access cycle, or later, is decided with the new enables. A packet whose first beat is accepted in the access cycle or earlier is decided with the old enables when admission does not stall, and with the old or the new ones when it does. Each decision takes the enables of one cycle for every port of its mask. A packet decided while its port was enabled is queued even if the port goes down before its last beat, and the port's drain then removes it.
    * - ``COMMIT`` write and a group above its new XOFF level
      - The group goes to XOFF within 72 cycles, by the scan, without waiting for an arrival.
    * - Aging and a scheduler pick of the same head

@@ -328,7 +328,9 @@ clear does nothing, and ``COMMIT`` reads as zero without an error.
 ``ECN_KMIN`` and ``ECN_KMAX`` take 0 to ``NUM_CELLS``. An alpha code takes 0 to
 10 (alpha 1/128 to 8) or 15 (no limit). ``ECN_PMAX`` and ``ECN_SLOPE`` take 0
 to 65535. ``ECN_CTRL`` is a bit mask. The use registers hold their counts in
-the low 15 bits (12 bits in the reduced build).
+the low 15 bits (12 bits in the reduced build). ``EGRESS_USED`` counts each
+replica of a multicast packet, so lossless multicast can take it past
+``NUM_CELLS``, and it then reads 32,767 (4,095) until the use is back in range.
 
 The replica id registers count ids, from 0 to ``NUM_REPLICAS`` (8,192, or 1,024
 in the reduced build, shown as NUM_REP in the table). ``MC_ID_POOL`` and

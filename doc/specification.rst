@@ -127,7 +127,11 @@ RAMs
    * - Replica FIFO
      - replicator
      - one read, one write
-     - 4,096 x 62
+     - 4,096 x 61
+   * - Replica marks
+     - replicator
+     - one read, one write
+     - 4,096 x 8
    * - Per-queue counters
      - configuration
      - one read, one write
@@ -145,11 +149,11 @@ The ingress pipeline takes free addresses from the allocation port, writes the c
 
 A packet's settings are read from the live register set as its first beat enters the first stage and ride with the beat, so a decision never mixes two sets and a commit needs no handshake with admission. The second stage forms the queue and group counts that the decision will see, with the charge, reversal and departures landing in the same cycle, and evaluates every limit, pool-free and headroom compare at once for both outcomes of a pool borrow and both cases of the reserved split, so only selects follow the sums. A dynamic limit is written as count x 128 <= free x 2^c, one sum and a compare. The limits use the pool use after the cycle's charge but before its departures, which keeps a multiplexer and a sum off the tightest path in the block; for one decision a limit can be lower than exact by the cells that leave in that cycle, so it can only drop a packet that an exact limit would admit. The pool-free checks, the reserved split and headroom are exact. Two counters, E and I, keep the shared use of the egress and ingress pools beside the per-queue and per-group counters.
 
-Multicast takes the ports that are down, and those whose queue is in a pause storm, out of the mask in the first stage, and checks the packet's group once with all its cells shared. The second stage checks the queue of the packet's class on every port in parallel, each on its own forwarded counts, so the replica checks add compares beside the unicast ones and no adder in series. A charge or reversal names a port mask and a class, so up to eight queues charged in one cycle are forwarded exactly. The decision stage keeps the replicas whose queues passed (all of them for a lossless packet), sends a packet with one kept replica as unicast, and for two or more charges R replica ids to the packet's group and reserves them against the replicator's registered count of free ids in its decision cycle. A multicast packet that fails before its append is reversed on every kept queue in one step, and its reservation is cancelled one cycle later.
+Multicast takes the ports that are down out of the mask in the first stage, and those whose queue is in a pause storm in the decision stage, and checks the packet's group once with all its cells shared. The second stage checks the queue of the packet's class on every port in parallel, each on its own forwarded counts, so the replica checks add compares beside the unicast ones and no adder in series. A charge or reversal names a port mask and a class, so up to eight queues charged in one cycle are forwarded exactly. The second stage also compares the exact egress free count with one to eight times the packet's cells, products that the first stage forms from the length. The decision stage keeps the replicas whose queues passed (all of them for a lossless packet) and whose ECN draws did not drop them, and of a lossy packet only as many, lowest port first, as those compares allow. It forms the kept count beside the kept mask, as the smaller of the drawn count and the fitting count, and takes the egress charge from the product of that count, because the charge is forwarded into the second stage's sums of the next packet and a rank chain there would lengthen the tightest path. It sends a packet with one kept replica as unicast, and for two or more charges R replica ids to the packet's group and reserves them against the replicator's registered count of free ids in its decision cycle. A multicast packet that fails before its append is reversed on every kept queue in one step, and its reservation is cancelled one cycle later.
 
 The replica id counts of the groups (``ltm_adm_ids``) are kept apart from the cell counts. While a beat moves into the decision stage, its group's rooms in the shared ids and in its id headroom are formed from the counters and the cancel of that cycle, and the charge the decision stage makes in the same cycle is known too late to be added, so the rooms are formed for each of its nine possible sizes, for a charge to the same group and to another one, and the charge only selects among them. The rooms are registered saturated at 8, so the decision only compares the packet's replica count, 4 bits, with them. A pop is registered before it takes its id back from the counts, so a decision sees the returns of pops up to three cycles before it only later, which can only make it see more ids held.
 
-The ECN ramp position is taken from the queue count in the first stage, multiplied out in the second and compared in the decision cycle with a 16-bit LFSR, so the count that sets the probability is two cycles old. The third stage stamps the descriptor with the aging timestamp and reports each admitted packet's group to the PFC generator with its counts after the charge.
+Every packet, unicast or multicast, gets eight ECN ramp positions, one for the queue of its class on each port. The counters keep a copy of each queue's total (reserved plus shared) in flops, so the first stage reads the eight counts through a class select without an adder. The positions are multiplied out in the second stage and compared in the decision cycle with eight LFSR lanes, one per port, so the count that sets the probability is two cycles old. A unicast packet uses the lane of its port. A held beat refreshes its positions every cycle, in the first stage from the counts of its class and in the second from those of the beat it holds, which costs eight multipliers for each of the two paths into the second stage's register. The third stage stamps the descriptor with the aging timestamp and reports each admitted packet's group to the PFC generator with its counts after the charge.
 
 A beat accepted in cycle t produces its link write, append, free or event in cycle t + 4 when nothing stalls. A pop or a discharge in cycle t shows in the counters from t + 2, and the forwarding covers the cycles between.
 
@@ -188,7 +192,7 @@ The egress view counts cells per queue, reserved and shared, and drops a packet'
 
 The buffer is partitioned by software, and the rule is given in the interface document (Buffer partition). Every admitted shared cell is charged in both views, and lossless packets skip the egress check, so only the ingress view bounds the cells in use and each cell is counted there once (PR-1). Its shared use I never passes ``INGRESS_POOL``, because a packet is charged to shared only when its shared cells fit in the exact free count, and its headroom never passes ``G_HEADROOM``. The reserved counts need more care. A pop takes a queue's cells from shared first and then from reserved, and the reserved cells it carries stay reserved in the ingress view until their release. So a queue refills its minimum as soon as the pop lands, and the reserved cells in use can exceed the sum of the minimums by the tagged cells popped and not yet released. We keep the invariant that the tagged cells of a queue's packets never exceed its reserved count, which the shared-first rule of the pop preserves, and the in-flight term of the rule carries the popped ones.
 
-Cells that no view holds are few. A first beat is charged at its decision, with the whole packet, so only the four beats between the enqueue port and the decision stage and the dropped cells on their way back to the free list are uncounted, besides the addresses the ingress side holds and the partial chains of failed packets, whose charge was reversed at the failure. A released cell leaves the counts in the cycle its pointer enters the free list, and a decision sees the discharges of the cycle before it, so no cell is counted free by a check while it is still in use. The egress pool's size matters for nothing but the lossy queue checks.
+Cells that no view holds are few. A first beat is charged at its decision, with the whole packet, so only the four beats between the enqueue port and the decision stage and the dropped cells on their way back to the free list are uncounted, besides the addresses the ingress side holds and the partial chains of failed packets, whose charge was reversed at the failure. A released cell leaves the counts in the cycle its pointer enters the free list, and a decision sees the discharges of the cycle before it, so no cell is counted free by a check while it is still in use. The egress pool's size matters for nothing but the lossy queue checks. Its use E can exceed ``NUM_CELLS`` through lossless multicast, which charges n cells to every kept queue of the packet, so the counter has three more bits than a cell count and the register reading saturates.
 
 Priority flow control
 ~~~~~~~~~~~~~~~~~~~~~
@@ -215,7 +219,7 @@ Port down is a state (DR-7). While a port is disabled its queues are drained by 
 Multicast replication
 ~~~~~~~~~~~~~~~~~~~~~
 
-The replicator sits between admission and the queue link manager. Unicast appends pass through in their cycle, and each multicast packet waits in a side FIFO of ``NUM_REPLICAS`` / 2 packets, from which one replica is appended, lowest port first, in every cycle without a unicast append, each under its own id from a second instance of the free-list module holding ``NUM_REPLICAS`` ids. The dequeue engine returns an id when its replica node is popped, by a pick or by maintenance. The release counts of the cell pool free each cell at its R-th release, and a flushed or aged replica releases its cells with the same tag through the maintenance walker, so the count still reaches R. The side FIFO sits in a two-port RAM behind a flop stage of three packets, the head and the two behind it. The stage always holds the next packet when the last replica of the head leaves, because a packet stays at the head for at least two cycles, so packets follow each other without a gap, and a packet that arrives into an empty FIFO bypasses the RAM and gives its first replica in the next cycle. A RAM entry keeps only what the replicas need (62 bits, the replica count is rebuilt from the mask). The FIFO cannot overflow while admission keeps to the id rules, as every packet in it holds at least two ids, so it has no guard of its own besides an assertion.
+The replicator sits between admission and the queue link manager. Unicast appends pass through in their cycle, and each multicast packet waits in a side FIFO of ``NUM_REPLICAS`` / 2 packets, from which one replica is appended, lowest port first, in every cycle without a unicast append, each under its own id from a second instance of the free-list module holding ``NUM_REPLICAS`` ids. The dequeue engine returns an id when its replica node is popped, by a pick or by maintenance. The release counts of the cell pool free each cell at its R-th release, and a flushed or aged replica releases its cells with the same tag through the maintenance walker, so the count still reaches R. The side FIFO sits in a two-port RAM behind a flop stage of three packets, the head and the two behind it. The stage always holds the next packet when the last replica of the head leaves, because a packet stays at the head for at least two cycles, so packets follow each other without a gap, and a packet that arrives into an empty FIFO bypasses the RAM and gives its first replica in the next cycle. A RAM entry keeps only what the replicas need (61 bits, the replica count is rebuilt from the mask), and the per-replica ECN marks sit in a second RAM at the same address, eight to a macro word, which keeps the main entry within one macro width. A replica's descriptor takes the mark of its own port. The FIFO cannot overflow while admission keeps to the id rules, as every packet in it holds at least two ids, so it has no guard of its own besides an assertion.
 
 Counters and watchdog
 ~~~~~~~~~~~~~~~~~~~~~

@@ -7,6 +7,7 @@
 // every port, and the threshold checks add them up together with their own sums.
 module ltm_adm_counters
   import ltm_pkg::*;
+  import ltm_adm_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -71,8 +72,15 @@ module ltm_adm_counters
     output occ_t                     hold_mc_shared [NUM_PORTS],
     output logic   [  PKT_CELLS_W:0] hold_mc_leave  [NUM_PORTS],
 
+    // Cell counts of the queue of a class on every port, for the ECN ramps: the parsed beat's
+    // class, and the classes held in S1 and S2
+    input  logic [NUM_CLASSES-1:0] ramp_class_sel,
+    output occ_t                   ramp_counts    [NUM_PORTS],
+    output occ_t                   ahead_counts   [NUM_PORTS],
+    output occ_t                   hold_counts    [NUM_PORTS],
+
     // Shared pool use, and the terms of the use after this cycle for both read ports
-    output occ_t                   egress_use,
+    output use_t                   egress_use,
     output occ_t                   ingress_use,
     output logic [PKT_CELLS_W+3:0] ahead_e_add,
     output logic [PKT_CELLS_W+3:0] ahead_e_leave,
@@ -80,10 +88,6 @@ module ltm_adm_counters
     output logic [  PKT_CELLS_W:0] ahead_i_leave,
     output logic [PKT_CELLS_W+3:0] hold_e_leave,
     output logic [  PKT_CELLS_W:0] hold_i_leave,
-
-    // Queue cell count for the ECN ramp of a parsed first beat
-    input  queue_t ramp_queue,
-    output occ_t   ramp_count,
 
     // Group counts for the PFC scan, in the same cycle
     input  logic [GROUP_W-1:0] scan_group,
@@ -108,7 +112,6 @@ module ltm_adm_counters
   localparam int unsigned LANES = 2;
   localparam int unsigned DIFF_W = OCC_W + 1;
 
-  typedef logic [PKT_CELLS_W-1:0] cells_t;
   typedef logic [PKT_CELLS_W:0] leave_t;
   typedef logic [PKT_CELLS_W+3:0] pool_leave_t;
 
@@ -124,6 +127,7 @@ module ltm_adm_counters
 
   occ_t   q_resv     [NUM_QUEUES];
   occ_t   q_shared   [NUM_QUEUES];
+  occ_t   q_total    [NUM_QUEUES];
   occ_t   g_resv     [NUM_GROUPS];
   occ_t   g_shared   [NUM_GROUPS];
   occ_t   g_headroom [NUM_GROUPS];
@@ -259,6 +263,7 @@ module ltm_adm_counters
     if (!rst_n) begin
       q_resv <= '{default: '0};
       q_shared <= '{default: '0};
+      q_total <= '{default: '0};
       g_resv <= '{default: '0};
       g_shared <= '{default: '0};
       g_headroom <= '{default: '0};
@@ -275,6 +280,7 @@ module ltm_adm_counters
         );
         q_resv[q]   <= next.resv;
         q_shared[q] <= next.shared;
+        q_total[q]  <= next.resv + next.shared;
         if ((stat_q_mark_clear && stat_queue == queue_t'(q)) ||
             next.resv + next.shared > q_mark[q]) begin
           q_mark[q] <= next.resv + next.shared;
@@ -419,6 +425,9 @@ module ltm_adm_counters
                                 class_hit(charge_class, ahead_class_sel)) ? charge_over : '0;
       hold_mc_shared[p] = class_pick(q_shared, port_t'(p), hold_class_sel);
       hold_mc_leave[p] = pop_hold ? leave_t'(pop_cells) : '0;
+      ramp_counts[p] = class_pick(q_total, port_t'(p), ramp_class_sel);
+      ahead_counts[p] = class_pick(q_total, port_t'(p), ahead_class_sel);
+      hold_counts[p] = class_pick(q_total, port_t'(p), hold_class_sel);
     end
   end
 
@@ -501,16 +510,15 @@ module ltm_adm_counters
       egress_use  <= '0;
       ingress_use <= '0;
     end else if (commit) begin
-      egress_use  <= egress_use + occ_t'(ahead_e_add) - occ_t'(ahead_e_leave);
+      egress_use  <= egress_use + use_t'(ahead_e_add) - use_t'(ahead_e_leave);
       ingress_use <= ingress_use + occ_t'(ahead_i_add) - occ_t'(ahead_i_leave);
     end else begin
-      egress_use  <= egress_use - occ_t'(hold_e_leave);
+      egress_use  <= egress_use - use_t'(hold_e_leave);
       ingress_use <= ingress_use - occ_t'(hold_i_leave);
     end
   end
 
-  // ECN ramp and PFC scan reads
-  assign ramp_count = q_resv[ramp_queue] + q_shared[ramp_queue];
+  // PFC scan reads
   assign scan_shared = g_shared[scan_group];
   assign scan_headroom = g_headroom[scan_group];
 

@@ -1,7 +1,8 @@
 // Decision stage of admission, which holds the open packet and acts on each beat.
 // A first beat is admitted and charged for the whole packet, or dropped with its event.
-// A multicast packet keeps the ports whose queues passed, goes as unicast with one port
-// kept, and with two or more charges its replica ids to its group and reserves them here.
+// A multicast packet keeps the ports whose queues passed and whose ECN draws did not drop
+// them, lowest port first as far as the egress pool takes them, goes as unicast with one
+// port kept, and with two or more charges its replica ids to its group and reserves them.
 // Later beats of an admitted packet write cell links and the last one appends the packet.
 // A packet that breaks the stream rules after admission is reversed whole, its linked
 // cells leave as a partial chain and its ids are given back.
@@ -29,12 +30,14 @@ module ltm_adm_decide
     input  logic  [PKT_CELLS_W-1:0] beat_resv,
     input  logic  [PKT_CELLS_W-1:0] beat_over,
     input  logic                    beat_headroom,
-    input  logic                    beat_ecn_mark,
-    input  logic                    beat_ecn_drop,
+    input  logic  [  NUM_PORTS-1:0] beat_ecn_mark,
+    input  logic  [  NUM_PORTS-1:0] beat_ecn_drop,
     input  logic  [  NUM_PORTS-1:0] beat_ports,
     input  logic  [  NUM_PORTS-1:0] beat_down,
     input  logic                    beat_mcast,
     input  logic  [  NUM_PORTS-1:0] beat_queue_ok,
+    input  logic  [  NUM_PORTS-1:0] beat_replica_fits,
+    input  logic  [  NUM_PORTS-1:0][PKT_CELLS_W+3:0] beat_replica_cells,
     input  logic                    beat_group_fits,
     input  logic  [  NUM_PORTS-1:0] beat_storm,
     input  logic  [    COUNT_W-1:0] beat_id_room,
@@ -112,13 +115,17 @@ module ltm_adm_decide
   cell_t                          rec_head;
   cell_t                          rec_prev;
   logic           [     TS_W-1:0] rec_timestamp;
-  logic                           rec_ce;
+  logic           [NUM_PORTS-1:0] rec_marks;
 
   // Ports, storm drops and replica checks of a first beat
   logic           [NUM_PORTS-1:0] storm_ports;
   logic           [NUM_PORTS-1:0] open_ports;
   logic                           storm_all;
+  logic           [NUM_PORTS-1:0] mc_checked;
+  logic           [NUM_PORTS-1:0] mc_drawn;
   logic           [NUM_PORTS-1:0] mc_kept;
+  replica_count_t                 mc_drawn_count;
+  replica_count_t                 mc_fit_count;
   replica_count_t                 mc_count;
   logic                           mc_single;
   logic                           mc_room;
@@ -131,18 +138,42 @@ module ltm_adm_decide
   queue_t                         kept_queue;
   logic                           multi;
   pool_cells_t                    mc_egress;
+  logic                           uc_ecn_drop;
+  logic           [NUM_PORTS-1:0] kept_marks;
 
   assign storm_ports = beat_ports & beat_storm;
   assign open_ports = beat_ports & ~beat_storm;
   assign storm_all = open_ports == '0;
-  assign mc_kept = open_ports & (beat_lossless ? '1 : beat_queue_ok);
-  assign mc_count = ones(mc_kept);
+  assign mc_checked = open_ports & (beat_lossless ? '1 : beat_queue_ok);
+  assign mc_drawn = mc_checked & ~beat_ecn_drop;
+
+  // A lossy packet keeps its drawn replicas lowest port first while the egress pool takes
+  // them. The count is formed beside the mask, as the smaller of the two counts, because
+  // it feeds the charge that S2 forwards.
+  always_comb begin
+    replica_count_t rank;
+    rank = '0;
+    mc_kept = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (mc_drawn[p]) begin
+        mc_kept[p] = beat_lossless || beat_replica_fits[rank[COUNT_W-2:0]];
+        rank = rank + 1'b1;
+      end
+    end
+  end
+
+  assign mc_drawn_count = ones(mc_drawn);
+  assign mc_fit_count = ones(beat_replica_fits);
+  assign mc_count = (beat_lossless || mc_drawn_count <= mc_fit_count) ? mc_drawn_count :
+      mc_fit_count;
   assign mc_single = mc_count == replica_count_t'(1);
   assign mc_room = mc_count <= replica.available;
   assign mc_pass = beat_group_fits && mc_count != '0 && (mc_single || (id_ok && mc_room));
-  assign uc_pass = beat_fits && !beat_ecn_drop;
+  assign uc_ecn_drop = (beat_ecn_drop & beat_ports) != '0;
+  assign uc_pass = beat_fits && !uc_ecn_drop;
   assign kept_ports = beat_mcast ? mc_kept : open_ports;
   assign kept_queue = {lowest_port(kept_ports), beat_class};
+  assign kept_marks = beat_ecn_mark & kept_ports;
   assign multi = beat_mcast && !mc_single;
 
   // Replica ids: the group's shared ids, else for a lossless packet the group's id headroom
@@ -150,13 +181,8 @@ module ltm_adm_decide
   assign id_headroom = !id_shared && beat_lossless && mc_count <= beat_id_headroom_room;
   assign id_ok = id_shared || id_headroom;
 
-  // Egress pool charge of every kept queue, summed beside the replica count
-  always_comb begin
-    mc_egress = '0;
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      mc_egress = mc_egress + (mc_kept[p] ? pool_cells_t'(beat_cells) : '0);
-    end
-  end
+  // Egress pool charge of every kept queue, the packet's cells times the replica count
+  assign mc_egress = (mc_count == '0) ? '0 : beat_replica_cells[PORT_W'(mc_count-1'b1)];
 
   // Beat classification
   logic   checked;
@@ -252,7 +278,7 @@ module ltm_adm_decide
         rec_head      <= beat_cell;
         rec_prev      <= beat_cell;
         rec_timestamp <= now;
-        rec_ce        <= beat_ecn_mark;
+        rec_marks     <= kept_marks;
       end else begin
         rec_beats   <= beats_next;
         rec_at_last <= beats_next + 1'b1 == rec_cells;
@@ -261,14 +287,16 @@ module ltm_adm_decide
     end
   end
 
-  // Link writes and appends. A multicast append names its kept ports in the mask and its
-  // class in the queue.
+  // Link writes and appends. A multicast append names its kept ports in the mask, their
+  // marks beside it and its class in the queue.
   desc_t                 append_desc;
   logic  [NUM_PORTS-1:0] append_mask;
+  logic  [NUM_PORTS-1:0] append_marks;
 
   always_comb begin
-    append_desc = '0;
-    append_mask = '0;
+    append_desc  = '0;
+    append_mask  = '0;
+    append_marks = '0;
     if (beat_sop) begin
       append_desc.head       = beat_cell;
       append_desc.len        = beat_len;
@@ -277,9 +305,12 @@ module ltm_adm_decide
       append_desc.mcast      = multi;
       append_desc.rcount_m1  = multi ? RCOUNT_W'(mc_count - 1'b1) : '0;
       append_desc.resv_cells = beat_resv;
-      append_desc.ce         = beat_ecn_mark;
+      append_desc.ce         = !multi && kept_marks != '0;
       append_desc.timestamp  = now;
-      if (multi) append_mask = kept_ports;
+      if (multi) begin
+        append_mask  = kept_ports;
+        append_marks = kept_marks;
+      end
     end else begin
       append_desc.head       = rec_head;
       append_desc.len        = rec_len;
@@ -288,9 +319,12 @@ module ltm_adm_decide
       append_desc.mcast      = rec_multi;
       append_desc.rcount_m1  = rec_multi ? RCOUNT_W'(rec_count - 1'b1) : '0;
       append_desc.resv_cells = rec_resv;
-      append_desc.ce         = rec_ce;
+      append_desc.ce         = !rec_multi && rec_marks != '0;
       append_desc.timestamp  = rec_timestamp;
-      if (rec_multi) append_mask = rec_ports;
+      if (rec_multi) begin
+        append_mask  = rec_ports;
+        append_marks = rec_marks;
+      end
     end
   end
 
@@ -312,6 +346,7 @@ module ltm_adm_decide
       link.app_node  <= {1'b0, append_desc.head};
       link.app_desc  <= append_desc;
       link.app_mask  <= append_mask;
+      link.app_marks <= append_marks;
     end
   end
 
@@ -400,6 +435,7 @@ module ltm_adm_decide
   logic                lossless_drop;
   logic                threshold_drop;
   logic                mcast_drop;
+  logic                ecn_drop;
   logic                ids_needed;
 
   // A lossless packet short of ids in its group is a lossless drop before the block's free
@@ -409,11 +445,14 @@ module ltm_adm_decide
   always_comb begin
     if (beat_mcast) begin
       lossless_drop = reached && beat_lossless && (!beat_group_fits || (ids_needed && !id_ok));
-      threshold_drop = reached && !beat_lossless && (!beat_group_fits || mc_count == '0);
+      threshold_drop = reached && !beat_lossless && (!beat_group_fits || mc_checked == '0);
+      ecn_drop = reached && !beat_lossless && beat_group_fits && mc_checked != '0 &&
+          mc_drawn == '0;
       mcast_drop = reached && ids_needed && (beat_lossless ? id_ok && !mc_room : !(id_ok && mc_room));
     end else begin
       lossless_drop  = reached && !beat_fits && beat_lossless;
       threshold_drop = reached && !beat_fits && !beat_lossless;
+      ecn_drop       = reached && beat_fits && uc_ecn_drop;
       mcast_drop     = 1'b0;
     end
   end
@@ -425,8 +464,8 @@ module ltm_adm_decide
     event_next[EV_THRESHOLD] = threshold_drop;
     event_next[EV_LOSSLESS] = lossless_drop;
     event_next[EV_MCAST] = mcast_drop;
-    event_next[EV_ECN_DROP] = reached && !beat_mcast && beat_fits && beat_ecn_drop;
-    event_next[EV_ECN_MARK] = admit && beat_ecn_mark;
+    event_next[EV_ECN_DROP] = ecn_drop;
+    event_next[EV_ECN_MARK] = admit && kept_marks != '0;
     event_next[EV_SOP_INSIDE] = sop_inside;
     event_next[EV_CELL_COUNT] = first_fail || count_fail;
     event_next[EV_NO_SOP] = no_sop;
@@ -478,7 +517,7 @@ module ltm_adm_decide
       qevent.dec_down      <= beat_down;
       qevent.dec_storm     <= stream_drop ? '0 : live_ports & beat_storm;
       qevent.dec_len       <= beat_len;
-      qevent.dec_ce        <= admit && beat_ecn_mark;
+      qevent.dec_ce        <= admit ? kept_marks : '0;
     end
   end
 

@@ -2,11 +2,15 @@
 // queue's counts after this cycle. A replica is all shared, so each check is the whole
 // case of the unicast queue check. Both outcomes of each queue's borrow are compared in
 // parallel and only a select follows, so these checks sit beside the unicast ones in S2.
+// The egress free count is also compared with 1 to 8 times the packet, which tells the
+// decision how many replicas the egress pool takes.
 module ltm_adm_mcast_check
   import ltm_pkg::*;
+  import ltm_adm_pkg::*;
 (
-    input logic   [PKT_CELLS_W-1:0] cells,
-    input alpha_t                   q_alpha    [NUM_PORTS],
+    input logic        [PKT_CELLS_W-1:0] cells,
+    input pool_cells_t [  NUM_PORTS-1:0] replica_cells,
+    input alpha_t                        q_alpha      [NUM_PORTS],
     input occ_t                     egress_pool,
 
     // Counts of the queue of each port now, cells leaving this cycle and the charge landing
@@ -15,11 +19,12 @@ module ltm_adm_mcast_check
     input logic [PKT_CELLS_W-1:0] q_add_shared[NUM_PORTS],
 
     // Egress pool use now, the charge landing and the shared cells leaving this cycle
-    input occ_t                   egress_use,
+    input use_t                   egress_use,
     input logic [PKT_CELLS_W+3:0] egress_add,
     input logic [PKT_CELLS_W+3:0] egress_leave,
 
-    output logic [NUM_PORTS-1:0] queue_ok
+    output logic [NUM_PORTS-1:0] queue_ok,
+    output logic [NUM_PORTS-1:0] replica_fits
 );
 
   localparam int unsigned WIDE_W = OCC_W + 16;
@@ -43,6 +48,13 @@ module ltm_adm_mcast_check
       wide_t'(egress_leave);
   assign egress_limit_free = wide_t'(egress_pool) - wide_t'(egress_use) - wide_t'(egress_add);
   assign free_ok = n <= egress_free;
+
+  // Bit r: r + 1 replicas fit in the egress pool
+  always_comb begin
+    for (int unsigned r = 0; r < NUM_PORTS; r++) begin
+      replica_fits[r] = wide_t'(replica_cells[r]) <= egress_free;
+    end
+  end
 
   // Per port, index 1 where the leaving cells exceed the shared count
   logic borrow  [NUM_PORTS];

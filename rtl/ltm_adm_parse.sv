@@ -1,7 +1,8 @@
 // Input skid and S1 of admission. A beat is parsed as it leaves the skid: we find its queue,
 // group and ports, the drop causes of a first beat and its settings from the live set, and
-// start its ECN ramp from the queue's cell count. The S1 register holds the beat until S2
-// takes it, and while it waits the ramp keeps following the queue.
+// start one ECN ramp per port from the cell count of the queue of its class there. The S1
+// register holds the beat until S2 takes it, and while it waits the ramps keep following the
+// queues.
 module ltm_adm_parse
   import ltm_pkg::*;
   import ltm_adm_pkg::*;
@@ -43,19 +44,18 @@ module ltm_adm_parse
     input ids_t                    g_mc_id_headroom[NUM_GROUPS],
     input logic   [  NUM_PRIS-1:0] lossless        [ NUM_PORTS],
 
-    // Ports of the first beats in parse and S1 that can still be admitted, and the cell count
-    // of the parsed beat's queue for its ramp
-    output logic   [NUM_PORTS-1:0] pending_ports,
-    output queue_t                 ramp_queue,
-    input  occ_t                   ramp_count,
+    // Ports of the first beats in parse and S1 that can still be admitted, and the cell
+    // counts of the parsed beat's class on every port for its ramps
+    output logic [  NUM_PORTS-1:0] pending_ports,
+    output logic [NUM_CLASSES-1:0] ramp_class_sel,
+    input  occ_t                   ramp_counts   [NUM_PORTS],
 
-    // S1 register, and the counts of its queue while S2 holds it back
+    // S1 register, and the counts of its class while S2 holds it back
     input  logic         s2_ready,
     output logic         s1_valid,
     output parsed_beat_t s1,
-    output ramp_t        s1_ramp,
-    input  occ_t         ahead_q_resv,
-    input  occ_t         ahead_q_shared
+    output ramps_t       s1_ramps,
+    input  occ_t         held_counts[NUM_PORTS]
 );
 
   // Input skid, closed until the cell pool has finished its sweep
@@ -115,7 +115,7 @@ module ltm_adm_parse
   logic                         fanout;
   port_t                        mask_port;
   group_t                       parsed_group;
-  ramp_t                        parsed_ramp;
+  ramps_t                       parsed_ramps;
 
   assign up_ports  = raw.port_mask & port_up;
   assign addressed = (up_ports != '0) ? up_ports : raw.port_mask;
@@ -145,6 +145,9 @@ module ltm_adm_parse
     parsed.pri                     = raw.pri;
     parsed.len                     = raw.len;
     parsed.cells                   = cells_of_len(raw.len);
+    for (int unsigned r = 0; r < NUM_PORTS; r++) begin
+      parsed.replica_cells[r] = pool_cells_t'(parsed.cells) * pool_cells_t'(r + 1);
+    end
     parsed.ect                     = raw.ect;
     parsed.dest_sel[parsed.dest]   = 1'b1;
     parsed.group_sel[parsed_group] = 1'b1;
@@ -168,29 +171,29 @@ module ltm_adm_parse
     parsed.setting.lossless     = lossless[raw.src_port][raw.pri];
     parsed.setting.egress_pool  = egress_pool;
     parsed.setting.ingress_pool = ingress_pool;
-    parsed.setting.ecn_kmin     = ecn_kmin[parsed.dest];
-    parsed.setting.ecn_kmax     = ecn_kmax[parsed.dest];
-    parsed.setting.ecn_pmax     = ecn_pmax[parsed.dest];
-    parsed.setting.ecn_slope    = ecn_slope[parsed.dest];
-    parsed.setting.ecn_enable   = ecn_enable[parsed.dest];
-    parsed.setting.ecn_drop     = ecn_drop[parsed.dest];
     parsed.setting.id_limit     = g_mc_id_limit[parsed_group];
     parsed.setting.id_headroom  = g_mc_id_headroom[parsed_group];
     parsed.setting.id_pool      = mc_id_pool;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      parsed.mc_alpha[p] = q_alpha[{port_t'(p), raw.tc}];
+      queue_t q;
+      q = {port_t'(p), raw.tc};
+      parsed.mc_alpha[p]              = q_alpha[q];
+      parsed.setting.ecn[p].kmin      = ecn_kmin[q];
+      parsed.setting.ecn[p].kmax      = ecn_kmax[q];
+      parsed.setting.ecn[p].pmax      = ecn_pmax[q];
+      parsed.setting.ecn[p].slope     = ecn_slope[q];
+      parsed.setting.ecn[p].enable    = ecn_enable[q];
+      parsed.setting.ecn[p].drop      = ecn_drop[q];
     end
 
-    // Multicast takes no queue minimum and no ECN ramp
+    // Multicast takes no queue minimum
     if (fanout) begin
-      parsed.setting.q_min      = '0;
-      parsed.setting.ecn_enable = 1'b0;
-      parsed.setting.ecn_drop   = 1'b0;
+      parsed.setting.q_min = '0;
     end
   end
 
-  assign ramp_queue  = parsed.dest;
-  assign parsed_ramp = ramp_of(ramp_count, parsed.setting.ecn_kmin, parsed.setting.ecn_kmax);
+  assign ramp_class_sel = parsed.class_sel;
+  assign parsed_ramps   = ramps_of(ramp_counts, parsed.setting.ecn);
 
   // S1 register
   logic s1_ready;
@@ -212,10 +215,9 @@ module ltm_adm_parse
     end
   end
 
-  // The ramp of a held beat follows its queue, so its count lags by two cycles at most
+  // The ramps of a held beat follow their queues, so a count lags by two cycles at most
   always_ff @(posedge clk) begin
-    s1_ramp <= s1_ready ? parsed_ramp :
-        ramp_of(ahead_q_resv + ahead_q_shared, s1.setting.ecn_kmin, s1.setting.ecn_kmax);
+    s1_ramps <= s1_ready ? parsed_ramps : ramps_of(held_counts, s1.setting.ecn);
   end
 
   // Idle report

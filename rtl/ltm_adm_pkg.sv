@@ -5,6 +5,11 @@ package ltm_adm_pkg;
 
   typedef logic [PKT_CELLS_W-1:0] cells_t;
 
+  // Cells of up to one packet per port, and the egress pool use, which lossless multicast
+  // can take past NUM_CELLS
+  typedef logic [PKT_CELLS_W+3:0] pool_cells_t;
+  typedef logic [OCC_W+2:0] use_t;
+
   typedef struct packed {
     cell_t                ptr;
     logic                 sop;
@@ -18,32 +23,39 @@ package ltm_adm_pkg;
     logic                 discard;
   } raw_beat_t;
 
+  // ECN ramp of the queue of the packet's class on one port
+  typedef struct packed {
+    occ_t  kmin;
+    occ_t  kmax;
+    prob_t pmax;
+    prob_t slope;
+    logic  enable;
+    logic  drop;
+  } ecn_setting_t;
+
   // Settings of one packet, read once from the live set
   typedef struct packed {
-    occ_t   q_min;
-    alpha_t q_alpha;
-    alpha_t g_alpha;
-    occ_t   g_headroom;
-    logic   lossless;
-    occ_t   egress_pool;
-    occ_t   ingress_pool;
-    occ_t   ecn_kmin;
-    occ_t   ecn_kmax;
-    prob_t  ecn_pmax;
-    prob_t  ecn_slope;
-    logic   ecn_enable;
-    logic   ecn_drop;
-    ids_t   id_limit;
-    ids_t   id_headroom;
-    ids_t   id_pool;
+    occ_t                         q_min;
+    alpha_t                       q_alpha;
+    alpha_t                       g_alpha;
+    occ_t                         g_headroom;
+    logic                         lossless;
+    occ_t                         egress_pool;
+    occ_t                         ingress_pool;
+    ecn_setting_t [NUM_PORTS-1:0] ecn;
+    ids_t                         id_limit;
+    ids_t                         id_headroom;
+    ids_t                         id_pool;
   } setting_t;
 
-  // ECN ramp position of the queue's cell count
+  // ECN ramp position of a queue's cell count
   typedef struct packed {
     logic below;
     logic above;
     occ_t excess;
   } ramp_t;
+
+  typedef ramp_t [NUM_PORTS-1:0] ramps_t;
 
   typedef struct packed {
     cell_t                  ptr;
@@ -59,6 +71,7 @@ package ltm_adm_pkg;
     logic [PRI_W-1:0]       pri;
     logic [LEN_W-1:0]       len;
     cells_t                 cells;
+    pool_cells_t [NUM_PORTS-1:0] replica_cells;
     logic [NUM_QUEUES-1:0]  dest_sel;
     logic [NUM_GROUPS-1:0]  group_sel;
     logic                   ect;
@@ -66,10 +79,18 @@ package ltm_adm_pkg;
     setting_t               setting;
   } parsed_beat_t;
 
+  // Below KMIN wins over at or above KMAX, so a KMAX under KMIN makes a step at KMIN
   function automatic ramp_t ramp_of(input occ_t count, input occ_t kmin, input occ_t kmax);
     ramp_of.below  = count < kmin;
     ramp_of.above  = count >= kmax;
     ramp_of.excess = count - kmin;
+  endfunction
+
+  function automatic ramps_t ramps_of(input occ_t counts[NUM_PORTS],
+                                      input ecn_setting_t [NUM_PORTS-1:0] ecn);
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      ramps_of[p] = ramp_of(counts[p], ecn[p].kmin, ecn[p].kmax);
+    end
   endfunction
 
   // Ports of a first beat that can still be admitted, for the idle report

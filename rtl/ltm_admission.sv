@@ -1,9 +1,9 @@
 // Admission and accounting, a three-stage pipeline with one beat per cycle. S1, in
 // ltm_adm_parse, finds a beat's queue, group, ports and first-beat drop causes, takes its
-// settings from the live set and starts its ECN ramp. S2 makes the threshold checks, with one
-// queue check per port for multicast, on counts that already include this cycle's updates,
-// and S3 decides, charges and drives the outputs. While S3 stalls, S2 rereads the counts every
-// cycle.
+// settings from the live set and starts an ECN ramp per port. S2 makes the threshold checks,
+// with one queue check and one ECN draw per port for multicast, on counts that already include
+// this cycle's updates, and S3 decides, charges and drives the outputs. While S3 stalls, S2
+// rereads the counts every cycle.
 module ltm_admission
   import ltm_pkg::*;
   import ltm_adm_pkg::*;
@@ -40,20 +40,24 @@ module ltm_admission
   typedef logic [OCC_W+PROB_W-1:0] product_t;
   typedef logic [$clog2(NUM_PORTS + 1)-1:0] replica_count_t;
 
+  // Draw lanes, one per port, each 8,192 steps of the same sequence ahead of the one before
   localparam prob_t LFSR_TAPS = 16'hB400;
-  localparam prob_t LFSR_SEED = 16'h0001;
+  localparam prob_t [NUM_PORTS-1:0] LFSR_SEEDS = {
+    16'h5FA2, 16'h2D25, 16'h312F, 16'h0362, 16'h1AA2, 16'h718C, 16'hE27B, 16'h0001
+  };
 
   typedef struct packed {
     parsed_beat_t         beat;
-    ramp_t                ramp;
+    ramps_t               ramps;
     logic                 fits;
     cells_t               resv;
     cells_t               over;
     logic                 headroom;
     logic                 group_fits;
     logic [NUM_PORTS-1:0] queue_ok;
-    logic                 ecn_mark;
-    logic                 ecn_drop;
+    logic [NUM_PORTS-1:0] replica_fits;
+    logic [NUM_PORTS-1:0] ecn_mark;
+    logic [NUM_PORTS-1:0] ecn_drop;
     occ_t                 seen_g_shared;
     occ_t                 seen_g_headroom;
     occ_t                 seen_ingress_use;
@@ -86,12 +90,14 @@ module ltm_admission
   endfunction
 
   // S1 parse and register
-  logic         [NUM_PORTS-1:0] parse_pending;
-  queue_t                       ramp_queue;
-  occ_t                         ramp_count;
-  logic                         s1_valid;
-  parsed_beat_t                 s1;
-  ramp_t                        s1_ramp;
+  logic         [  NUM_PORTS-1:0] parse_pending;
+  logic         [NUM_CLASSES-1:0] ramp_class_sel;
+  occ_t                           ramp_counts     [NUM_PORTS];
+  occ_t                           ahead_counts    [NUM_PORTS];
+  occ_t                           hold_counts     [NUM_PORTS];
+  logic                           s1_valid;
+  parsed_beat_t                   s1;
+  ramps_t                         s1_ramps;
   logic                         s2_valid;
   logic                         s2_ready;
   logic                         commit;
@@ -134,19 +140,17 @@ module ltm_admission
       .g_mc_id_headroom(thresh.g_mc_id_headroom),
       .lossless        (thresh.lossless),
       .pending_ports   (parse_pending),
-      .ramp_queue      (ramp_queue),
-      .ramp_count      (ramp_count),
+      .ramp_class_sel  (ramp_class_sel),
+      .ramp_counts     (ramp_counts),
       .s2_ready        (s2_ready),
       .s1_valid        (s1_valid),
       .s1              (s1),
-      .s1_ramp         (s1_ramp),
-      .ahead_q_resv    (ahead_q_resv),
-      .ahead_q_shared  (ahead_q_shared)
+      .s1_ramps        (s1_ramps),
+      .held_counts     (ahead_counts)
   );
 
   // S2 threshold checks and ECN draws
   typedef logic [PKT_CELLS_W:0] leave_t;
-  typedef logic [PKT_CELLS_W+3:0] pool_cells_t;
 
   leave_t                        ahead_q_leave;
   cells_t                        ahead_q_add_resv;
@@ -162,7 +166,7 @@ module ltm_admission
   occ_t                          hold_g_shared;
   occ_t                          hold_g_headroom;
   leave_t                        hold_g_leave;
-  occ_t                          egress_use;
+  use_t                          egress_use;
   occ_t                          ingress_use;
   pool_cells_t                   ahead_e_add;
   pool_cells_t                   ahead_e_leave;
@@ -180,6 +184,8 @@ module ltm_admission
   alpha_t                        hold_mc_alpha          [NUM_PORTS];
   logic          [NUM_PORTS-1:0] ahead_queue_ok;
   logic          [NUM_PORTS-1:0] hold_queue_ok;
+  logic          [NUM_PORTS-1:0] ahead_replica_fits;
+  logic          [NUM_PORTS-1:0] hold_replica_fits;
   logic                          ahead_group_fits;
   logic                          hold_group_fits;
 
@@ -281,7 +287,8 @@ module ltm_admission
   end
 
   ltm_adm_mcast_check u_ahead_mcast_check (
-      .cells       (s1.cells),
+      .cells        (s1.cells),
+      .replica_cells(s1.replica_cells),
       .q_alpha     (ahead_mc_alpha),
       .egress_pool (s1.setting.egress_pool),
       .q_shared    (ahead_mc_shared),
@@ -290,11 +297,13 @@ module ltm_admission
       .egress_use  (egress_use),
       .egress_add  (ahead_e_add),
       .egress_leave(ahead_e_leave),
-      .queue_ok    (ahead_queue_ok)
+      .queue_ok    (ahead_queue_ok),
+      .replica_fits(ahead_replica_fits)
   );
 
   ltm_adm_mcast_check u_hold_mcast_check (
-      .cells       (s2.beat.cells),
+      .cells        (s2.beat.cells),
+      .replica_cells(s2.beat.replica_cells),
       .q_alpha     (hold_mc_alpha),
       .egress_pool (s2.beat.setting.egress_pool),
       .q_shared    (hold_mc_shared),
@@ -303,71 +312,81 @@ module ltm_admission
       .egress_use  (egress_use),
       .egress_add  ('0),
       .egress_leave(hold_e_leave),
-      .queue_ok    (hold_queue_ok)
+      .queue_ok    (hold_queue_ok),
+      .replica_fits(hold_replica_fits)
   );
 
-  // Free-running draw. S2 compares against the next value, which is the one of the
+  // Free-running draws. S2 compares against the next values, which are those of the
   // decision cycle, since S2 is refreshed in every cycle that S3 does not take it.
-  prob_t lfsr;
-  prob_t next_draw;
+  prob_t [NUM_PORTS-1:0] lfsr;
+  prob_t [NUM_PORTS-1:0] next_draw;
 
-  assign next_draw = {1'b0, lfsr[PROB_W-1:1]} ^ (lfsr[0] ? LFSR_TAPS : '0);
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      next_draw[p] = {1'b0, lfsr[p][PROB_W-1:1]} ^ (lfsr[p][0] ? LFSR_TAPS : '0);
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      lfsr <= LFSR_SEED;
+      lfsr <= LFSR_SEEDS;
     end else begin
       lfsr <= next_draw;
     end
   end
 
-  logic ahead_hit;
-  logic hold_hit;
+  // Ramp hits of every port, for the beat entering S2 and for the one held there
+  logic [NUM_PORTS-1:0] ahead_hit;
+  logic [NUM_PORTS-1:0] hold_hit;
+  logic [NUM_PORTS-1:0] ahead_enable;
+  logic [NUM_PORTS-1:0] ahead_drop;
+  logic [NUM_PORTS-1:0] hold_enable;
+  logic [NUM_PORTS-1:0] hold_drop;
 
-  assign ahead_hit = ramp_hit(s1_ramp, s1.setting.ecn_slope, s1.setting.ecn_pmax, next_draw);
-  assign hold_hit = ramp_hit(
-      s2.ramp, s2.beat.setting.ecn_slope, s2.beat.setting.ecn_pmax, next_draw
-  );
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      ahead_hit[p] = ramp_hit(
+          s1_ramps[p], s1.setting.ecn[p].slope, s1.setting.ecn[p].pmax, next_draw[p]
+      );
+      hold_hit[p] = ramp_hit(
+          s2.ramps[p], s2.beat.setting.ecn[p].slope, s2.beat.setting.ecn[p].pmax, next_draw[p]
+      );
+      ahead_enable[p] = s1.setting.ecn[p].enable;
+      ahead_drop[p] = s1.setting.ecn[p].drop;
+      hold_enable[p] = s2.beat.setting.ecn[p].enable;
+      hold_drop[p] = s2.beat.setting.ecn[p].drop;
+    end
+  end
 
   always_comb begin
     ahead_checked = '{
         beat: s1,
-        ramp: s1_ramp,
+        ramps: s1_ramps,
         fits: ahead_fits,
         resv: ahead_resv,
         over: ahead_over,
         headroom: ahead_headroom,
         group_fits: ahead_group_fits,
         queue_ok: ahead_queue_ok,
-        ecn_mark: s1.ect && s1.setting.ecn_enable && ahead_hit,
-        ecn_drop: !s1.ect && !s1.setting.lossless && s1.setting.ecn_drop && ahead_hit,
+        replica_fits: ahead_replica_fits,
+        ecn_mark: s1.ect ? ahead_enable & ahead_hit : '0,
+        ecn_drop: (s1.ect || s1.setting.lossless) ? '0 : ahead_drop & ahead_hit,
         seen_g_shared: ahead_seen_g_shared,
         seen_g_headroom: ahead_seen_g_headroom,
         seen_ingress_use: ahead_seen_ingress_use
     };
     hold_checked = '{
         beat: s2.beat,
-        ramp:
-        ramp_of
-        (
-          hold_q_resv + hold_q_shared, s2.beat.setting.ecn_kmin, s2.beat.setting.ecn_kmax
-        ),
+        ramps: ramps_of(hold_counts, s2.beat.setting.ecn),
         fits: hold_fits,
         resv: hold_resv,
         over: hold_over,
         headroom: hold_headroom,
         group_fits: hold_group_fits,
         queue_ok: hold_queue_ok,
-        ecn_mark: s2.beat.ect && s2.beat.setting.ecn_enable && hold_hit,
-        ecn_drop:
-        !
-        s2.beat.ect
-        && !
-        s2.beat.setting.lossless
-        &&
-        s2.beat.setting.ecn_drop
-        &&
-        hold_hit,
+        replica_fits: hold_replica_fits,
+        ecn_mark: s2.beat.ect ? hold_enable & hold_hit : '0,
+        ecn_drop: (s2.beat.ect || s2.beat.setting.lossless) ? '0 : hold_drop & hold_hit,
         seen_g_shared: hold_seen_g_shared,
         seen_g_headroom: hold_seen_g_headroom,
         seen_ingress_use: hold_seen_ingress_use
@@ -441,6 +460,8 @@ module ltm_admission
       .beat_down            (s2.beat.down),
       .beat_mcast           (s2.beat.mcast),
       .beat_queue_ok        (s2.queue_ok),
+      .beat_replica_fits    (s2.replica_fits),
+      .beat_replica_cells   (s2.beat.replica_cells),
       .beat_group_fits      (s2.group_fits),
       .beat_storm           (storm_ports),
       .beat_id_room         (id_room),
@@ -527,6 +548,10 @@ module ltm_admission
       .hold_class_sel      (s2.beat.class_sel),
       .hold_mc_shared      (hold_mc_shared),
       .hold_mc_leave       (hold_mc_leave),
+      .ramp_class_sel      (ramp_class_sel),
+      .ramp_counts         (ramp_counts),
+      .ahead_counts        (ahead_counts),
+      .hold_counts         (hold_counts),
       .egress_use          (egress_use),
       .ingress_use         (ingress_use),
       .ahead_e_add         (ahead_e_add),
@@ -535,8 +560,6 @@ module ltm_admission
       .ahead_i_leave       (ahead_i_leave),
       .hold_e_leave        (hold_e_leave),
       .hold_i_leave        (hold_i_leave),
-      .ramp_queue          (ramp_queue),
-      .ramp_count          (ramp_count),
       .scan_group          (pfc.scan_group),
       .scan_shared         (pfc.scan_shared),
       .scan_headroom       (pfc.scan_headroom),
@@ -553,7 +576,8 @@ module ltm_admission
       .stat_g_watermark    (cfg.stat_g_watermark)
   );
 
-  assign thresh.egress_used  = egress_use;
+  // The egress use can pass the register's range through lossless multicast, so it saturates
+  assign thresh.egress_used = (egress_use > use_t'({OCC_W{1'b1}})) ? '1 : occ_t'(egress_use);
   assign thresh.ingress_used = ingress_use;
 
   // Replica ids per group

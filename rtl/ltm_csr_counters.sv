@@ -96,7 +96,7 @@ module ltm_csr_counters
     logic [NUM_PORTS-1:0] dec_down;
     logic [NUM_PORTS-1:0] dec_storm;
     logic [LEN_W-1:0]     dec_len;
-    logic                 dec_ce;
+    logic [NUM_PORTS-1:0] dec_ce;
     logic                 fail_valid;
     logic [CLASS_W-1:0]   fail_class;
     logic [NUM_PORTS-1:0] fail_ports;
@@ -143,8 +143,8 @@ module ltm_csr_counters
 
     result.enq_pkts = PKTS_W'(kept);
     result.enq_bytes = BYTES_W'(kept_len);
-    result.mark_pkts = PKTS_W'(kept && events.dec_ce);
-    result.mark_bytes = events.dec_ce ? BYTES_W'(kept_len) : '0;
+    result.mark_pkts = PKTS_W'(kept && events.dec_ce[port]);
+    result.mark_bytes = events.dec_ce[port] ? BYTES_W'(kept_len) : '0;
     result.drop_bytes = DROP_BYTES_W'(dropped_len) + DROP_BYTES_W'(failed_len)
         + DROP_BYTES_W'(removed_len);
     result.drop_threshold = PKTS_W'(threshold);

@@ -4,6 +4,7 @@
 // every cycle without a unicast append we append one replica of the head packet, lowest
 // port first, under a replica id from a second free list. The head packet and up to two
 // behind it sit in flops, so the next packet is ready in the cycle after the last replica.
+// Each replica carries its own ECN mark, kept in a narrow RAM beside the side FIFO.
 module ltm_mc_replicator
   import ltm_pkg::*;
 (
@@ -34,7 +35,8 @@ module ltm_mc_replicator
   typedef logic [STAGE_COUNT_W-1:0] stage_count_t;
 
   // A multicast descriptor always has mcast set and no reserved cells, and its
-  // rcount_m1 follows from the mask, so none of them is stored
+  // rcount_m1 follows from the mask, so none of them is stored. The marks go to a RAM of
+  // their own, which keeps the entry within one macro word.
   typedef struct packed {
     logic [CLASS_W-1:0]   tc;
     logic [NUM_PORTS-1:0] mask;
@@ -42,14 +44,17 @@ module ltm_mc_replicator
     logic [LEN_W-1:0]     len;
     logic [PORT_W-1:0]    src_port;
     logic [PRI_W-1:0]     pri;
-    logic                 ce;
     logic [TS_W-1:0]      timestamp;
+  } side_fields_t;
+
+  typedef struct packed {
+    side_fields_t         fields;
+    logic [NUM_PORTS-1:0] marks;
   } side_entry_t;
 
   typedef struct packed {
-    logic [CLASS_W-1:0]   tc;
-    logic [NUM_PORTS-1:0] mask;
-    desc_t                desc;
+    logic [CLASS_W-1:0] tc;
+    desc_t              desc;
   } packet_t;
 
   // Input appends
@@ -107,14 +112,14 @@ module ltm_mc_replicator
   assign in_mcast   = adm_link.app_valid && (adm_link.app_mask != '0);
 
   always_comb begin
-    in_entry.tc        = adm_link.app_queue[CLASS_W-1:0];
-    in_entry.mask      = adm_link.app_mask;
-    in_entry.head      = adm_link.app_desc.head;
-    in_entry.len       = adm_link.app_desc.len;
-    in_entry.src_port  = adm_link.app_desc.src_port;
-    in_entry.pri       = adm_link.app_desc.pri;
-    in_entry.ce        = adm_link.app_desc.ce;
-    in_entry.timestamp = adm_link.app_desc.timestamp;
+    in_entry.fields.tc        = adm_link.app_queue[CLASS_W-1:0];
+    in_entry.fields.mask      = adm_link.app_mask;
+    in_entry.fields.head      = adm_link.app_desc.head;
+    in_entry.fields.len       = adm_link.app_desc.len;
+    in_entry.fields.src_port  = adm_link.app_desc.src_port;
+    in_entry.fields.pri       = adm_link.app_desc.pri;
+    in_entry.fields.timestamp = adm_link.app_desc.timestamp;
+    in_entry.marks            = adm_link.app_marks;
   end
 
   // Stage room and RAM reads, from registered counts only. A read is issued while
@@ -131,15 +136,28 @@ module ltm_mc_replicator
 
   ltm_ram_1r1w #(
       .DEPTH(SIDE_DEPTH),
-      .WIDTH($bits(side_entry_t))
+      .WIDTH($bits(side_fields_t))
   ) u_side_ram (
       .clk    (clk),
       .rd_en  (ram_read),
       .rd_addr(read_addr),
-      .rd_data(read_entry),
+      .rd_data(read_entry.fields),
       .wr_en  (ram_write),
       .wr_addr(write_addr),
-      .wr_data(in_entry)
+      .wr_data(in_entry.fields)
+  );
+
+  ltm_ram_1r1w #(
+      .DEPTH(SIDE_DEPTH),
+      .WIDTH(NUM_PORTS)
+  ) u_mark_ram (
+      .clk    (clk),
+      .rd_en  (ram_read),
+      .rd_addr(read_addr),
+      .rd_data(read_entry.marks),
+      .wr_en  (ram_write),
+      .wr_addr(write_addr),
+      .wr_data(in_entry.marks)
   );
 
   // Stage update: shift on a pop, then the returned RAM entry, then a bypassed push
@@ -186,26 +204,25 @@ module ltm_mc_replicator
   always_comb begin
     head_rcount_m1 = '1;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      head_rcount_m1 = head_rcount_m1 + RCOUNT_W'(stage[0].mask[p]);
+      head_rcount_m1 = head_rcount_m1 + RCOUNT_W'(stage[0].fields.mask[p]);
     end
   end
 
   always_comb begin
-    head.tc              = stage[0].tc;
-    head.mask            = stage[0].mask;
-    head.desc.head       = stage[0].head;
-    head.desc.len        = stage[0].len;
-    head.desc.src_port   = stage[0].src_port;
-    head.desc.pri        = stage[0].pri;
+    head.tc              = stage[0].fields.tc;
+    head.desc.head       = stage[0].fields.head;
+    head.desc.len        = stage[0].fields.len;
+    head.desc.src_port   = stage[0].fields.src_port;
+    head.desc.pri        = stage[0].fields.pri;
     head.desc.mcast      = 1'b1;
     head.desc.rcount_m1  = head_rcount_m1;
     head.desc.resv_cells = '0;
-    head.desc.ce         = stage[0].ce;
-    head.desc.timestamp  = stage[0].timestamp;
+    head.desc.ce         = (stage[0].marks & head_pick) != '0;
+    head.desc.timestamp  = stage[0].fields.timestamp;
   end
 
   // Lowest port of the head packet not yet appended
-  assign head_left = head.mask & ~head_done;
+  assign head_left = stage[0].fields.mask & ~head_done;
 
   always_comb begin
     head_pick = '0;
@@ -244,6 +261,7 @@ module ltm_mc_replicator
   assign link.app_node = in_unicast ? adm_link.app_node : {1'b1, CELL_W'(id_entry)};
   assign link.app_desc = in_unicast ? adm_link.app_desc : head.desc;
   assign link.app_mask = '0;
+  assign link.app_marks = '0;
 
   // Replica ids, returned by the dequeue engine on the first lane
   assign id_push_valid = {1'b0, replica.return_valid};

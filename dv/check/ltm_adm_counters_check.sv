@@ -2,6 +2,7 @@
 // use, watermarks never below the count
 module ltm_adm_counters_check
   import ltm_pkg::*;
+  import ltm_adm_pkg::*;
 (
     input logic                     clk,
     input logic                     rst_n,
@@ -24,7 +25,7 @@ module ltm_adm_counters_check
     input occ_t                     g_resv       [NUM_GROUPS],
     input occ_t                     g_shared     [NUM_GROUPS],
     input occ_t                     g_headroom   [NUM_GROUPS],
-    input occ_t                     egress_use,
+    input use_t                     egress_use,
     input occ_t                     ingress_use,
     input occ_t                     q_mark       [NUM_QUEUES],
     input occ_t                     g_mark       [NUM_GROUPS]

@@ -2,6 +2,7 @@
 // replica reservations, replica ids per group and per-queue counter events
 module ltm_admission_check
   import ltm_pkg::*;
+  import ltm_adm_pkg::*;
 (
     input logic                    clk,
     input logic                    rst_n,
@@ -28,6 +29,7 @@ module ltm_admission_check
     input node_t                   app_node,
     input desc_t                   app_desc,
     input logic  [  NUM_PORTS-1:0] app_mask,
+    input logic  [  NUM_PORTS-1:0] app_marks,
 
     // Replica reservations
     input logic       reserve_valid,
@@ -44,6 +46,7 @@ module ltm_admission_check
     input logic [NUM_PORTS-1:0] dec_stream,
     input logic [NUM_PORTS-1:0] dec_down,
     input logic [NUM_PORTS-1:0] dec_storm,
+    input logic [NUM_PORTS-1:0] dec_ce,
     input logic [NUM_PORTS-1:0] decided_mask,
     input logic                 decided_first,
     input logic                 fail_valid,
@@ -61,8 +64,12 @@ module ltm_admission_check
     input logic   [PKT_CELLS_W-1:0] charge_over,
     input logic                     beat_checked,
     input logic                     beat_ect,
-    input logic                     ecn_mark,
-    input logic                     ecn_drop,
+    input logic   [  NUM_PORTS-1:0] beat_ports,
+    input logic   [  NUM_PORTS-1:0] ecn_mark,
+    input logic   [  NUM_PORTS-1:0] ecn_drop,
+    input ramps_t                   ramps,
+    input logic                     s2_ready,
+    input ecn_setting_t [NUM_PORTS-1:0] ecn,
     input logic                     lossless,
     input occ_t                     q_min,
     input alpha_t                   q_alpha,
@@ -70,15 +77,14 @@ module ltm_admission_check
     input occ_t                     g_headroom_size,
     input occ_t                     egress_pool,
     input occ_t                     ingress_pool,
-    input logic                     ecn_enable,
-    input logic                     ecn_drop_enable,
+    input logic   [PKT_CELLS_W+3:0] charge_egress,
     input occ_t                     q_resv_all     [NUM_QUEUES],
     input occ_t                     q_shared_all   [NUM_QUEUES],
     input occ_t                     g_shared_now,
     input occ_t                     g_headroom_now,
-    input occ_t                     egress_use,
+    input use_t                     egress_use,
     input occ_t                     ingress_use,
-    input prob_t                    lfsr,
+    input prob_t  [  NUM_PORTS-1:0] lfsr,
 
     // Replica ids: the decision's charge and cancel, its settings and the group counters
     input group_t       charge_group,
@@ -166,6 +172,11 @@ module ltm_admission_check
       app_mask
   ) - 1 && app_desc.resv_cells == '0);
 
+  // Replica marks only on kept replicas, the descriptor's mark only on a single queue
+  a_app_marks :
+  assert property (app_valid |-> (app_marks & ~app_mask) == '0 &&
+                   (app_mask == '0 || !app_desc.ce));
+
   // Reservations: within the counts, at most one per cycle, each ended once
   a_reserve_room :
   assert property (reserve_valid |-> reserve_count >= 4'd2 && reserve_count <= 4'd8 &&
@@ -208,6 +219,9 @@ module ltm_admission_check
 
   a_dec_one_cause :
   assert property (dec_valid |-> dec_one_cause);
+
+  a_dec_marks_kept :
+  assert property (dec_valid |-> (dec_ce & ~dec_kept) == '0);
 
   a_fail_ports :
   assert property (fail_valid |-> fail_ports != '0);
@@ -271,6 +285,16 @@ module ltm_admission_check
   a_shared_within_egress_free :
   assert property (shared_on && !lossless |-> int'(charge_over) <= egress_free);
 
+  // Lossy admission never takes the egress pool's use past its size, whatever the number of
+  // replicas. Lossless packets skip the egress check and may.
+  a_lossy_within_egress_pool :
+  assert property (charge_on && !lossless && charge_egress != '0 |=>
+                   int'(egress_use) <= int'($past(egress_pool)));
+
+  a_egress_charge_replicas :
+  assert property (charge_on && mcast |->
+                   int'(charge_egress) == $countones(charge_ports) * int'(charge_over));
+
   a_queue_limit :
   assert property (shared_on && !mcast && !lossless && q_alpha <= ALPHA_MAX |->
                    (int'(q_shared_now) + int'(charge_over)) * 128 <= egress_free * (1 << q_alpha));
@@ -296,18 +320,64 @@ module ltm_admission_check
   assert property (shared_on && g_alpha <= ALPHA_MAX |->
                    (int'(g_shared_now) + int'(charge_over)) * 128 <= ingress_free * (1 << g_alpha));
 
-  // ECN marks and drops
+  // ECN marks and drops, each on its own port's ramp
+  logic [NUM_PORTS-1:0] ecn_enable;
+  logic [NUM_PORTS-1:0] ecn_drop_enable;
+  logic [NUM_PORTS-1:0] ramp_step;
+  logic [NUM_PORTS-1:0] ramp_clear;
+  logic [NUM_PORTS-1:0] ramp_full;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      ecn_enable[p] = ecn[p].enable;
+      ecn_drop_enable[p] = ecn[p].drop;
+      ramp_step[p] = ecn[p].kmax <= ecn[p].kmin;
+      ramp_clear[p] = ramps[p].below;
+      ramp_full[p] = ramps[p].above && !ramps[p].below;
+    end
+  end
+
   a_mark_capable :
-  assert property (charge_on && ecn_mark |-> beat_ect && ecn_enable);
+  assert property (charge_on && ecn_mark != '0 |-> beat_ect && (ecn_mark & ~ecn_enable) == '0);
 
   a_ecn_drop_lossy :
-  assert property (commit && beat_checked && ecn_drop |-> !beat_ect && !lossless && ecn_drop_enable);
+  assert property (commit && beat_checked && ecn_drop != '0 |->
+                   !beat_ect && !lossless && (ecn_drop & ~ecn_drop_enable) == '0);
 
   a_ecn_drop_uncharged :
-  assert property (commit && beat_checked && ecn_drop |-> !charge_valid);
+  assert property (commit && beat_checked && !mcast && (ecn_drop & beat_ports) != '0 |->
+                   !charge_valid);
+
+  a_ecn_drop_not_kept :
+  assert property (charge_on && mcast |-> (charge_ports & ecn_drop) == '0);
+
+  // A ramp whose KMAX is not above KMIN is a step at KMIN: never below it, always at or above
+  logic loaded;
+
+  always_ff @(posedge clk) begin
+    loaded <= s2_ready;
+  end
+
+  a_ramp_step_never :
+  assert property (beat_checked && loaded && ramp_clear != '0 |->
+                   (ecn_mark & ramp_clear) == '0 && (ecn_drop & ramp_clear) == '0);
+
+  a_ramp_step_always :
+  assert property (beat_checked && loaded && beat_ect && (ramp_step & ramp_full & ecn_enable) != '0 |->
+                   (ecn_mark & ramp_step & ramp_full & ecn_enable) ==
+                   (ramp_step & ramp_full & ecn_enable));
+
+  logic lfsr_dead;
+
+  always_comb begin
+    lfsr_dead = 1'b0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (lfsr[p] == '0) lfsr_dead = 1'b1;
+    end
+  end
 
   a_lfsr_live :
-  assert property (lfsr != '0);
+  assert property (!lfsr_dead);
 
   // Replica ids: a charge only with room for it, exactly R ids for R kept replicas
   logic id_charge_on;

@@ -22,7 +22,7 @@ module ltm_csr_counters_check
     input logic      [ NUM_PORTS-1:0] dec_down,
     input logic      [ NUM_PORTS-1:0] dec_storm,
     input logic      [     LEN_W-1:0] dec_len,
-    input logic                       dec_ce,
+    input logic   [NUM_PORTS-1:0]     dec_ce,
     input logic                       fail_valid,
     input logic      [   CLASS_W-1:0] fail_class,
     input logic      [ NUM_PORTS-1:0] fail_ports,
@@ -95,7 +95,7 @@ module ltm_csr_counters_check
       if (dec_valid && dec_kept[p]) begin
         arriving[q][ENQ_PKTS] += 1;
         arriving[q][ENQ_BYTES] += 64'(dec_len);
-        if (dec_ce) begin
+        if (dec_ce[p]) begin
           arriving[q][MARK_PKTS] += 1;
           arriving[q][MARK_BYTES] += 64'(dec_len);
         end

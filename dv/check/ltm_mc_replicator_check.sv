@@ -22,6 +22,7 @@ module ltm_mc_replicator_check
     input node_t                  in_app_node,
     input desc_t                  in_app_desc,
     input logic   [NUM_PORTS-1:0] in_app_mask,
+    input logic   [NUM_PORTS-1:0] in_app_marks,
 
     // Link path to the queue link manager
     input logic                   out_link_valid,
@@ -32,6 +33,7 @@ module ltm_mc_replicator_check
     input node_t                  out_app_node,
     input desc_t                  out_app_desc,
     input logic   [NUM_PORTS-1:0] out_app_mask,
+    input logic   [NUM_PORTS-1:0] out_app_marks,
 
     // Replica ids and reservations
     input logic [REPLICA_COUNT_W-1:0] available,
@@ -70,6 +72,7 @@ module ltm_mc_replicator_check
   typedef struct packed {
     logic [CLASS_W-1:0]   tc;
     logic [NUM_PORTS-1:0] mask;
+    logic [NUM_PORTS-1:0] marks;
     desc_t                desc;
   } packet_t;
 
@@ -136,6 +139,7 @@ module ltm_mc_replicator_check
       shadow[shadow_last] <= '{
           tc: in_app_queue[CLASS_W-1:0],
           mask: in_app_mask,
+          marks: in_app_marks,
           desc: in_app_desc
       };
     end
@@ -232,9 +236,24 @@ module ltm_mc_replicator_check
       + tally_t'(ram_count));
   a_head_shown :
   assert property (side_empty == (shadow_count == 0));
+  // Each replica carries its own mark in the descriptor
+  desc_t expect_desc;
+
+  always_comb begin
+    expect_desc = expect_packet.desc;
+    expect_desc.ce = expect_packet.marks[expect_port];
+  end
+
   a_replica_order :
   assert property (replica_go |-> shadow_count > 0
-      && out_app_queue == {expect_port, expect_packet.tc} && out_app_desc == expect_packet.desc);
+      && out_app_queue == {expect_port, expect_packet.tc} && out_app_desc == expect_desc);
+
+  a_marks_of_replicas :
+  assert property (in_app_valid |-> (in_app_marks & ~in_app_mask) == '0
+      && (!in_mcast || !in_app_desc.ce));
+
+  a_out_no_marks :
+  assert property (out_app_valid |-> out_app_marks == '0);
   a_pop_at_last :
   assert property (replica_go |-> side_pop == expect_final);
   a_stage_bound :

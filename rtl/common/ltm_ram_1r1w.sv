@@ -115,7 +115,7 @@ module ltm_ram_1r1w #(
       end
     end
 
-    assign read_word = WORD_W'(row_rdata[read_row]);
+    assign read_word = row_rdata[read_row][WORD_W-1:0];
     always_comb begin
       rd_data = read_word[WIDTH-1:0];
       for (int unsigned slot = 1; slot < PACK; slot++) begin

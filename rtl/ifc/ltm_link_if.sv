@@ -19,6 +19,10 @@ interface ltm_link_if;
   // its app_node is not used.
   logic   [NUM_PORTS-1:0] app_mask;
 
+  // ECN marks of a multicast append, one per kept replica. Zero with app_mask, where
+  // app_desc.ce carries the mark.
+  logic   [NUM_PORTS-1:0] app_marks;
+
   modport src(
       output link_valid,
       output link_cell,
@@ -27,7 +31,8 @@ interface ltm_link_if;
       output app_queue,
       output app_node,
       output app_desc,
-      output app_mask
+      output app_mask,
+      output app_marks
   );
 
   modport dst(
@@ -38,6 +43,7 @@ interface ltm_link_if;
       input app_queue,
       input app_node,
       input app_desc,
-      input app_mask
+      input app_mask,
+      input app_marks
   );
 endinterface

@@ -14,7 +14,8 @@ interface ltm_qevent_if;
   logic [NUM_PORTS-1:0] dec_down;
   logic [NUM_PORTS-1:0] dec_storm;
   logic [    LEN_W-1:0] dec_len;
-  logic                 dec_ce;
+  // Kept ports whose replica, or the unicast packet, carries an ECN mark
+  logic [NUM_PORTS-1:0] dec_ce;
 
   // Admitted packet that failed before its append, a stream drop on each of its queues
   logic                 fail_valid;

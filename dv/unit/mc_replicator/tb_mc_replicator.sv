@@ -14,6 +14,7 @@ module tb_mc_replicator;
     logic [CLASS_W-1:0]   tc;
     logic [NUM_PORTS-1:0] mask;
     logic [NUM_PORTS-1:0] left;
+    logic [NUM_PORTS-1:0] marks;
     desc_t                desc;
     int unsigned          count;
     longint               due;
@@ -90,6 +91,7 @@ module tb_mc_replicator;
   int unsigned cov_empty_arrival = 0;
   int unsigned cov_read_write = 0;
   int unsigned cov_read_after_write = 0;
+  int unsigned cov_mixed_marks = 0;
   int unsigned max_side = 0;
 
   // Replica history for the back-to-back and empty-arrival cases
@@ -120,7 +122,8 @@ module tb_mc_replicator;
     last_ram_write = 1'b0;
   endfunction
 
-  // A multicast descriptor has no reserved cells, as admission builds it
+  // A multicast descriptor has no reserved cells and its marks beside it, as admission
+  // builds it
   function automatic desc_t random_desc(input bit mcast, input int unsigned count);
     desc_t desc;
     desc.head       = cell_t'($urandom_range(NUM_CELLS - 1, 0));
@@ -130,7 +133,7 @@ module tb_mc_replicator;
     desc.mcast      = mcast;
     desc.rcount_m1  = mcast ? RCOUNT_W'(count - 1) : RCOUNT_W'(0);
     desc.resv_cells = mcast ? '0 : PKT_CELLS_W'($urandom_range(MAX_PKT_CELLS, 0));
-    desc.ce         = 1'($urandom);
+    desc.ce         = mcast ? 1'b0 : 1'($urandom);
     desc.timestamp  = TS_W'($urandom);
     return desc;
   endfunction
@@ -212,8 +215,17 @@ module tb_mc_replicator;
           fail($sformatf(
                "replica to queue %0d, expected %0d", link.app_queue, {port_expect, side[0].tc}));
         end
-        if (link.app_desc !== side[0].desc) begin
-          fail("replica descriptor differs from its packet's");
+        begin
+          desc_t expect_desc;
+          expect_desc = side[0].desc;
+          expect_desc.ce = side[0].marks[port_expect];
+          if (link.app_desc !== expect_desc) begin
+            fail("replica descriptor differs from its packet's with the replica's mark");
+          end
+        end
+        if (side[0].left == side[0].mask && side[0].marks != '0 && side[0].marks != side[0].mask)
+        begin
+          cov_mixed_marks++;
         end
         if (link.app_node[NODE_W-1] !== 1'b1 || link.app_node[CELL_W-1:REPLICA_W] !== '0) begin
           fail($sformatf("replica node %h is not a replica id", link.app_node));
@@ -260,6 +272,7 @@ module tb_mc_replicator;
       packet.tc = adm_link.app_queue[CLASS_W-1:0];
       packet.mask = adm_link.app_mask;
       packet.left = adm_link.app_mask;
+      packet.marks = adm_link.app_marks;
       packet.desc = adm_link.app_desc;
       packet.count = $countones(adm_link.app_mask);
       if (side.size() == 0) empty_arrival_cycle = cycle;
@@ -299,6 +312,7 @@ module tb_mc_replicator;
     node_t app_node;
     desc_t app_desc;
     logic [NUM_PORTS-1:0] app_mask;
+    logic [NUM_PORTS-1:0] app_marks;
     logic reserve_valid;
     int unsigned reserve_count;
     logic cancel_valid;
@@ -311,6 +325,7 @@ module tb_mc_replicator;
     app_node = '0;
     app_desc = '0;
     app_mask = '0;
+    app_marks = '0;
     reserve_valid = 1'b0;
     reserve_count = 0;
     cancel_valid = 1'b0;
@@ -333,6 +348,7 @@ module tb_mc_replicator;
         packet.count = count;
         packet.mask = random_mask(count);
         packet.left = packet.mask;
+        packet.marks = packet.mask & NUM_PORTS'($urandom);
         packet.tc = CLASS_W'($urandom);
         packet.desc = random_desc(1'b1, count);
         packet.due = cycle + 1 + longint'($urandom_range(delay_max, 1));
@@ -356,6 +372,7 @@ module tb_mc_replicator;
       app_node  = node_t'($urandom);
       app_desc  = decided[0].desc;
       app_mask  = decided[0].mask;
+      app_marks = decided[0].marks;
       void'(decided.pop_front());
     end
 
@@ -386,6 +403,7 @@ module tb_mc_replicator;
     adm_link.app_node <= app_node;
     adm_link.app_desc <= app_desc;
     adm_link.app_mask <= app_mask;
+    adm_link.app_marks <= app_marks;
     replica.reserve_valid <= reserve_valid;
     replica.reserve_count <= REPLICA_COUNT_W'(reserve_count);
     replica.cancel_valid <= cancel_valid;
@@ -403,6 +421,7 @@ module tb_mc_replicator;
     adm_link.app_node <= '0;
     adm_link.app_desc <= '0;
     adm_link.app_mask <= '0;
+    adm_link.app_marks <= '0;
     replica.reserve_valid <= 1'b0;
     replica.reserve_count <= '0;
     replica.cancel_valid <= 1'b0;
@@ -580,6 +599,7 @@ module tb_mc_replicator;
       fail("no packet replicated right after arriving into an empty FIFO");
     if (cov_read_write == 0) fail("no RAM read and write in one cycle");
     if (cov_read_after_write == 0) fail("no RAM read of the entry written the cycle before");
+    if (cov_mixed_marks == 0) fail("no packet with marked and unmarked replicas");
     if (unicast_over_pending == 0) fail("no unicast while replicas waited");
     if (drop_ids == 0) fail("no drop for lack of ids");
 
@@ -593,6 +613,7 @@ module tb_mc_replicator;
              cov_back_to_back, cov_empty_arrival);
     $display("tb_mc_replicator: RAM read and write in one cycle %0d, read after write %0d",
              cov_read_write, cov_read_after_write);
+    $display("tb_mc_replicator: %0d packets with marked and unmarked replicas", cov_mixed_marks);
     if (errors != 0) begin
       $fatal(1, "tb_mc_replicator: FAIL, %0d mismatches", errors);
     end
