@@ -226,7 +226,7 @@ Errors in the stream are handled as follows. Each sets its sticky error status b
 * A beat with ``enq_sop`` while an admitted packet is open: the open packet fails (sop inside), and the new beat starts a new packet normally. A dropped packet that is ended by a first beat raises no event.
 * The ceil(len / 256)-th beat must carry ``enq_eop``. A beat with ``enq_eop`` before that count, or that beat without ``enq_eop``, fails the packet at that beat, and that beat's cell belongs to the failed packet (cell count). Later beats without ``enq_sop`` then fall under the first rule.
 
-The admitted counter counts every packet admitted at its first beat, including one that fails later, so a single-beat packet whose length needs more cells counts both as admitted and as a cell-count error.
+The admitted counter counts every packet admitted at its first beat, including one that fails later, so a single-beat packet whose length needs more cells counts both as admitted and as a cell-count error. A packet that fails at its own first beat (a single beat whose length needs more cells, or the first beat of a one-cell packet without ``enq_eop``) is reported as failed on its queues like any other failure, but it is never charged: its cell is freed like a dropped beat, it is not reported to the PFC generator and it takes no replica ids.
 
 A packet that fails after it was admitted is never queued. All its cells are freed internally, about one cell every two cycles while the internal release port is otherwise idle, and its whole charge is reversed in one step (DR-6). The reversal is by cell total with the departure rules below, so counters that departures changed while the packet was arriving never underflow. For example, a 36-cell packet charged to headroom fails at its last beat after 20 older cells of its group were released and took headroom from 36 to 16; the reversal takes 16 from headroom and the other 20 from shared.
 
@@ -238,12 +238,12 @@ Two views of occupancy are kept, both readable through APB.
 * The egress view counts cells per queue, as reserved and shared. An admitted packet is charged to its queue at its decision and leaves it when it is popped by the scheduler. A pop takes the packet's cells from shared first, then from reserved, so a queue's reserved minimum is restored whatever order its cells leave in.
 * The ingress view counts cells per priority group (source port and priority), as reserved, shared and headroom. An admitted packet is charged at its decision. Each returned cell leaves its group when it is released: a cell whose tag has ``resv`` set leaves reserved, any other leaves headroom first, then shared.
 
-At every quiet point each counter equals the sum recomputed from the packets in the queues and the cells not yet returned.
+At every quiet point each counter equals the sum recomputed from the packets in the queues and the cells not yet returned. When a departure (pop, release or reversal) and a charge of the same queue or group land in one cycle, the departure is split, shared first or headroom first, on the counts before the charge. A replica id given back in the cycle of an id charge of its group is split the same way.
 
 Admission thresholds
 --------------------
 
-Each packet is decided once, at its first beat, on counts that include every charge, reversal, pop and release that landed before its decision. The settings come from the live register set (see Shadow registers and commit in the register section).
+Each packet is decided once, at its first beat. A decision in cycle D sees the charges and reversals of every decision before it, the pops of cycles up to D - 2 and the released cells that left the counts in cycles up to D - 2, which for a release on ``rel_valid`` means cycles up to D - 5. With nothing stalling, a first beat accepted in cycle t is decided in cycle t + 3, so it sees the pops up to t + 1 and the releases up to t - 2. The settings come from the live register set (see Shadow registers and commit in the register section).
 
 A packet of n cells to queue q from group g is first split. Its reserved part is r = min(n, max(0, ``Q_MIN[q]`` - q_resv)) cells, where q_resv is the queue's reserved count, and the other s = n - r cells are shared. A packet with s = 0 is admitted with no further check.
 
@@ -327,7 +327,7 @@ Software sets ``ECN_SLOPE`` to ``ECN_PMAX`` / (``ECN_KMAX`` - ``ECN_KMIN``), rou
 
 The draws come from eight 16-bit maximal-length LFSRs, one per egress port, which step once per cycle from reset as x -> (x >> 1) XOR (x[0] ? 0xB400 : 0). The LFSR of port 0 holds 0x0001 while ``rst_n`` is low, and the LFSR of port p runs 8,192 x p steps of the same sequence ahead of it (reset values 0x0001, 0xE27B, 0x718C, 0x1AA2, 0x0362, 0x312F, 0x2D25 and 0x5FA2 for ports 0 to 7). A unicast packet to port p, and the replica on port p of a multicast packet, take the value of port p's LFSR in the packet's decision cycle as their draw, uniform over 1 to 65535. The replicas of one packet thus draw at points of the sequence that are multiples of 8,192 steps apart, far enough that the marks of two replicas of one packet occur together as often as independent draws would give.
 
-An admitted packet or replica that is ECN-capable (``enq_ect``), in a queue with ``ECN_CTRL.ENABLE`` set, is marked when its draw is below P. ``egr_ce`` is then set on every cell of that packet or replica only, and the per-queue mark counters of its queue count it. A lossy packet or replica that is not ECN-capable, in a queue with ``ECN_CTRL.DROP`` set, is dropped when its draw is below P. The count o may lag the exact count by up to four cycles of charges and departures, and by the cycles the decision stage waits when admission stalls, so the ramp is checked statistically: over many decisions at a steady o, the fraction of marked or dropped packets of a queue converges to (P - 1) / 65535 for P >= 1, and is 0 for P = 0.
+An admitted packet or replica that is ECN-capable (``enq_ect``), in a queue with ``ECN_CTRL.ENABLE`` set, is marked when its draw is below P. ``egr_ce`` is then set on every cell of that packet or replica only, and the per-queue mark counters of its queue count it. A lossy packet or replica that is not ECN-capable, in a queue with ``ECN_CTRL.DROP`` set, is dropped when its draw is below P. For a decision in cycle D, o is the queue's count in cycle D - 2, also while admission stalls: it includes the charges and reversals of decisions up to cycle D - 3 and the pops up to D - 4. Because each packet's draw decides, the ramp is checked statistically: over many decisions at a steady o, the fraction of marked or dropped packets of a queue converges to (P - 1) / 65535 for P >= 1, and is 0 for P = 0.
 
 The ECN mark counter (``CNT_ECN_MARK``) counts a packet once when it, or at least one of its kept replicas, is marked. The ECN drop counter (``CNT_ECN_DROP``) counts a unicast packet dropped on its ramp, and a multicast packet only when it is dropped whole by the rule of the decision table. A replica dropped on its ramp while others of the packet are kept counts only in its queue's ``Q_DROP_THRESHOLD``.
 
@@ -432,7 +432,7 @@ The block has ``NUM_REPLICAS`` replica ids (8,192, or 1,024 in the reduced build
 
 A packet of group g that needs R ids is charged to the shared id pool (i_g and U grow by R) when R <= room_g. Otherwise a lossless packet is charged to the group's id headroom (h_g grows by R) when h_g + R <= ``G_MC_IDS.HEADROOM[g]``. Otherwise the packet is dropped by the rule above. After the group rules, it is also dropped as a multicast drop, lossless or not, when fewer than R ids are free in the block, which can only happen when the partition below is broken. A returned id leaves the group's id headroom first and then its shared count, so the headroom is restored first.
 
-A decision sees the id charges of every decision before it and the ids given back by packets that failed before it. A packet that fails at the first beat of the next packet (sop inside) gives its ids back only after that next packet's decision. Ids given back by pops in the last three cycles before the decision may still be counted as held, so a packet can go to headroom, or be dropped, where an exact count would have taken it into the shared id pool.
+A decision sees the id charges of every decision before it and the ids given back by packets that failed before it. A packet that fails at the first beat of the next packet (sop inside) gives its ids back only after that next packet's decision. A decision in cycle D sees the ids given back by pops up to cycle D - 3 (up to t for a first beat accepted in t when nothing stalls) and counts those of D - 2 and D - 1 as held, so a packet can go to headroom, or be dropped, where an exact count would have taken it into the shared id pool.
 
 Ids take part in the XOFF rule of the packet's group (see Priority flow control), so a lossless group that sends multicast is paused before its shared ids run out, and its id headroom takes the packets of the round trip. The ids are partitioned by software:
 

@@ -4,7 +4,7 @@ interface ltm_qevent_if;
 
   // Decision of one packet, one cycle after its decision. Ports of the class that took the
   // packet, and the ports that dropped it with one mask per cause. Every port of the packet's
-  // mask is in exactly one of the six masks.
+  // mask is in exactly one of the six masks. A packet with an empty mask sends no report.
   logic                 dec_valid;
   logic [  CLASS_W-1:0] dec_class;
   logic [NUM_PORTS-1:0] dec_kept;
