@@ -216,7 +216,7 @@ Each packet gets one decision, made at its first beat. The first rule that appli
      - admitted, and ECN mark if marked
      - charged and queued
 
-Ports that are disabled or outside the breakout mode leave a multicast mask first, and so do ports whose queue is in a pause storm, before the threshold rules. A packet that reaches the storm rule and loses at least one port to it also counts as a watchdog drop. A mask that disabled ports leave with one port is a unicast packet to that port. A mask that a pause storm leaves with one port is handled as a multicast packet with one replica (see Multicast). Multicast is described in its own section below.
+Ports that are disabled or outside the breakout mode leave a multicast mask first, and so do ports whose queue is in a pause storm, before the threshold rules. A packet that reaches the storm rule and loses at least one port to it also counts as a watchdog drop. A decision in cycle D takes the pause-storm state that the watchdog holds in cycle D - 1. A mask that disabled ports leave with one port is a unicast packet to that port. A mask that a pause storm leaves with one port is handled as a multicast packet with one replica (see Multicast). Multicast is described in its own section below.
 
 A dropped packet is never charged. Its cells are freed as its beats arrive, up to its last beat or the next first beat, and its beat count is not checked.
 
@@ -252,7 +252,7 @@ The shared cells are checked against two pools. The egress pool has the size ``E
 * Queue check: q_shared + s <= limit(``Q_ALPHA[q]``, F_e) and s <= F_e.
 * Group check: g_shared + s <= limit(``G_ALPHA[g]``, F_i) and s <= F_i.
 
-The free count that sets a dynamic limit may still count as used the shared cells that leave in the decision's own cycle, so a limit can be lower than the exact one by the alpha-scaled number of those cells. The free-count checks themselves use exact counts.
+The free count that sets a dynamic limit may still count as used the shared cells that leave in the decision's own cycle, so a limit can be lower than the exact one by the alpha-scaled number of those cells. The free-count checks of unicast packets use exact counts. Those of multicast packets use F_e', the egress free count without the departures of the decision's own cycle, the count the dynamic limits use (see Multicast).
 
 A packet is lossless when its priority is set in ``LOSSLESS`` of its ingress port, and lossless packets skip the queue check. Lossy admission therefore never takes E past ``EGRESS_POOL``, while lossless packets can, and lossless multicast, which is charged once to each kept queue, can take E past ``NUM_CELLS``. ``EGRESS_USED`` then reads its largest value (32,767, or 4,095 in the reduced build) until E is back in range, and the checks use the exact E throughout.
 
@@ -327,7 +327,7 @@ Software sets ``ECN_SLOPE`` to ``ECN_PMAX`` / (``ECN_KMAX`` - ``ECN_KMIN``), rou
 
 The draws come from eight 16-bit maximal-length LFSRs, one per egress port, which step once per cycle from reset as x -> (x >> 1) XOR (x[0] ? 0xB400 : 0). The LFSR of port 0 holds 0x0001 while ``rst_n`` is low, and the LFSR of port p runs 8,192 x p steps of the same sequence ahead of it (reset values 0x0001, 0xE27B, 0x718C, 0x1AA2, 0x0362, 0x312F, 0x2D25 and 0x5FA2 for ports 0 to 7). A unicast packet to port p, and the replica on port p of a multicast packet, take the value of port p's LFSR in the packet's decision cycle as their draw, uniform over 1 to 65535. The replicas of one packet thus draw at points of the sequence that are multiples of 8,192 steps apart, far enough that the marks of two replicas of one packet occur together as often as independent draws would give.
 
-An admitted packet or replica that is ECN-capable (``enq_ect``), in a queue with ``ECN_CTRL.ENABLE`` set, is marked when its draw is below P. ``egr_ce`` is then set on every cell of that packet or replica only, and the per-queue mark counters of its queue count it. A lossy packet or replica that is not ECN-capable, in a queue with ``ECN_CTRL.DROP`` set, is dropped when its draw is below P. For a decision in cycle D, o is the queue's count in cycle D - 2, also while admission stalls: it includes the charges and reversals of decisions up to cycle D - 3 and the pops up to D - 4. Because each packet's draw decides, the ramp is checked statistically: over many decisions at a steady o, the fraction of marked or dropped packets of a queue converges to (P - 1) / 65535 for P >= 1, and is 0 for P = 0.
+An admitted packet or replica that is ECN-capable (``enq_ect``), in a queue with ``ECN_CTRL.ENABLE`` set, is marked when its draw is below P. ``egr_ce`` is then set on every cell of that packet or replica only, and the per-queue mark counters of its queue count it. A lossy packet or replica that is not ECN-capable, in a queue with ``ECN_CTRL.DROP`` set, is dropped when its draw is below P. o is the queue's count in the cycle in which the first beat enters admission's first stage, which is D - 2 for a decision in cycle D when nothing stalls (t + 1 for a first beat accepted in t). It then includes the charges and reversals of decisions up to D - 3 and the pops up to D - 4. While admission stalls, o stays as it was when the beat entered the first stage, and only the draw is taken in the decision cycle. Because each packet's draw decides, the ramp is checked statistically: over many decisions at a steady o, the fraction of marked or dropped packets of a queue converges to (P - 1) / 65535 for P >= 1, and is 0 for P = 0.
 
 The ECN mark counter (``CNT_ECN_MARK``) counts a packet once when it, or at least one of its kept replicas, is marked. The ECN drop counter (``CNT_ECN_DROP``) counts a unicast packet dropped on its ramp, and a multicast packet only when it is dropped whole by the rule of the decision table. A replica dropped on its ramp while others of the packet are kept counts only in its queue's ``Q_DROP_THRESHOLD``.
 
@@ -403,11 +403,13 @@ A packet whose ``enq_port_mask`` has two or more bits set is multicast. Admissio
 
 The packet is checked once for its ingress group with all of its n cells shared, because a multicast packet never uses queue minimums or reserved cells (DR-1). The outcomes are those of a unicast packet: a lossy packet that fails the group check is dropped (threshold), and a lossless one goes to headroom or is dropped (lossless drop). Each remaining port p then has a candidate replica in queue p x 8 + ``enq_tc``, which is decided in three steps.
 
-1. Queue check. A lossy packet's replica passes when its queue's check passes for n shared cells (q_shared + n <= limit(``Q_ALPHA[q]``, F_e) and n <= F_e, each queue judged on its own counts). Every replica of a lossless packet passes.
+1. Queue check. A lossy packet's replica passes when its queue's check passes for n shared cells (q_shared + n <= limit(``Q_ALPHA[q]``, F_e') and n <= F_e', each queue judged on its own counts). Every replica of a lossless packet passes.
 2. ECN. Each replica that passed takes its own queue's ramp with its own draw (see ECN marking). An ECN-capable replica may be marked. A replica of a lossy packet that is not ECN-capable is dropped when its queue has ``ECN_CTRL.DROP`` set and its draw falls below P.
-3. Egress pool. A lossless packet keeps every replica left. A lossy packet keeps the replicas left in port order, lowest port first, as long as they fit in the egress pool together: the k-th of them is kept when k x n <= F_e, so with m replicas left it keeps min(m, floor(F_e / n)) of them and its charge of R x n cells never exceeds F_e.
+3. Egress pool. A lossless packet keeps every replica left. A lossy packet keeps the replicas left in port order, lowest port first, as long as they fit in the egress pool together: the k-th of them is kept when k x n <= F_e', so with m replicas left it keeps min(m, floor(F_e' / n)) of them and its charge of R x n cells never exceeds the free count.
 
-For example, a lossy 4-cell packet to ports 1, 2, 5 and 6 with F_e = 10, where the queue of port 2 fails its check and the replica on port 5 is dropped on its ramp, has replicas on ports 1 and 6 left and keeps both (8 cells), while the queues of ports 2 and 5 each count a drop in ``Q_DROP_THRESHOLD``. With F_e = 7 it keeps only port 1, and the queue of port 6 counts a drop too.
+F_e' is max(0, ``EGRESS_POOL`` - E'). For a decision in cycle D, E' is the egress use that the decision would see by the rules of Admission thresholds, except that the shared cells of a reversal in cycle D - 1 and of pops in cycle D - 2 still count as used. F_e' can only keep fewer replicas than an exact count would.
+
+For example, a lossy 4-cell packet to ports 1, 2, 5 and 6 with F_e' = 10, where the queue of port 2 fails its check and the replica on port 5 is dropped on its ramp, has replicas on ports 1 and 6 left and keeps both (8 cells), while the queues of ports 2 and 5 each count a drop in ``Q_DROP_THRESHOLD``. With F_e' = 7 it keeps only port 1, and the queue of port 6 counts a drop too.
 
 With R replicas kept:
 

@@ -149,11 +149,11 @@ The ingress pipeline takes free addresses from the allocation port, writes the c
 
 A packet's settings are read from the live register set as its first beat enters the first stage and ride with the beat, so a decision never mixes two sets and a commit needs no handshake with admission. The second stage forms the queue and group counts that the decision will see, with the charge, reversal and departures landing in the same cycle, and evaluates every limit, pool-free and headroom compare at once for both outcomes of a pool borrow and both cases of the reserved split, so only selects follow the sums. A dynamic limit is written as count x 128 <= free x 2^c, one sum and a compare. The limits use the pool use after the cycle's charge but before its departures, which keeps a multiplexer and a sum off the tightest path in the block; for one decision a limit can be lower than exact by the cells that leave in that cycle, so it can only drop a packet that an exact limit would admit. The pool-free checks, the reserved split and headroom are exact. Two counters, E and I, keep the shared use of the egress and ingress pools beside the per-queue and per-group counters.
 
-Multicast takes the ports that are down out of the mask in the first stage, and those whose queue is in a pause storm in the decision stage, and checks the packet's group once with all its cells shared. The second stage checks the queue of the packet's class on every port in parallel, each on its own forwarded counts, so the replica checks add compares beside the unicast ones and no adder in series. A charge or reversal names a port mask and a class, so up to eight queues charged in one cycle are forwarded exactly. The second stage also compares the exact egress free count with one to eight times the packet's cells, products that the first stage forms from the length. The decision stage keeps the replicas whose queues passed (all of them for a lossless packet) and whose ECN draws did not drop them, and of a lossy packet only as many, lowest port first, as those compares allow. It forms the kept count beside the kept mask, as the smaller of the drawn count and the fitting count, and takes the egress charge from the product of that count, because the charge is forwarded into the second stage's sums of the next packet and a rank chain there would lengthen the tightest path. It sends a packet with one kept replica as unicast, and for two or more charges R replica ids to the packet's group and reserves them against the replicator's registered count of free ids in its decision cycle. A multicast packet that fails before its append is reversed on every kept queue in one step, and its reservation is cancelled one cycle later.
+Multicast takes the ports that are down out of the mask in the first stage, and those whose queue is in a pause storm in the decision stage, from storm flags that the second stage registers through the one-hot class so that no lookup stands in front of the decision, and checks the packet's group once with all its cells shared. The second stage checks the queue of the packet's class on every port in parallel, each on its own forwarded counts, so the replica checks add compares beside the unicast ones and no adder in series. A charge or reversal names a port mask and a class, so up to eight queues charged in one cycle are forwarded exactly. The second stage also compares the egress free count with one to eight times the packet's cells, products that the first stage forms from the length. The replica checks all take the free count without the cycle's departures, the one the dynamic limits use, which keeps the reversal and pop terms off these sixteen compares and can only keep fewer replicas. The decision stage keeps the replicas whose queues passed (all of them for a lossless packet) and whose ECN draws did not drop them, and of a lossy packet only as many, lowest port first, as those compares allow. It forms the kept count beside the kept mask, as the smaller of the drawn count and the fitting count, and takes the egress charge from the product of that count, because the charge is forwarded into the second stage's sums of the next packet and a rank chain there would lengthen the tightest path. It sends a packet with one kept replica as unicast, and for two or more charges R replica ids to the packet's group and reserves them against the replicator's registered count of free ids in its decision cycle. A multicast packet that fails before its append is reversed on every kept queue in one step, and its reservation is cancelled one cycle later.
 
 The replica id counts of the groups (``ltm_adm_ids``) are kept apart from the cell counts. While a beat moves into the decision stage, its group's rooms in the shared ids and in its id headroom are formed from the counters and the cancel of that cycle, and the charge the decision stage makes in the same cycle is known too late to be added, so the rooms are formed for each of its nine possible sizes, for a charge to the same group and to another one, and the charge only selects among them. The rooms are registered saturated at 8, so the decision only compares the packet's replica count, 4 bits, with them. A pop is registered before it takes its id back from the counts, so a decision sees the returns of pops up to three cycles before it only later, which can only make it see more ids held.
 
-Every packet, unicast or multicast, gets eight ECN ramp positions, one for the queue of its class on each port. The counters keep a copy of each queue's total (reserved plus shared) in flops, so the first stage reads the eight counts through a class select without an adder. The positions are multiplied out in the second stage and compared in the decision cycle with eight LFSR lanes, one per port, so the count that sets the probability is two cycles old. A unicast packet uses the lane of its port. A held beat refreshes its positions every cycle, in the first stage from the counts of its class and in the second from those of the beat it holds, which costs eight multipliers for each of the two paths into the second stage's register. The third stage stamps the descriptor with the aging timestamp and reports each admitted packet's group to the PFC generator with its counts after the charge.
+Every packet, unicast or multicast, gets eight ECN ramp positions in the first stage, one for the queue of its class on each port. They are multiplied out into probabilities as the beat enters the second stage, which registers the probabilities, and each is compared in the decision cycle with its own lane of eight LFSR lanes, one per port, so the count that sets the probability is two cycles old. A unicast packet uses the lane of its port. A held beat keeps its probabilities and draws again every cycle, so the draw is always the decision cycle's and eight multipliers serve both paths into the second stage's register. The third stage stamps the descriptor with the aging timestamp and reports each admitted packet's group to the PFC generator with its counts after the charge.
 
 A beat accepted in cycle t produces its link write, append, free or event in cycle t + 4 when nothing stalls. A pop or a discharge in cycle t shows in the counters from t + 2, and the forwarding covers the cycles between.
 
@@ -192,7 +192,7 @@ The egress view counts cells per queue, reserved and shared, and drops a packet'
 
 The buffer is partitioned by software, and the rule is given in the interface document (Buffer partition). Every admitted shared cell is charged in both views, and lossless packets skip the egress check, so only the ingress view bounds the cells in use and each cell is counted there once (PR-1). Its shared use I never passes ``INGRESS_POOL``, because a packet is charged to shared only when its shared cells fit in the exact free count, and its headroom never passes ``G_HEADROOM``. The reserved counts need more care. A pop takes a queue's cells from shared first and then from reserved, and the reserved cells it carries stay reserved in the ingress view until their release. So a queue refills its minimum as soon as the pop lands, and the reserved cells in use can exceed the sum of the minimums by the tagged cells popped and not yet released. We keep the invariant that the tagged cells of a queue's packets never exceed its reserved count, which the shared-first rule of the pop preserves, and the in-flight term of the rule carries the popped ones.
 
-Cells that no view holds are few. A first beat is charged at its decision, with the whole packet, so only the four beats between the enqueue port and the decision stage and the dropped cells on their way back to the free list are uncounted, besides the addresses the ingress side holds and the partial chains of failed packets, whose charge was reversed at the failure. A released cell leaves the counts in the cycle its pointer enters the free list, and a decision sees the discharges of the cycle before it, so no cell is counted free by a check while it is still in use. The egress pool's size matters for nothing but the lossy queue checks. Its use E can exceed ``NUM_CELLS`` through lossless multicast, which charges n cells to every kept queue of the packet, so the counter has three more bits than a cell count and the register reading saturates.
+Cells that no view holds are few. A first beat is charged at its decision, with the whole packet, so only the four beats between the enqueue port and the decision stage and the dropped cells on their way back to the free list are uncounted, besides the addresses the ingress side holds and the partial chains of failed packets, whose charge was reversed at the failure. A released cell leaves the counts in the cycle its pointer enters the free list, and a decision sees the discharges of the cycle before it, so no cell is counted free by a check while it is still in use. The egress pool's size matters for nothing but the lossy queue checks. Its use E can exceed ``NUM_CELLS`` through lossless multicast, which charges n cells to every kept queue of the packet, so the counter has three more bits than a cell count. The checks and the register read a copy saturated at the top of the cell count's range, registered beside it, which decides the same because the pool is never larger than the buffer, and which keeps the wide sum off the second stage.
 
 Priority flow control
 ~~~~~~~~~~~~~~~~~~~~~
@@ -224,7 +224,7 @@ The replicator sits between admission and the queue link manager. Unicast append
 Counters and watchdog
 ~~~~~~~~~~~~~~~~~~~~~
 
-Admission reports each decision one cycle after it, with its length, its kept ports and one port mask per drop cause, so every port of the packet's mask counts the packet exactly once. The per-queue counters keep eleven 48-bit counts per queue in one 64 x 528-bit RAM tiled from nine register-file macros. A packet removed by a maintenance pop is classed by the state its queue had when the scheduler sampled the drain request, two cycles before the pop: aged, port down (from the register block's own port enables and mode), storm, or a flush that is not counted. Each event is added to a small delta register of its queue, wide enough for 128 cycles of events, and a pass folds one queue per cycle into the RAM by read-modify-write with forwarding of the row written the cycle before, while a counter read takes the pass's slot for its own queue and returns the fold's sum after three wait states (DR-5). Queue and group watermarks are flops beside admission's counters, updated from the counters' next values.
+Admission reports each decision one cycle after it, with its length, its kept ports, the kept ports whose packet or replica is marked, and one port mask per drop cause, so every port of the packet's mask counts the packet exactly once. The per-queue counters keep eleven 48-bit counts per queue in one 64 x 528-bit RAM tiled from nine register-file macros. A packet removed by a maintenance pop is classed by the state its queue had when the scheduler sampled the drain request, two cycles before the pop: aged, port down (from the register block's own port enables and mode), storm, or a flush that is not counted. Each event is added to a small delta register of its queue, wide enough for 128 cycles of events, and a pass folds one queue per cycle into the RAM by read-modify-write with forwarding of the row written the cycle before, while a counter read takes the pass's slot for its own queue and returns the fold's sum after three wait states (DR-5). Queue and group watermarks are flops beside admission's counters, updated from the counters' next values.
 
 The pause-storm watchdog keeps a 24-bit timer per port and lossless class that counts the cycles in which the class is paused, its queue holds a packet and nothing of it is popped. A queue whose timer reaches ``WD_TIMEOUT`` is in a storm: the dequeue engine drains it by maintenance pops like a flushed queue, admission drops its new packets before the threshold rules, and the storm ends once its pause has been clear for ``WD_RESTORE`` cycles.
 

@@ -5,7 +5,6 @@
 // forwarded terms followed by a magnitude compare, and only selects come after them.
 module ltm_adm_check
   import ltm_pkg::*;
-  import ltm_adm_pkg::*;
 (
     // Packet and the settings it was parsed with
     input logic   [PKT_CELLS_W-1:0] cells,
@@ -31,7 +30,7 @@ module ltm_adm_check
 
     // Pool use now, the charge landing and the shared cells leaving this cycle. The egress
     // terms cover every queue of a multicast packet.
-    input use_t                   egress_use,
+    input occ_t                   egress_use,
     input logic [PKT_CELLS_W+3:0] egress_add,
     input logic [PKT_CELLS_W+3:0] egress_leave,
     input occ_t                   ingress_use,

@@ -72,15 +72,14 @@ module ltm_adm_counters
     output occ_t                     hold_mc_shared [NUM_PORTS],
     output logic   [  PKT_CELLS_W:0] hold_mc_leave  [NUM_PORTS],
 
-    // Cell counts of the queue of a class on every port, for the ECN ramps: the parsed beat's
-    // class, and the classes held in S1 and S2
+    // Cell counts of the queue of the parsed beat's class on every port, for its ECN ramps
     input  logic [NUM_CLASSES-1:0] ramp_class_sel,
     output occ_t                   ramp_counts    [NUM_PORTS],
-    output occ_t                   ahead_counts   [NUM_PORTS],
-    output occ_t                   hold_counts    [NUM_PORTS],
 
-    // Shared pool use, and the terms of the use after this cycle for both read ports
-    output use_t                   egress_use,
+    // Shared pool use, and the terms of the use after this cycle for both read ports. The
+    // egress use counts every replica and can pass the cell count's range, so the checks get
+    // a copy saturated at its top, which decides the same while the pool fits in the range.
+    output occ_t                   egress_use,
     output occ_t                   ingress_use,
     output logic [PKT_CELLS_W+3:0] ahead_e_add,
     output logic [PKT_CELLS_W+3:0] ahead_e_leave,
@@ -127,7 +126,6 @@ module ltm_adm_counters
 
   occ_t   q_resv     [NUM_QUEUES];
   occ_t   q_shared   [NUM_QUEUES];
-  occ_t   q_total    [NUM_QUEUES];
   occ_t   g_resv     [NUM_GROUPS];
   occ_t   g_shared   [NUM_GROUPS];
   occ_t   g_headroom [NUM_GROUPS];
@@ -263,7 +261,6 @@ module ltm_adm_counters
     if (!rst_n) begin
       q_resv <= '{default: '0};
       q_shared <= '{default: '0};
-      q_total <= '{default: '0};
       g_resv <= '{default: '0};
       g_shared <= '{default: '0};
       g_headroom <= '{default: '0};
@@ -280,7 +277,6 @@ module ltm_adm_counters
         );
         q_resv[q]   <= next.resv;
         q_shared[q] <= next.shared;
-        q_total[q]  <= next.resv + next.shared;
         if ((stat_q_mark_clear && stat_queue == queue_t'(q)) ||
             next.resv + next.shared > q_mark[q]) begin
           q_mark[q] <= next.resv + next.shared;
@@ -425,9 +421,8 @@ module ltm_adm_counters
                                 class_hit(charge_class, ahead_class_sel)) ? charge_over : '0;
       hold_mc_shared[p] = class_pick(q_shared, port_t'(p), hold_class_sel);
       hold_mc_leave[p] = pop_hold ? leave_t'(pop_cells) : '0;
-      ramp_counts[p] = class_pick(q_total, port_t'(p), ramp_class_sel);
-      ahead_counts[p] = class_pick(q_total, port_t'(p), ahead_class_sel);
-      hold_counts[p] = class_pick(q_total, port_t'(p), hold_class_sel);
+      ramp_counts[p] = class_pick(q_resv, port_t'(p), ramp_class_sel) +
+          class_pick(q_shared, port_t'(p), ramp_class_sel);
     end
   end
 
@@ -505,16 +500,25 @@ module ltm_adm_counters
   assign hold_e_leave  = queue_leave[0];
   assign hold_i_leave  = group_leave[0];
 
+  use_t egress_total;
+  use_t egress_next;
+
+  assign egress_next = commit ? egress_total + use_t'(ahead_e_add) - use_t'(ahead_e_leave) :
+      egress_total - use_t'(hold_e_leave);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      egress_use  <= '0;
-      ingress_use <= '0;
-    end else if (commit) begin
-      egress_use  <= egress_use + use_t'(ahead_e_add) - use_t'(ahead_e_leave);
-      ingress_use <= ingress_use + occ_t'(ahead_i_add) - occ_t'(ahead_i_leave);
+      egress_total <= '0;
+      egress_use   <= '0;
+      ingress_use  <= '0;
     end else begin
-      egress_use  <= egress_use - use_t'(hold_e_leave);
-      ingress_use <= ingress_use - occ_t'(hold_i_leave);
+      egress_total <= egress_next;
+      egress_use   <= (egress_next > use_t'({OCC_W{1'b1}})) ? '1 : occ_t'(egress_next);
+      if (commit) begin
+        ingress_use <= ingress_use + occ_t'(ahead_i_add) - occ_t'(ahead_i_leave);
+      end else begin
+        ingress_use <= ingress_use - occ_t'(hold_i_leave);
+      end
     end
   end
 

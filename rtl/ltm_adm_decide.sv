@@ -162,13 +162,16 @@ module ltm_adm_decide
     end
   end
 
+  // The kept count is min(drawn, fitting). The fitting count comes from S2 registers alone,
+  // and a lossy packet with a drawn replica always fits one, so the compares below take
+  // the two counts side by side instead of waiting for the minimum.
   assign mc_drawn_count = ones(mc_drawn);
-  assign mc_fit_count = ones(beat_replica_fits);
-  assign mc_count = (beat_lossless || mc_drawn_count <= mc_fit_count) ? mc_drawn_count :
-      mc_fit_count;
-  assign mc_single = mc_count == replica_count_t'(1);
-  assign mc_room = mc_count <= replica.available;
-  assign mc_pass = beat_group_fits && mc_count != '0 && (mc_single || (id_ok && mc_room));
+  assign mc_fit_count = beat_lossless ? replica_count_t'(NUM_PORTS) : ones(beat_replica_fits);
+  assign mc_count = (mc_drawn_count <= mc_fit_count) ? mc_drawn_count : mc_fit_count;
+  assign mc_single = mc_drawn_count == replica_count_t'(1) ||
+      (mc_fit_count == replica_count_t'(1) && mc_drawn_count != '0);
+  assign mc_room = mc_drawn_count <= replica.available || mc_fit_count <= replica.available;
+  assign mc_pass = beat_group_fits && mc_drawn_count != '0 && (mc_single || (id_ok && mc_room));
   assign uc_ecn_drop = (beat_ecn_drop & beat_ports) != '0;
   assign uc_pass = beat_fits && !uc_ecn_drop;
   assign kept_ports = beat_mcast ? mc_kept : open_ports;
@@ -177,8 +180,8 @@ module ltm_adm_decide
   assign multi = beat_mcast && !mc_single;
 
   // Replica ids: the group's shared ids, else for a lossless packet the group's id headroom
-  assign id_shared = mc_count <= beat_id_room;
-  assign id_headroom = !id_shared && beat_lossless && mc_count <= beat_id_headroom_room;
+  assign id_shared = mc_drawn_count <= beat_id_room || mc_fit_count <= beat_id_room;
+  assign id_headroom = !id_shared && beat_lossless && mc_drawn_count <= beat_id_headroom_room;
   assign id_ok = id_shared || id_headroom;
 
   // Egress pool charge of every kept queue, the packet's cells times the replica count
@@ -440,7 +443,7 @@ module ltm_adm_decide
 
   // A lossless packet short of ids in its group is a lossless drop before the block's free
   // ids are looked at, a lossy one is a multicast drop either way
-  assign ids_needed = beat_group_fits && mc_count != '0 && !mc_single;
+  assign ids_needed = beat_group_fits && mc_drawn_count != '0 && !mc_single;
 
   always_comb begin
     if (beat_mcast) begin

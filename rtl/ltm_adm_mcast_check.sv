@@ -3,7 +3,9 @@
 // case of the unicast queue check. Both outcomes of each queue's borrow are compared in
 // parallel and only a select follows, so these checks sit beside the unicast ones in S2.
 // The egress free count is also compared with 1 to 8 times the packet, which tells the
-// decision how many replicas the egress pool takes.
+// decision how many replicas the egress pool takes. All these compares take the free count
+// before this cycle's departures, like the dynamic limits: it can only keep fewer replicas
+// than an exact count, and it keeps the reversal and pop terms off the sums behind them.
 module ltm_adm_mcast_check
   import ltm_pkg::*;
   import ltm_adm_pkg::*;
@@ -18,10 +20,9 @@ module ltm_adm_mcast_check
     input logic [  PKT_CELLS_W:0] q_leave     [NUM_PORTS],
     input logic [PKT_CELLS_W-1:0] q_add_shared[NUM_PORTS],
 
-    // Egress pool use now, the charge landing and the shared cells leaving this cycle
-    input use_t                   egress_use,
+    // Egress pool use now and the charge landing this cycle
+    input occ_t                   egress_use,
     input logic [PKT_CELLS_W+3:0] egress_add,
-    input logic [PKT_CELLS_W+3:0] egress_leave,
 
     output logic [NUM_PORTS-1:0] queue_ok,
     output logic [NUM_PORTS-1:0] replica_fits
@@ -37,22 +38,19 @@ module ltm_adm_mcast_check
     return (count <<< ALPHA_ONE) <= (free <<< code);
   endfunction
 
-  // Free counts, the same sums as the unicast check makes
+  // Free count, the sum the unicast limits use
   wide_t n;
-  wide_t egress_free;
   wide_t egress_limit_free;
   logic  free_ok;
 
   assign n = wide_t'(cells);
-  assign egress_free = wide_t'(egress_pool) - wide_t'(egress_use) - wide_t'(egress_add) +
-      wide_t'(egress_leave);
   assign egress_limit_free = wide_t'(egress_pool) - wide_t'(egress_use) - wide_t'(egress_add);
-  assign free_ok = n <= egress_free;
+  assign free_ok = n <= egress_limit_free;
 
   // Bit r: r + 1 replicas fit in the egress pool
   always_comb begin
     for (int unsigned r = 0; r < NUM_PORTS; r++) begin
-      replica_fits[r] = wide_t'(replica_cells[r]) <= egress_free;
+      replica_fits[r] = wide_t'(replica_cells[r]) <= egress_limit_free;
     end
   end
 

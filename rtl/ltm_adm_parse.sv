@@ -1,8 +1,7 @@
 // Input skid and S1 of admission. A beat is parsed as it leaves the skid: we find its queue,
 // group and ports, the drop causes of a first beat and its settings from the live set, and
 // start one ECN ramp per port from the cell count of the queue of its class there. The S1
-// register holds the beat until S2 takes it, and while it waits the ramps keep following the
-// queues.
+// register holds the beat and its ramps until S2 takes them.
 module ltm_adm_parse
   import ltm_pkg::*;
   import ltm_adm_pkg::*;
@@ -50,12 +49,11 @@ module ltm_adm_parse
     output logic [NUM_CLASSES-1:0] ramp_class_sel,
     input  occ_t                   ramp_counts   [NUM_PORTS],
 
-    // S1 register, and the counts of its class while S2 holds it back
+    // S1 register
     input  logic         s2_ready,
     output logic         s1_valid,
     output parsed_beat_t s1,
-    output ramps_t       s1_ramps,
-    input  occ_t         held_counts[NUM_PORTS]
+    output ramps_t       s1_ramps
 );
 
   // Input skid, closed until the cell pool has finished its sweep
@@ -215,9 +213,10 @@ module ltm_adm_parse
     end
   end
 
-  // The ramps of a held beat follow their queues, so a count lags by two cycles at most
   always_ff @(posedge clk) begin
-    s1_ramps <= s1_ready ? parsed_ramps : ramps_of(held_counts, s1.setting.ecn);
+    if (s1_ready) begin
+      s1_ramps <= parsed_ramps;
+    end
   end
 
   // Idle report

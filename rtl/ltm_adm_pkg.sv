@@ -57,6 +57,10 @@ package ltm_adm_pkg;
 
   typedef ramp_t [NUM_PORTS-1:0] ramps_t;
 
+  // Marking probability in 1/65536, 65536 for always
+  typedef logic [PROB_W:0] chance_t;
+  typedef chance_t [NUM_PORTS-1:0] chances_t;
+
   typedef struct packed {
     cell_t                  ptr;
     logic                   sop;
@@ -84,6 +88,15 @@ package ltm_adm_pkg;
     ramp_of.below  = count < kmin;
     ramp_of.above  = count >= kmax;
     ramp_of.excess = count - kmin;
+  endfunction
+
+  // min((o - kmin) x slope, pmax) on the ramp, 0 below it and always at or above its end
+  function automatic chance_t chance_of(input ramp_t ramp, input prob_t slope, input prob_t pmax);
+    logic [OCC_W+PROB_W-1:0] product;
+    product = (OCC_W + PROB_W)'(ramp.excess) * (OCC_W + PROB_W)'(slope);
+    if (ramp.below) return '0;
+    if (ramp.above) return chance_t'(1) << PROB_W;
+    return (product < (OCC_W + PROB_W)'(pmax)) ? chance_t'(product) : chance_t'(pmax);
   endfunction
 
   function automatic ramps_t ramps_of(input occ_t counts[NUM_PORTS],

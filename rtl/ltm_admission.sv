@@ -37,7 +37,6 @@ module ltm_admission
            ltm_cfg_if.adm                       cfg
 );
 
-  typedef logic [OCC_W+PROB_W-1:0] product_t;
   typedef logic [$clog2(NUM_PORTS + 1)-1:0] replica_count_t;
 
   // Draw lanes, one per port, each 8,192 steps of the same sequence ahead of the one before
@@ -48,7 +47,7 @@ module ltm_admission
 
   typedef struct packed {
     parsed_beat_t         beat;
-    ramps_t               ramps;
+    chances_t             chances;
     logic                 fits;
     cells_t               resv;
     cells_t               over;
@@ -56,22 +55,13 @@ module ltm_admission
     logic                 group_fits;
     logic [NUM_PORTS-1:0] queue_ok;
     logic [NUM_PORTS-1:0] replica_fits;
+    logic [NUM_PORTS-1:0] storm;
     logic [NUM_PORTS-1:0] ecn_mark;
     logic [NUM_PORTS-1:0] ecn_drop;
     occ_t                 seen_g_shared;
     occ_t                 seen_g_headroom;
     occ_t                 seen_ingress_use;
   } checked_beat_t;
-
-  // Draw below min((o - kmin) x slope, pmax), or always at and above kmax
-  function automatic logic ramp_hit(input ramp_t ramp, input prob_t slope, input prob_t pmax,
-                                    input prob_t value);
-    product_t product;
-    product = product_t'(ramp.excess) * product_t'(slope);
-    if (ramp.below) return 1'b0;
-    if (ramp.above) return 1'b1;
-    return value < pmax && ((product >> PROB_W) != '0 || value < prob_t'(product));
-  endfunction
 
   // Dynamic limit for the PFC generator, all ones for no limit or past the count width
   localparam int unsigned SHIFT_MAX = int'(ALPHA_MAX);
@@ -93,8 +83,6 @@ module ltm_admission
   logic         [  NUM_PORTS-1:0] parse_pending;
   logic         [NUM_CLASSES-1:0] ramp_class_sel;
   occ_t                           ramp_counts     [NUM_PORTS];
-  occ_t                           ahead_counts    [NUM_PORTS];
-  occ_t                           hold_counts     [NUM_PORTS];
   logic                           s1_valid;
   parsed_beat_t                   s1;
   ramps_t                         s1_ramps;
@@ -145,8 +133,7 @@ module ltm_admission
       .s2_ready        (s2_ready),
       .s1_valid        (s1_valid),
       .s1              (s1),
-      .s1_ramps        (s1_ramps),
-      .held_counts     (ahead_counts)
+      .s1_ramps        (s1_ramps)
   );
 
   // S2 threshold checks and ECN draws
@@ -166,7 +153,7 @@ module ltm_admission
   occ_t                          hold_g_shared;
   occ_t                          hold_g_headroom;
   leave_t                        hold_g_leave;
-  use_t                          egress_use;
+  occ_t                          egress_use;
   occ_t                          ingress_use;
   pool_cells_t                   ahead_e_add;
   pool_cells_t                   ahead_e_leave;
@@ -296,7 +283,6 @@ module ltm_admission
       .q_add_shared(ahead_mc_add_shared),
       .egress_use  (egress_use),
       .egress_add  (ahead_e_add),
-      .egress_leave(ahead_e_leave),
       .queue_ok    (ahead_queue_ok),
       .replica_fits(ahead_replica_fits)
   );
@@ -311,7 +297,6 @@ module ltm_admission
       .q_add_shared(hold_mc_add_shared),
       .egress_use  (egress_use),
       .egress_add  ('0),
-      .egress_leave(hold_e_leave),
       .queue_ok    (hold_queue_ok),
       .replica_fits(hold_replica_fits)
   );
@@ -335,7 +320,21 @@ module ltm_admission
     end
   end
 
-  // Ramp hits of every port, for the beat entering S2 and for the one held there
+  // Pause storms of the beat's class on every port, taken one cycle before the decision
+  // so that no lookup sits in front of the decision logic
+  logic [NUM_PORTS-1:0] ahead_storm;
+  logic [NUM_PORTS-1:0] hold_storm;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      ahead_storm[p] = (wd.storm[p*NUM_CLASSES+:NUM_CLASSES] & s1.class_sel) != '0;
+      hold_storm[p]  = (wd.storm[p*NUM_CLASSES+:NUM_CLASSES] & s2.beat.class_sel) != '0;
+    end
+  end
+
+  // Marking probabilities of every port, multiplied out as the beat enters S2 and kept
+  // while S2 holds it, and their draws
+  chances_t             ahead_chances;
   logic [NUM_PORTS-1:0] ahead_hit;
   logic [NUM_PORTS-1:0] hold_hit;
   logic [NUM_PORTS-1:0] ahead_enable;
@@ -345,12 +344,9 @@ module ltm_admission
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      ahead_hit[p] = ramp_hit(
-          s1_ramps[p], s1.setting.ecn[p].slope, s1.setting.ecn[p].pmax, next_draw[p]
-      );
-      hold_hit[p] = ramp_hit(
-          s2.ramps[p], s2.beat.setting.ecn[p].slope, s2.beat.setting.ecn[p].pmax, next_draw[p]
-      );
+      ahead_chances[p] = chance_of(s1_ramps[p], s1.setting.ecn[p].slope, s1.setting.ecn[p].pmax);
+      ahead_hit[p] = chance_t'(next_draw[p]) < ahead_chances[p];
+      hold_hit[p] = chance_t'(next_draw[p]) < s2.chances[p];
       ahead_enable[p] = s1.setting.ecn[p].enable;
       ahead_drop[p] = s1.setting.ecn[p].drop;
       hold_enable[p] = s2.beat.setting.ecn[p].enable;
@@ -361,7 +357,7 @@ module ltm_admission
   always_comb begin
     ahead_checked = '{
         beat: s1,
-        ramps: s1_ramps,
+        chances: ahead_chances,
         fits: ahead_fits,
         resv: ahead_resv,
         over: ahead_over,
@@ -369,6 +365,7 @@ module ltm_admission
         group_fits: ahead_group_fits,
         queue_ok: ahead_queue_ok,
         replica_fits: ahead_replica_fits,
+        storm: ahead_storm,
         ecn_mark: s1.ect ? ahead_enable & ahead_hit : '0,
         ecn_drop: (s1.ect || s1.setting.lossless) ? '0 : ahead_drop & ahead_hit,
         seen_g_shared: ahead_seen_g_shared,
@@ -377,7 +374,7 @@ module ltm_admission
     };
     hold_checked = '{
         beat: s2.beat,
-        ramps: ramps_of(hold_counts, s2.beat.setting.ecn),
+        chances: s2.chances,
         fits: hold_fits,
         resv: hold_resv,
         over: hold_over,
@@ -385,6 +382,7 @@ module ltm_admission
         group_fits: hold_group_fits,
         queue_ok: hold_queue_ok,
         replica_fits: hold_replica_fits,
+        storm: hold_storm,
         ecn_mark: s2.beat.ect ? hold_enable & hold_hit : '0,
         ecn_drop: (s2.beat.ect || s2.beat.setting.lossless) ? '0 : hold_drop & hold_hit,
         seen_g_shared: hold_seen_g_shared,
@@ -406,7 +404,7 @@ module ltm_admission
     s2 <= s2_ready ? ahead_checked : hold_checked;
   end
 
-  // S3 decision and outputs, storm state taken in the decision cycle
+  // S3 decision and outputs
   logic                           charge_valid;
   logic           [NUM_PORTS-1:0] charge_ports;
   logic           [  CLASS_W-1:0] charge_class;
@@ -423,18 +421,12 @@ module ltm_admission
   cells_t                         reverse_resv;
   cells_t                         reverse_over;
   logic           [NUM_PORTS-1:0] busy_ports;
-  logic           [NUM_PORTS-1:0] storm_ports;
   replica_count_t                 charge_ids;
   logic                           charge_id_headroom;
   replica_count_t                 reverse_ids;
   replica_count_t                 id_room;
   replica_count_t                 id_headroom_room;
 
-  always_comb begin
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      storm_ports[p] = wd.storm[{port_t'(p), s2.beat.dest[CLASS_W-1:0]}];
-    end
-  end
 
   ltm_adm_decide u_decide (
       .clk                  (clk),
@@ -463,7 +455,7 @@ module ltm_admission
       .beat_replica_fits    (s2.replica_fits),
       .beat_replica_cells   (s2.beat.replica_cells),
       .beat_group_fits      (s2.group_fits),
-      .beat_storm           (storm_ports),
+      .beat_storm           (s2.storm),
       .beat_id_room         (id_room),
       .beat_id_headroom_room(id_headroom_room),
       .now                  (age.now),
@@ -550,8 +542,6 @@ module ltm_admission
       .hold_mc_leave       (hold_mc_leave),
       .ramp_class_sel      (ramp_class_sel),
       .ramp_counts         (ramp_counts),
-      .ahead_counts        (ahead_counts),
-      .hold_counts         (hold_counts),
       .egress_use          (egress_use),
       .ingress_use         (ingress_use),
       .ahead_e_add         (ahead_e_add),
@@ -576,8 +566,7 @@ module ltm_admission
       .stat_g_watermark    (cfg.stat_g_watermark)
   );
 
-  // The egress use can pass the register's range through lossless multicast, so it saturates
-  assign thresh.egress_used = (egress_use > use_t'({OCC_W{1'b1}})) ? '1 : occ_t'(egress_use);
+  assign thresh.egress_used = egress_use;
   assign thresh.ingress_used = ingress_use;
 
   // Replica ids per group

@@ -25,7 +25,8 @@ module ltm_adm_counters_check
     input occ_t                     g_resv       [NUM_GROUPS],
     input occ_t                     g_shared     [NUM_GROUPS],
     input occ_t                     g_headroom   [NUM_GROUPS],
-    input use_t                     egress_use,
+    input use_t                     egress_total,
+    input occ_t                     egress_use,
     input occ_t                     ingress_use,
     input occ_t                     q_mark       [NUM_QUEUES],
     input occ_t                     g_mark       [NUM_GROUPS]
@@ -102,7 +103,11 @@ module ltm_adm_counters_check
   end
 
   a_egress_use_sum :
-  assert property (int'(egress_use) == queue_shared_sum);
+  assert property (int'(egress_total) == queue_shared_sum);
+
+  a_egress_use_saturated :
+  assert property (int'(egress_use) == ((queue_shared_sum > int'({OCC_W{1'b1}})) ?
+                                         int'({OCC_W{1'b1}}) : queue_shared_sum));
 
   a_ingress_use_sum :
   assert property (int'(ingress_use) == group_shared_sum);

@@ -18,7 +18,14 @@ module ltm_adm_decide_check
     input logic [PKT_CELLS_W-1:0] charge_resv,
     input logic [PKT_CELLS_W-1:0] beat_cells,
     input logic                   fail_waiting,
-    input logic                   open_fail
+    input logic                   open_fail,
+    input logic                   beat_valid,
+    input logic                   beat_mcast,
+    input logic                   beat_lossless,
+    input logic [  NUM_PORTS-1:0] mc_drawn,
+    input logic [  NUM_PORTS-1:0] mc_kept,
+    input logic [            3:0] mc_count,
+    input logic [  NUM_PORTS-1:0] beat_replica_fits
 );
   default clocking cb @(posedge clk);
   endclocking
@@ -56,6 +63,18 @@ module ltm_adm_decide_check
 
   a_charge_whole :
   assert property (commit && charge_valid |-> charge_resv + charge_over == beat_cells);
+
+  // Replicas: the kept count formed beside the mask matches it, a lossy packet with a drawn
+  // replica always fits one, and the fitting replicas are a prefix
+  a_kept_count :
+  assert property (beat_valid && beat_sop && beat_mcast |-> $countones(mc_kept) == int'(mc_count));
+
+  a_drawn_fits_one :
+  assert property (beat_valid && beat_sop && beat_mcast && !beat_lossless && mc_drawn != '0 |->
+                   beat_replica_fits[0]);
+
+  a_fits_prefix :
+  assert property (beat_valid && beat_sop |-> (beat_replica_fits & (beat_replica_fits + 1'b1)) == '0);
 
   // A failure report that waits never meets the failure of an open packet
   a_fail_wait_alone :

@@ -57,8 +57,7 @@ bind ltm_admission ltm_admission_check u_admission_check (
     .beat_ports        (s2.beat.ports),
     .ecn_mark          (s2.ecn_mark),
     .ecn_drop          (s2.ecn_drop),
-    .ramps             (s2.ramps),
-    .s2_ready          (s2_ready),
+    .chances           (s2.chances),
     .ecn               (s2.beat.setting.ecn),
     .lossless          (s2.beat.setting.lossless),
     .q_min             (s2.beat.setting.q_min),
@@ -72,7 +71,7 @@ bind ltm_admission ltm_admission_check u_admission_check (
     .q_shared_all      (u_counters.q_shared),
     .g_shared_now      (u_counters.g_shared[charge_group]),
     .g_headroom_now    (u_counters.g_headroom[charge_group]),
-    .egress_use        (egress_use),
+    .egress_use        (u_counters.egress_total),
     .ingress_use       (ingress_use),
     .lfsr              (lfsr),
     .charge_group      (charge_group),
@@ -108,7 +107,14 @@ bind ltm_adm_decide ltm_adm_decide_check u_decide_check (
     .charge_resv  (charge_resv),
     .beat_cells   (beat_cells),
     .fail_waiting (fail_waiting),
-    .open_fail    (open_fail)
+    .open_fail    (open_fail),
+    .beat_valid   (beat_valid),
+    .beat_mcast   (beat_mcast),
+    .beat_lossless(beat_lossless),
+    .mc_drawn     (mc_drawn),
+    .mc_kept      (mc_kept),
+    .mc_count     (mc_count),
+    .beat_replica_fits(beat_replica_fits)
 );
 
 bind ltm_adm_counters ltm_adm_counters_check u_counters_check (
@@ -133,6 +139,7 @@ bind ltm_adm_counters ltm_adm_counters_check u_counters_check (
     .g_resv       (g_resv),
     .g_shared     (g_shared),
     .g_headroom   (g_headroom),
+    .egress_total (egress_total),
     .egress_use   (egress_use),
     .ingress_use  (ingress_use),
     .q_mark       (q_mark),

@@ -67,8 +67,7 @@ module ltm_admission_check
     input logic   [  NUM_PORTS-1:0] beat_ports,
     input logic   [  NUM_PORTS-1:0] ecn_mark,
     input logic   [  NUM_PORTS-1:0] ecn_drop,
-    input ramps_t                   ramps,
-    input logic                     s2_ready,
+    input chances_t                 chances,
     input ecn_setting_t [NUM_PORTS-1:0] ecn,
     input logic                     lossless,
     input occ_t                     q_min,
@@ -321,19 +320,23 @@ module ltm_admission_check
                    (int'(g_shared_now) + int'(charge_over)) * 128 <= ingress_free * (1 << g_alpha));
 
   // ECN marks and drops, each on its own port's ramp
+  localparam chance_t ALWAYS = chance_t'(1) << PROB_W;
+
   logic [NUM_PORTS-1:0] ecn_enable;
   logic [NUM_PORTS-1:0] ecn_drop_enable;
-  logic [NUM_PORTS-1:0] ramp_step;
-  logic [NUM_PORTS-1:0] ramp_clear;
-  logic [NUM_PORTS-1:0] ramp_full;
+  logic [NUM_PORTS-1:0] step_odd;
+  logic [NUM_PORTS-1:0] never;
+  logic [NUM_PORTS-1:0] always_on;
+  logic [NUM_PORTS-1:0] over_pmax;
 
   always_comb begin
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       ecn_enable[p] = ecn[p].enable;
       ecn_drop_enable[p] = ecn[p].drop;
-      ramp_step[p] = ecn[p].kmax <= ecn[p].kmin;
-      ramp_clear[p] = ramps[p].below;
-      ramp_full[p] = ramps[p].above && !ramps[p].below;
+      step_odd[p] = ecn[p].kmax <= ecn[p].kmin && chances[p] != '0 && chances[p] != ALWAYS;
+      never[p] = chances[p] == '0;
+      always_on[p] = chances[p] == ALWAYS;
+      over_pmax[p] = chances[p] > chance_t'(ecn[p].pmax);
     end
   end
 
@@ -351,21 +354,20 @@ module ltm_admission_check
   a_ecn_drop_not_kept :
   assert property (charge_on && mcast |-> (charge_ports & ecn_drop) == '0);
 
-  // A ramp whose KMAX is not above KMIN is a step at KMIN: never below it, always at or above
-  logic loaded;
+  // A ramp whose ECN_KMAX is not above ECN_KMIN is a step at ECN_KMIN, so its probability is
+  // never or always, and those two never miss
+  a_ramp_step :
+  assert property (beat_checked |-> step_odd == '0);
 
-  always_ff @(posedge clk) begin
-    loaded <= s2_ready;
-  end
+  a_chance_never :
+  assert property (beat_checked |-> ((ecn_mark | ecn_drop) & never) == '0);
 
-  a_ramp_step_never :
-  assert property (beat_checked && loaded && ramp_clear != '0 |->
-                   (ecn_mark & ramp_clear) == '0 && (ecn_drop & ramp_clear) == '0);
+  a_chance_always :
+  assert property (beat_checked && beat_ect |-> (ecn_mark & always_on & ecn_enable) ==
+                   (always_on & ecn_enable));
 
-  a_ramp_step_always :
-  assert property (beat_checked && loaded && beat_ect && (ramp_step & ramp_full & ecn_enable) != '0 |->
-                   (ecn_mark & ramp_step & ramp_full & ecn_enable) ==
-                   (ramp_step & ramp_full & ecn_enable));
+  a_chance_within_pmax :
+  assert property (beat_checked |-> (over_pmax & ~always_on) == '0);
 
   logic lfsr_dead;
 
