@@ -254,7 +254,7 @@ The shared cells are checked against two pools. The egress pool has the size ``E
 
 The free count that sets a dynamic limit may still count as used the shared cells that leave in the decision's own cycle, so a limit can be lower than the exact one by the alpha-scaled number of those cells. The free-count checks of unicast packets use exact counts. Those of multicast packets use F_e', the egress free count without the departures of the decision's own cycle, the count the dynamic limits use (see Multicast).
 
-A packet is lossless when its priority is set in ``LOSSLESS`` of its ingress port, and lossless packets skip the queue check. Lossy admission therefore never takes E past ``EGRESS_POOL``, while lossless packets can, and lossless multicast, which is charged once to each kept queue, can take E past ``NUM_CELLS``. ``EGRESS_USED`` then reads its largest value (32,767, or 4,095 in the reduced build) until E is back in range, and the checks use the exact E throughout.
+A packet is lossless when its priority is set in ``LOSSLESS`` of its ingress port, and lossless packets skip the queue check. Lossy admission therefore never takes E past ``EGRESS_POOL``, while lossless packets can, and lossless multicast, which is charged once to each kept queue, can take E past ``NUM_CELLS``. ``EGRESS_USED`` then reads its largest value (32,767, or 4,095 in the reduced build) until E is back in range. Every egress free count is zero whenever E is that large, so the decisions are those of the exact E.
 
 .. list-table::
    :header-rows: 1
