@@ -116,3 +116,161 @@ Planned tests
      - The 7:1 incast with 64-byte frames at the cable lengths the headroom table says fit; ``test_incast`` runs jumbo frames only.
    * - Ownership model cases
      - The tag of a multicast packet's partial chain, a replica appended to a port that is down, and a port taken down mid-packet with reserved cells (the hand-over must carry the cell's index so ``resv`` stays right).
+
+Formal
+------
+
+SymbiYosys proves the buffer core at 16 cells. The build define ``LTM_FORMAL`` sets ``NUM_CELLS`` to 16 and ``NUM_REPLICAS`` to 8, and the RAM wrappers are flops at that size. The undefined data of a read and a write of one entry in one cycle is an unconstrained value in the proofs, so a missing forward fails them. Each proof has a harness in ``formal/`` that instantiates the shipped units and drives their interfaces from free inputs, kept to the rules of the interface document by assumptions. Queue numbers are kept to four (0, 1, 8 and 9, classes 0 and 1 of ports 0 and 1) and the breakout mode is 2x100G. The other 60 queues are in the model but are never appended to or popped.
+
+Properties are written over a symbolic cell or symbolic packets, free constants that the solver picks, with a small shadow in the harness that follows where the watched item is. Because yosys takes only immediate assertions or a one-expression ``assert property``, the harnesses use immediate assertions. The properties of the pool and queue proofs also run as concurrent SVA in every simulation (see Checkers below).
+
+``make formal`` runs the seven proofs, one result each (``formal.<harness>.<proof>``), and is part of ``make check``. A proof that fails, is undecided or runs past 15 minutes is a failure. ``make formal-cover`` shows which of the harnesses' main events the depths reach, and ``make formal-faults`` runs the planted faults below. Neither is part of CI.
+
+Harnesses
+~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 30 52
+
+   * - Harness
+     - Units under proof
+     - Played by the harness
+   * - ``ltm_formal_pool``
+     - ``ltm_cell_pool`` (free list, prefetch, release counts, release arbiter)
+     - The ingress and egress sides and the two internal sources. Each allocated cell is given a number of releases R (1 to 8) and gets exactly R, on the egress port with its tag, as a drop (R = 1, uncharged) or from the maintenance walker (charged, or uncharged for R = 1). At most one egress release per cycle, and the internal sources hold an offer until it is taken.
+   * - ``ltm_formal_queue``
+     - ``ltm_queue_link``
+     - Appends of unique node ids (at most ``NUM_NODES`` packets queued) and pops of a queue that holds a packet, never in two consecutive cycles.
+   * - ``ltm_formal_deq``
+     - ``ltm_queue_link``, ``ltm_dequeue`` (port walkers, maintenance walker, partial chains)
+     - Admission, the cell pool, the replicator, the scheduler and the calendar. Packets are built from cells that are free, one beat per cycle, with cell-link writes for every non-first cell. A packet is appended unicast, appended as multicast with two replicas (port 0 at its last beat, port 1 later, each under a free replica id), or handed over as a partial chain. Pops follow the rules above, a non-maintenance pop only while the port's committed cells and the pops in flight are fewer than 4, a maintenance pop only with ``maint_room``. Slots, credits, port state, flush commands and the maintenance walker's release handshake are free. The egress side returns each address once per copy with its tag, and a released cell is used again five cycles after its last release at the earliest.
+
+Proofs
+~~~~~~
+
+Times are the elapsed time of each proof in one ``make formal`` run with one job at a time, which took 2 min 43 s in all before ``formal.pool.maint_wait`` was added.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 50 15 15
+
+   * - Proof
+     - Property
+     - Method and depth
+     - Time
+   * - ``formal.pool.conservation``
+     - For a symbolic cell: it is handed out only while free, pushed into the free list only after the last of its R releases and never on both lanes at once, and it is listed exactly once in the free list while free (prefetch FIFO, spill buffer, RAM words, the refill word in flight, never-used words) and never while handed out. Count identity: the free cell count plus the cells handed out is 16.
+     - BMC, 25 cycles
+     - 26 s
+   * - ``formal.pool.progress``
+     - An egress release enters the release-count pipeline in the next cycle, a held drop is taken within one cycle, and a release that is not counted is pushed into the free list two cycles after it enters the pipeline. So a unicast cell released in cycle t is in the free list from t + 3, as the interface document states.
+     - k-induction, unbounded (k = 22)
+     - 4 s
+   * - ``formal.pool.maint_wait``
+     - A release held from the maintenance walker is taken within eight cycles, the one-in-eight share of the internal release port that the specification gives the walker. This proof fails (see below).
+     - BMC, 34 cycles, checked from cycle 24
+     - 10 s
+   * - ``formal.queue.ordering``
+     - Two symbolic packets appended to one queue in that order leave it in that order, and the first leaves exactly at its turn (the pop that finds no packet ahead of it returns it, with the descriptor it was appended with). Every popped node was queued. The one-packet queue with an append and a pop in one cycle is among the traces.
+     - BMC, 8 cycles
+     - 62 s
+   * - ``formal.queue.occupancy``
+     - Each queue's packet count, plus an append in its staging register, equals the shadow count of its appends minus its pops, and the empty flags follow it.
+     - k-induction, unbounded (k = 8)
+     - 17 s
+   * - ``formal.deq.conservation``
+     - A symbolic cell is sent on the egress port or released by the maintenance walker only while its packet is queued or being sent, at most once per replica (R = 1 or 2), and each port sends it exactly at its place in the packet's chain.
+     - BMC, 7 cycles
+     - 24 s
+   * - ``formal.deq.progress``
+     - A port that is up, holds committed cells and gets its slot with credit sends a cell within three such slots.
+     - BMC, 7 cycles
+     - 22 s
+
+The bounded depths are cycles counted from the reset cycle. In the pool harness the release-count sweep takes the first 17 cycles, so 25 cycles leave 8 cycles of traffic. The depths are where the solver time turns steep: the pool harness needed over two minutes for its 26th cycle alone, and the queue and dequeue harnesses did not finish their 9th cycle within one and six minutes, with yices, bitwuzla, btormc or ABC's ``bmc3``. ABC's ``pdr`` on the pool and queue harnesses had not converged after fifteen minutes. Longer runs are not part of any target.
+
+What the proofs leave out
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+* The multicast replicator is not in any harness. At 16 cells it does not elaborate: its id arithmetic needs ``$clog2(NUM_REPLICAS + 1)`` to exceed the 6-bit id delta, which takes at least 64 replica ids, while a replica node keeps its id in ``CELL_W`` bits, which allows at most ``NUM_CELLS`` ids. The dequeue harness appends the two replicas itself and takes the ids back from the dequeue engine.
+* Admission, the scheduler, the port calendar, registers, aging and the watchdog are replaced by free inputs. Reset is applied once at the start, never in mid-traffic.
+* Conservation across the whole core is split at the cell pool's ports: the pool harness proves the free list and the release counts against any legal release order, and the dequeue harness proves that the cells it sends and walks are the queued ones. No single proof follows a cell from allocation through a queue back to the free list.
+* At 7 cycles the dequeue harness reaches the first cell of a packet on a port, a replica and a maintenance release, but not a later cell of a packet, which goes out in the ninth cycle at the earliest. So the chain-order property is exercised only for first cells (see ``make formal-cover``). Simulation checks the later cells.
+* ``formal.pool.maint_wait`` fails. A counted maintenance release (a flushed or aged replica) is not eligible while a counted egress release is in the same cycle, because the release counts take one update per cycle, and the turn counter advances only on granted drops. In the counterexample the walker's release of a cell with R = 8 waits eight cycles behind seven egress releases of the same cell and one drop. While the egress side returns multicast addresses in every cycle the wait has no bound. The simulation checkers do not carry this property, so that the top-level tests are not failed by it.
+
+Checkers
+~~~~~~~~
+
+The same properties run as concurrent SVA in every simulation, bound in ``dv/check/ltm_ownership_binds.sv``. In simulation the symbolic cell and the two symbolic nodes are drawn with ``$urandom_range`` at every reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 20 50
+
+   * - Checker
+     - Bound into
+     - Properties
+   * - ``ltm_free_list_own_check``
+     - every ``ltm_free_list`` (cells and replica ids)
+     - ``a_alloc_free``, ``a_free_once``, ``a_listed_once`` and ``a_count`` of the pool proof, for every entry where they need no search and for the watched entry where they do. RAM copies of the watched entry are counted as spill words are written and refill words return, because scanning the RAM every cycle would be too slow at 16,384 cells.
+   * - ``ltm_pool_release_check``
+     - ``ltm_cell_pool``
+     - The watched cell is freed exactly two cycles after its last release enters the release-count pipeline, and only then, never on both lanes; an egress release enters the pipeline in the next cycle and a held drop waits at most one cycle (the pool progress proof).
+   * - ``ltm_queue_order_check``
+     - ``ltm_queue_link``
+     - The order, turn and descriptor properties of the queue ordering proof, and the count and empty properties of the occupancy proof for all 64 queues.
+
+The properties of the dequeue harness are checked in simulation by the existing per-packet cell accounting of the dequeue checker and the top-level tests, not by a checker of their own.
+
+Planted faults
+~~~~~~~~~~~~~~
+
+Each fault is a one-line change in ``formal/faults.tsv``, applied by ``make formal-faults`` to a copy of ``rtl/`` and ``formal/`` and run against its proof, which must fail. The RTL has no switch for them.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 44 22 28
+
+   * - Id
+     - Fault
+     - Proof
+     - Outcome
+   * - F1
+     - The prefetch FIFO offers one pointer twice and skips the next (``ltm_free_list``).
+     - ``formal.pool.conservation``
+     - fails (BMC counterexample)
+   * - F2
+     - A multicast cell is freed one release early (``ltm_release_count``).
+     - ``formal.pool.conservation``
+     - fails (BMC counterexample)
+   * - F3
+     - A pop of a one-packet queue that meets an append keeps the popped packet at the head and skips the appended one (``ltm_queue_link``).
+     - ``formal.queue.ordering``
+     - fails (BMC counterexample)
+   * - F4
+     - An append and a pop of one queue in one cycle count one packet down (``ltm_queue_link``).
+     - ``formal.queue.occupancy``
+     - fails (base case)
+   * - F5
+     - The maintenance walker starts a work item from the wrong cell (``ltm_maint_walker``).
+     - ``formal.deq.conservation``
+     - fails (BMC counterexample)
+   * - F6
+     - Every port sends the read address of port 0 (``ltm_dequeue``).
+     - ``formal.deq.conservation``
+     - fails (BMC counterexample)
+   * - F7
+     - A held drop waits for every egress release (``ltm_cell_pool``).
+     - ``formal.pool.progress``
+     - fails (base case)
+   * - F8
+     - A release that is not counted never reaches the free list (``ltm_release_count``).
+     - ``formal.pool.progress``
+     - fails (base case)
+   * - F9
+     - The first cell of a packet is never sent (``ltm_port_walker``).
+     - ``formal.deq.progress``
+     - fails (BMC counterexample)
+
+``formal/vcd_rows.py`` prints chosen signals of a counterexample trace, one line per cycle, for example ``python3 formal/vcd_rows.py build/formal/pool.maint_wait/engine_0/trace.vcd u_cell_pool.maint_held u_cell_pool.grant_maint``.

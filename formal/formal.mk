@@ -1,7 +1,7 @@
 # Formal proofs of the buffer core, one result per proof: formal.<harness>.<task>
 FORMAL_BUILD   := $(BUILD)/formal
-FORMAL_PROOFS  := pool.conservation pool.progress queue.ordering queue.occupancy \
-  deq.conservation deq.progress
+FORMAL_PROOFS  := pool.conservation pool.progress pool.maint_wait queue.ordering \
+  queue.occupancy deq.conservation deq.progress
 FORMAL_CHECKS  := $(addprefix formal.,$(FORMAL_PROOFS))
 FORMAL_TIMEOUT ?= 900
 
