@@ -172,7 +172,7 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
      - BMC, 34 cycles, checked from cycle 24
      - 10 s
    * - ``formal.queue.ordering``
-     - Two symbolic packets appended to one queue in that order leave it in that order, and the first leaves exactly at its turn (the pop that finds no packet ahead of it returns it, with the descriptor it was appended with). Every popped node was queued. The one-packet queue with an append and a pop in one cycle is among the traces.
+     - Two symbolic packets appended to one queue in that order leave it in that order, and the first leaves exactly at its turn (the pop that finds no packet ahead of it returns it, with the descriptor it was appended with). Every popped node was queued. The one-packet queue with an append and a pop in one cycle is among the traces. This is also the queue's progress bound: a packet with k packets ahead of it leaves at the (k + 1)-th pop of its queue, so within 2k + 2 cycles when a pop is offered every other cycle.
      - BMC, 8 cycles
      - 62 s
    * - ``formal.queue.occupancy``
