@@ -149,7 +149,7 @@ Harnesses
 Proofs
 ~~~~~~
 
-Times are the elapsed time of each proof in one ``make formal`` run with one job at a time, which took 2 min 43 s in all before ``formal.pool.maint_wait`` was added.
+Times are the elapsed time of each proof in one ``make formal`` run with one job at a time, which took 3 min 15 s in all, model building included.
 
 .. list-table::
    :header-rows: 1
@@ -162,31 +162,31 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
    * - ``formal.pool.conservation``
      - For a symbolic cell: it is handed out only while free, pushed into the free list only after the last of its R releases and never on both lanes at once, and it is listed exactly once in the free list while free (prefetch FIFO, spill buffer, RAM words, the refill word in flight, never-used words) and never while handed out. Count identity: the free cell count plus the cells handed out is 16.
      - BMC, 25 cycles
-     - 26 s
+     - 23 s
    * - ``formal.pool.progress``
      - An egress release enters the release-count pipeline in the next cycle, a held drop is taken within one cycle, and a release that is not counted is pushed into the free list two cycles after it enters the pipeline. So a unicast cell released in cycle t is in the free list from t + 3, as the interface document states.
      - k-induction, unbounded (k = 22)
-     - 4 s
+     - 3 s
    * - ``formal.pool.maint_wait``
      - A release held from the maintenance walker is taken within eight cycles, the one-in-eight share of the internal release port that the specification gives the walker. This proof fails (see below).
      - BMC, 34 cycles, checked from cycle 24
-     - 10 s
+     - 5 s
    * - ``formal.queue.ordering``
      - Two symbolic packets appended to one queue in that order leave it in that order, and the first leaves exactly at its turn (the pop that finds no packet ahead of it returns it, with the descriptor it was appended with). Every popped node was queued. The one-packet queue with an append and a pop in one cycle is among the traces. This is also the queue's progress bound: a packet with k packets ahead of it leaves at the (k + 1)-th pop of its queue, so within 2k + 2 cycles when a pop is offered every other cycle.
      - BMC, 8 cycles
-     - 62 s
+     - 71 s
    * - ``formal.queue.occupancy``
      - Each queue's packet count, plus an append in its staging register, equals the shadow count of its appends minus its pops, and the empty flags follow it.
      - k-induction, unbounded (k = 8)
-     - 17 s
+     - 25 s
    * - ``formal.deq.conservation``
      - A symbolic cell is sent on the egress port or released by the maintenance walker only while its packet is queued or being sent, at most once per replica (R = 1 or 2), and each port sends it exactly at its place in the packet's chain.
      - BMC, 7 cycles
-     - 24 s
+     - 32 s
    * - ``formal.deq.progress``
      - A port that is up, holds committed cells and gets its slot with credit sends a cell within three such slots.
      - BMC, 7 cycles
-     - 22 s
+     - 27 s
 
 The bounded depths are cycles counted from the reset cycle. In the pool harness the release-count sweep takes the first 17 cycles, so 25 cycles leave 8 cycles of traffic. The depths are where the solver time turns steep: the pool harness needed over two minutes for its 26th cycle alone, and the queue and dequeue harnesses did not finish their 9th cycle within one and six minutes, with yices, bitwuzla, btormc or ABC's ``bmc3``. ABC's ``pdr`` on the pool and queue harnesses had not converged after fifteen minutes. Longer runs are not part of any target.
 
