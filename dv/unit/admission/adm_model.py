@@ -1,0 +1,465 @@
+"""Cycle-exact model of the admission unit, driven by the testbench's own pops, releases and id counts."""
+import os
+from collections import deque
+from dataclasses import dataclass, field, replace
+
+from ltm_env.model import ECN_ONE, alpha_limit, ecn_probability
+from ltm_env.multicast import return_ids
+from ltm_env.params import (MAX_PKT_BYTES, NUM_GROUPS, NUM_PORTS, NUM_PRIS, NUM_QUEUES,
+                            cells_of_len, group_of, queue_of)
+
+ALPHA_NONE = 15
+
+# Event bits of cfg.adm_event
+EV_ADMIT = 0
+EV_NO_SOP = 1
+EV_SOP_INSIDE = 2
+EV_CELL_COUNT = 3
+EV_BAD_LEN = 4
+EV_EMPTY_MASK = 5
+EV_PORT_DOWN = 6
+EV_DISCARD = 7
+EV_MCAST = 8
+EV_THRESHOLD = 9
+EV_LOSSLESS = 10
+EV_ECN_MARK = 11
+EV_ECN_DROP = 12
+EV_WD_DROP = 13
+NUM_EVENTS = 14
+
+EVENT_NAMES = ["ADMIT", "NO_SOP", "SOP_INSIDE", "CELL_COUNT", "BAD_LEN", "EMPTY_MASK", "PORT_DOWN",
+               "DISCARD", "MCAST", "THRESHOLD", "LOSSLESS", "ECN_MARK", "ECN_DROP", "WD_DROP"]
+
+# A decision in cycle D sees the id returns of pops up to cycle D - 3. We read the documents'
+# "pops in the last three cycles" as D, D - 1 and D - 2, since a pop is registered before it
+# reaches the counts and the rooms are formed in D - 1.
+ID_RETURN_LAG = 3
+# The ECN ramp count is this many cycles older than the counts of the decision
+RAMP_AGE = 2
+# A pop or a release in cycle p shows in the counters from p + 2, and a decision in D sees
+# what has landed there by D, so the counts it uses hold the pops and releases up to D - 2 and
+# the charges up to D - 1. We model the committed state of cycle c with the departures of
+# c - 1. ADM_POP_DELAY and ADM_RELEASE_DELAY set other readings of the rule.
+POP_DELAY = int(os.environ.get("ADM_POP_DELAY", "1"))
+RELEASE_DELAY = int(os.environ.get("ADM_RELEASE_DELAY", "1"))
+
+# ECN outcomes
+ECN_NONE = "none"
+ECN_YES = "yes"
+ECN_EITHER = "either"
+
+
+class ModelError(AssertionError):
+    pass
+
+
+@dataclass
+class Settings:
+    """One live set of admission settings, as the register block delivers it."""
+    egress_pool: int
+    ingress_pool: int
+    mc_id_pool: int
+    q_min: list = field(default_factory=lambda: [0] * NUM_QUEUES)
+    q_alpha: list = field(default_factory=lambda: [ALPHA_NONE] * NUM_QUEUES)
+    ecn_kmin: list = field(default_factory=lambda: [0] * NUM_QUEUES)
+    ecn_kmax: list = field(default_factory=lambda: [0] * NUM_QUEUES)
+    ecn_pmax: list = field(default_factory=lambda: [0] * NUM_QUEUES)
+    ecn_slope: list = field(default_factory=lambda: [0] * NUM_QUEUES)
+    ecn_enable: list = field(default_factory=lambda: [0] * NUM_QUEUES)
+    ecn_drop: list = field(default_factory=lambda: [0] * NUM_QUEUES)
+    g_alpha: list = field(default_factory=lambda: [ALPHA_NONE] * NUM_GROUPS)
+    g_headroom: list = field(default_factory=lambda: [0] * NUM_GROUPS)
+    g_id_limit: list = field(default_factory=list)
+    g_id_headroom: list = field(default_factory=lambda: [0] * NUM_GROUPS)
+    lossless: list = field(default_factory=lambda: [0] * NUM_PORTS)
+
+    @classmethod
+    def reset(cls, num_cells, num_replicas):
+        return cls(egress_pool=num_cells, ingress_pool=num_cells, mc_id_pool=num_replicas,
+                   g_id_limit=[num_replicas] * NUM_GROUPS)
+
+    def copy(self):
+        return replace(self, **{name: list(value) for name, value in vars(self).items()
+                                if isinstance(value, list)})
+
+    def is_lossless(self, src_port, pri):
+        return bool((self.lossless[src_port] >> pri) & 1)
+
+
+@dataclass
+class Context:
+    """Inputs of one cycle that a first beat samples in the first stage."""
+    settings: Settings
+    port_up: int
+    storm: int
+    available: int = 8
+
+
+@dataclass
+class FirstBeat:
+    cell: int
+    length: int
+    src_port: int
+    pri: int
+    tc: int
+    mask: int
+    ect: int
+    discard: int
+
+
+@dataclass
+class Charge:
+    """Charge of one admitted packet, recorded for its reversal."""
+    group: int
+    cells: int
+    queues: list
+    resv: int = 0
+    headroom: bool = False
+    ids: int = 0
+    id_headroom: bool = False
+
+    @property
+    def ports(self):
+        return sum(1 << (queue // 8) for queue in self.queues)
+
+
+@dataclass
+class Verdict:
+    events: list
+    kept: int = 0
+    threshold: int = 0
+    lossless_mask: int = 0
+    stream: int = 0
+    down: int = 0
+    storm: int = 0
+    charge: Charge = None
+    mcast: bool = False
+    ecn: str = ECN_NONE
+    # The ECN outcome is open (a draw we cannot predict): admitted with or without a mark,
+    # or dropped by ECN
+    ecn_drop_open: bool = False
+    lossless_packet: bool = False
+    limit_used: tuple = None
+    reserve: int = 0
+    # What the decision saw, for mismatch reports
+    seen: str = ""
+
+    @property
+    def admitted(self):
+        return EV_ADMIT in self.events
+
+    def masks(self):
+        return (self.kept, self.threshold, self.lossless_mask, self.stream, self.down, self.storm)
+
+
+@dataclass
+class CycleLog:
+    pops: list = field(default_factory=list)
+    discharges: list = field(default_factory=list)
+    charge: Charge = None
+    reversal: Charge = None
+    egress_for_limit: int = None
+    ingress_for_limit: int = None
+    queue_counts: list = None
+    group_counts: tuple = None
+
+
+def ports_of(mask):
+    return [port for port in range(NUM_PORTS) if (mask >> port) & 1]
+
+
+class AdmissionModel:
+    """Both occupancy views and the replica id counts, committed one cycle at a time.
+
+    The testbench commits cycle c once it has seen the reports of cycle c + 1, which name
+    the decision and the reversal made in c. A decision in cycle D is judged on the state
+    committed through D - 1, with the dynamic limits on the pool use before the departures
+    of D - 1, the ECN ramp on the queue counts of D - 3 and the id counts without the pops
+    of the last three cycles.
+    """
+
+    def __init__(self, num_cells, num_replicas):
+        self.num_cells = num_cells
+        self.num_replicas = num_replicas
+        self.q_resv = [0] * NUM_QUEUES
+        self.q_shared = [0] * NUM_QUEUES
+        self.g_resv = [0] * NUM_GROUPS
+        self.g_shared = [0] * NUM_GROUPS
+        self.g_headroom = [0] * NUM_GROUPS
+        self.id_shared = [0] * NUM_GROUPS
+        self.id_headroom = [0] * NUM_GROUPS
+        self.log = {}
+        self.committed = None
+        self.id_returns = deque()
+
+    # State
+
+    def egress_used(self):
+        return sum(self.q_shared)
+
+    def ingress_used(self):
+        return sum(self.g_shared)
+
+    def ids_used(self):
+        return sum(self.id_shared)
+
+    def entry(self, cycle):
+        if cycle not in self.log:
+            self.log[cycle] = CycleLog()
+        return self.log[cycle]
+
+    def _queue_depart(self, queue, cells):
+        from_shared = min(cells, self.q_shared[queue])
+        self.q_shared[queue] -= from_shared
+        self.q_resv[queue] -= cells - from_shared
+        if self.q_resv[queue] < 0:
+            raise ModelError(f"queue {queue} count below zero")
+
+    def _group_depart(self, group, resv, cells):
+        self.g_resv[group] -= resv
+        rest = cells - resv
+        from_headroom = min(rest, self.g_headroom[group])
+        self.g_headroom[group] -= from_headroom
+        self.g_shared[group] -= rest - from_headroom
+        if self.g_resv[group] < 0 or self.g_shared[group] < 0:
+            raise ModelError(f"group {group} count below zero")
+
+    def _ids_back(self, group, count):
+        shared, headroom = return_ids(self.id_shared[group], self.id_headroom[group], count)
+        if shared < 0:
+            raise ModelError(f"group {group} gives back more ids than it holds")
+        self.id_shared[group], self.id_headroom[group] = shared, headroom
+
+    def commit(self, cycle):
+        """Charge, reversal, pops and releases of one cycle, in that order."""
+        entry = self.log.get(cycle) or CycleLog()
+        self.log[cycle] = entry
+        charge = entry.charge
+        if charge is not None:
+            for queue in charge.queues:
+                resv = charge.resv if len(charge.queues) == 1 else 0
+                self.q_resv[queue] += resv
+                self.q_shared[queue] += charge.cells - resv
+            self.g_resv[charge.group] += charge.resv
+            if charge.headroom:
+                self.g_headroom[charge.group] += charge.cells - charge.resv
+            else:
+                self.g_shared[charge.group] += charge.cells - charge.resv
+            if charge.id_headroom:
+                self.id_headroom[charge.group] += charge.ids
+            else:
+                self.id_shared[charge.group] += charge.ids
+        entry.egress_for_limit = self.egress_used()
+        entry.ingress_for_limit = self.ingress_used()
+        entry.group_counts = (list(self.g_shared), list(self.g_headroom))
+        reversal = entry.reversal
+        if reversal is not None:
+            for queue in reversal.queues:
+                self._queue_depart(queue, reversal.cells)
+            self._group_depart(reversal.group, reversal.resv, reversal.cells)
+            if reversal.ids:
+                self._ids_back(reversal.group, reversal.ids)
+        pops = self.log.get(cycle - POP_DELAY) or CycleLog()
+        for queue, desc in pops.pops:
+            self._queue_depart(queue, cells_of_len(desc["len"]))
+            if desc["mcast"]:
+                self.id_returns.append((cycle - POP_DELAY, group_of(desc["src_port"], desc["pri"])))
+        releases = self.log.get(cycle - RELEASE_DELAY) or CycleLog()
+        for tag in releases.discharges:
+            self._group_depart(group_of(tag["src_port"], tag["pri"]), tag["resv"], 1)
+        while self.id_returns and self.id_returns[0][0] <= cycle + 1 - ID_RETURN_LAG:
+            self._ids_back(self.id_returns.popleft()[1], 1)
+        entry.queue_counts = [self.q_resv[queue] + self.q_shared[queue] for queue in range(NUM_QUEUES)]
+        self.committed = cycle
+        self.log.pop(cycle - 16, None)
+
+    # Decisions
+
+    def pool_free_for_limits(self, settings, decision_cycle):
+        entry = self.log.get(decision_cycle - 1)
+        egress = entry.egress_for_limit if entry and entry.egress_for_limit is not None else self.egress_used()
+        ingress = entry.ingress_for_limit if entry and entry.ingress_for_limit is not None else self.ingress_used()
+        return max(0, settings.egress_pool - egress), max(0, settings.ingress_pool - ingress)
+
+    def ramp_counts(self, decision_cycle, accept_cycle):
+        """Queue counts the ECN ramp may use: two cycles older than the decision's, and the
+        ones of the first stage when the decision was held back."""
+        counts = []
+        for cycle in sorted({decision_cycle - 1 - RAMP_AGE, accept_cycle}):
+            entry = self.log.get(cycle)
+            if entry is not None and entry.queue_counts is not None:
+                counts.append(entry.queue_counts)
+        if not counts:
+            counts.append([self.q_resv[queue] + self.q_shared[queue] for queue in range(NUM_QUEUES)])
+        return counts
+
+    def decide(self, beat, context, decision_cycle, accept_cycle):
+        """Decision of a first beat in decision_cycle, on the state committed through the
+        cycle before it."""
+        if self.committed is not None and self.committed != decision_cycle - 1:
+            raise ModelError(f"decision in cycle {decision_cycle} on a state committed through {self.committed}")
+        settings = context.settings
+        down = beat.mask & ~context.port_up & 0xFF
+        up = beat.mask & context.port_up & 0xFF
+        if beat.length == 0 or beat.length > MAX_PKT_BYTES:
+            return Verdict(events=[EV_BAD_LEN], down=down, stream=up)
+        if beat.mask == 0:
+            return Verdict(events=[EV_EMPTY_MASK])
+        if not up:
+            return Verdict(events=[EV_PORT_DOWN], down=down)
+        if beat.discard:
+            return Verdict(events=[EV_DISCARD], down=down, stream=up)
+        storm = sum(1 << port for port in ports_of(up) if (context.storm >> queue_of(port, beat.tc)) & 1)
+        left = up & ~storm
+        lost = [EV_WD_DROP] if storm else []
+        if not left:
+            return Verdict(events=[EV_WD_DROP], down=down, storm=storm)
+        left_ports = ports_of(left)
+        if len(left_ports) == 1:
+            verdict = self._unicast(beat, context, queue_of(left_ports[0], beat.tc), decision_cycle,
+                                    accept_cycle, multi=False)
+        else:
+            verdict = self._multicast(beat, context, left_ports, decision_cycle)
+        verdict.events = verdict.events + lost
+        verdict.down |= down
+        verdict.storm |= storm
+        return verdict
+
+    def _group_check(self, settings, group, shared, ingress_free, ingress_free_limit):
+        limit = alpha_limit(settings.g_alpha[group], ingress_free_limit)
+        return (limit is None or self.g_shared[group] + shared <= limit) and shared <= ingress_free
+
+    def _queue_check(self, settings, queue, shared, egress_free, egress_free_limit):
+        limit = alpha_limit(settings.q_alpha[queue], egress_free_limit)
+        return (limit is None or self.q_shared[queue] + shared <= limit) and shared <= egress_free
+
+    def _unicast(self, beat, context, queue, decision_cycle, accept_cycle, multi):
+        settings = context.settings
+        port_bit = 1 << (queue // 8)
+        group = group_of(beat.src_port, beat.pri)
+        cells = cells_of_len(beat.length)
+        resv = min(cells, max(0, settings.q_min[queue] - self.q_resv[queue]))
+        shared = cells - resv
+        lossless = settings.is_lossless(beat.src_port, beat.pri)
+        verdict = Verdict(events=[EV_ADMIT], kept=port_bit, lossless_packet=lossless)
+        headroom = False
+        if shared:
+            egress_free = max(0, settings.egress_pool - self.egress_used())
+            ingress_free = max(0, settings.ingress_pool - self.ingress_used())
+            egress_limit, ingress_limit = self.pool_free_for_limits(settings, decision_cycle)
+            verdict.limit_used = (egress_limit, ingress_limit)
+            queue_ok = self._queue_check(settings, queue, shared, egress_free, egress_limit)
+            group_ok = self._group_check(settings, group, shared, ingress_free, ingress_limit)
+            notes = (f"reserved {resv} of Q_MIN {settings.q_min[queue]} with {self.q_resv[queue]} held, shared {shared}; "
+                     f"queue shared {self.q_shared[queue]} alpha {settings.q_alpha[queue]}, group shared "
+                     f"{self.g_shared[group]} headroom {self.g_headroom[group]} of {settings.g_headroom[group]} alpha "
+                     f"{settings.g_alpha[group]}, egress free {egress_free} ({egress_limit} for limits), ingress free "
+                     f"{ingress_free} ({ingress_limit} for limits)")
+            verdict.seen = notes
+            if not lossless and not (queue_ok and group_ok):
+                return Verdict(events=[EV_THRESHOLD], threshold=port_bit, seen=notes)
+            if lossless and not group_ok:
+                if self.g_headroom[group] + shared > settings.g_headroom[group]:
+                    return Verdict(events=[EV_LOSSLESS], lossless_mask=port_bit, seen=notes)
+                headroom = True
+        verdict.charge = Charge(group=group, cells=cells, queues=[queue], resv=resv, headroom=headroom)
+        self._ecn(beat, settings, queue, lossless, verdict, decision_cycle, accept_cycle)
+        return verdict
+
+    def _ecn(self, beat, settings, queue, lossless, verdict, decision_cycle, accept_cycle):
+        enable = settings.ecn_enable[queue]
+        drop = settings.ecn_drop[queue]
+        if beat.ect and enable:
+            kind = "mark"
+        elif not beat.ect and not lossless and drop:
+            kind = "drop"
+        else:
+            return
+        outcomes = set()
+        for counts in self.ramp_counts(decision_cycle, accept_cycle):
+            probability = ecn_probability(counts[queue], settings.ecn_kmin[queue], settings.ecn_kmax[queue],
+                                          settings.ecn_pmax[queue], settings.ecn_slope[queue])
+            # A draw is 1 to 65535 and hits when it is below the probability
+            if probability <= 1:
+                outcomes.add(ECN_NONE)
+            elif probability >= ECN_ONE:
+                outcomes.add(ECN_YES)
+            else:
+                outcomes.add(ECN_EITHER)
+        outcome = outcomes.pop() if len(outcomes) == 1 else ECN_EITHER
+        if kind == "mark":
+            verdict.ecn = outcome
+            if outcome == ECN_YES:
+                verdict.events.append(EV_ECN_MARK)
+        elif outcome == ECN_YES:
+            port_bit = verdict.kept
+            verdict.events = [EV_ECN_DROP]
+            verdict.kept = 0
+            verdict.threshold = port_bit
+            verdict.charge = None
+        elif outcome == ECN_EITHER:
+            verdict.ecn_drop_open = True
+
+    def _multicast(self, beat, context, left_ports, decision_cycle):
+        settings = context.settings
+        group = group_of(beat.src_port, beat.pri)
+        cells = cells_of_len(beat.length)
+        lossless = settings.is_lossless(beat.src_port, beat.pri)
+        left = sum(1 << port for port in left_ports)
+        egress_free = max(0, settings.egress_pool - self.egress_used())
+        ingress_free = max(0, settings.ingress_pool - self.ingress_used())
+        egress_limit, ingress_limit = self.pool_free_for_limits(settings, decision_cycle)
+        headroom = False
+        group_notes = (f"group shared {self.g_shared[group]} headroom {self.g_headroom[group]}, alpha "
+                       f"{settings.g_alpha[group]}, ingress free {ingress_free} ({ingress_limit} for limits), "
+                       f"egress free {egress_free} ({egress_limit} for limits)")
+        if not self._group_check(settings, group, cells, ingress_free, ingress_limit):
+            if not lossless:
+                return Verdict(events=[EV_THRESHOLD], threshold=left, mcast=True, seen=group_notes)
+            if self.g_headroom[group] + cells > settings.g_headroom[group]:
+                return Verdict(events=[EV_LOSSLESS], lossless_mask=left, mcast=True, seen=group_notes)
+            headroom = True
+        kept = [port for port in left_ports
+                if lossless or self._queue_check(settings, queue_of(port, beat.tc), cells, egress_free,
+                                                 egress_limit)]
+        kept_mask = sum(1 << port for port in kept)
+        group_notes += "; queues " + ", ".join(
+            f"{queue_of(port, beat.tc)}: shared {self.q_shared[queue_of(port, beat.tc)]} alpha "
+            f"{settings.q_alpha[queue_of(port, beat.tc)]}" for port in left_ports)
+        if not kept:
+            return Verdict(events=[EV_THRESHOLD], threshold=left, mcast=True)
+        queues = [queue_of(port, beat.tc) for port in kept]
+        verdict = Verdict(events=[EV_ADMIT], kept=kept_mask, threshold=left & ~kept_mask, mcast=True,
+                          lossless_packet=lossless)
+        charge = Charge(group=group, cells=cells, queues=queues, headroom=headroom)
+        if len(kept) >= 2:
+            count = len(kept)
+            room = max(0, min(settings.g_id_limit[group] - self.id_shared[group],
+                              settings.mc_id_pool - self.ids_used()))
+            notes = (f"group ids shared {self.id_shared[group]} headroom {self.id_headroom[group]}, limit "
+                     f"{settings.g_id_limit[group]}, id headroom {settings.g_id_headroom[group]}, pool "
+                     f"{settings.mc_id_pool} used {self.ids_used()}, room {room}, available {context.available}, "
+                     f"pops not yet seen (cycle, group) {list(self.id_returns)}")
+            if count <= room:
+                pass
+            elif lossless and self.id_headroom[group] + count <= settings.g_id_headroom[group]:
+                charge.id_headroom = True
+            elif lossless:
+                return Verdict(events=[EV_LOSSLESS], lossless_mask=left, mcast=True, seen=notes)
+            else:
+                return Verdict(events=[EV_MCAST], threshold=left, mcast=True, seen=notes + "; " + group_notes)
+            if count > context.available:
+                return Verdict(events=[EV_MCAST], threshold=left, mcast=True, seen=notes)
+            verdict.seen = notes + "; " + group_notes
+            charge.ids = count
+            verdict.reserve = count
+        verdict.charge = charge
+        return verdict
+
+    def group_limit_now(self, settings, group):
+        limit = alpha_limit(settings.g_alpha[group], max(0, settings.ingress_pool - self.ingress_used()))
+        return limit
+
+    def id_room(self, settings, group):
+        return max(0, min(settings.g_id_limit[group] - self.id_shared[group],
+                          settings.mc_id_pool - self.ids_used()))

@@ -1,0 +1,1 @@
+dv/unit/admission/tb_admission.sv

@@ -1,0 +1,482 @@
+"""Admission unit tests: directed cases and random traffic, every decision against the model."""
+import random
+
+import cocotb
+
+from adm_bench import AdmissionBench
+from adm_model import EVENT_NAMES, POP_DELAY, RELEASE_DELAY, Settings
+from ltm_env.params import cells_of_len
+
+
+async def bring_up(dut, seed=1, name="bench", mode=2, ports=0xFF):
+    bench = AdmissionBench(dut, seed=seed, name=name)
+    bench.mode = mode
+    bench.port_up = ports
+    await bench.start()
+    await bench.cycles(4)
+    return bench
+
+
+@cocotb.test()
+async def test_smoke(dut):
+    bench = await bring_up(dut)
+    for index in range(6):
+        bench.send(bench.packet(length=64 + 300 * index, src_port=1, pri=2, tc=index % 8, mask=1 << (index % 4)))
+    bench.send(bench.packet(length=600, mask=0x0F, tc=3))
+    await bench.drain()
+    await bench.quiet_check()
+    await bench.empty_queues()
+    bench.log.info("stats %s", dict(bench.stats))
+    bench.check()
+
+
+# Random traffic
+
+NO_STORM = False
+
+PROFILES = {
+    # name: (multicast share, error share, lossless share, long packet share)
+    "unicast": (0.05, 0.05, 0.3, 0.15),
+    "multicast": (0.6, 0.05, 0.3, 0.1),
+    "lossless": (0.2, 0.03, 0.8, 0.3),
+    "errors": (0.2, 0.4, 0.3, 0.2),
+}
+
+
+def random_settings(bench, rng):
+    settings = Settings.reset(bench.num_cells, bench.num_replicas)
+    settings.egress_pool = rng.choice([40, 120, 400, rng.randrange(0, 1000)])
+    settings.ingress_pool = rng.choice([40, 120, 400, rng.randrange(0, 1000)])
+    settings.mc_id_pool = rng.choice([6, 16, 40, rng.randrange(0, 120)])
+    for queue in range(64):
+        settings.q_min[queue] = rng.choice([0, 0, 2, 8, 40])
+        settings.q_alpha[queue] = rng.choice([15, 15, rng.randrange(0, 11)])
+        kmin = rng.randrange(0, 60)
+        settings.ecn_kmin[queue] = kmin
+        settings.ecn_kmax[queue] = kmin + rng.randrange(0, 60)
+        settings.ecn_pmax[queue] = rng.choice([0, 1, 1, 40000])
+        settings.ecn_slope[queue] = rng.choice([0, 1, 5000])
+        ctrl = rng.randrange(4)
+        settings.ecn_enable[queue] = ctrl & 1
+        settings.ecn_drop[queue] = ctrl >> 1
+    for group in range(64):
+        settings.g_alpha[group] = rng.choice([15, rng.randrange(0, 11), rng.randrange(5, 11)])
+        settings.g_headroom[group] = rng.choice([0, 20, 80, 300])
+        settings.g_id_limit[group] = rng.choice([bench.num_replicas, 8, 20, rng.randrange(0, 60)])
+        settings.g_id_headroom[group] = rng.choice([0, 8, 24, 64])
+    for port in range(8):
+        bits = rng.sample(range(8), rng.randrange(0, 5))
+        settings.lossless[port] = sum(1 << bit for bit in bits)
+    return settings
+
+
+def random_packet(bench, rng, profile):
+    mcast, errors, lossless_share, long_share = PROFILES[profile]
+    live = bench.settings
+    src_port = rng.randrange(3)
+    lossless_pris = [pri for pri in range(8) if (live.lossless[src_port] >> pri) & 1]
+    if lossless_pris and rng.random() < lossless_share:
+        pri = rng.choice(lossless_pris)
+    else:
+        pri = rng.randrange(4)
+    tc = rng.randrange(4)
+    length = rng.randrange(1, 9217) if rng.random() < long_share else rng.randrange(1, 1025)
+    mode_ports = {0: 0x03, 1: 0x0F, 2: 0xFF}[bench.mode]
+    if rng.random() < mcast:
+        mask = rng.randrange(1, 256) & (mode_ports | rng.choice([0, 0x30, 0xC0]))
+        if not mask:
+            mask = 0x03
+    else:
+        mask = 1 << rng.randrange(8 if rng.random() < 0.1 else bin(mode_ports).count("1"))
+    kwargs = dict(length=length, src_port=src_port, pri=pri, tc=tc, mask=mask, ect=rng.randrange(2),
+                  gap=rng.choice([0, 0, 0, 1, 3]))
+    if rng.random() < errors:
+        kind = rng.randrange(7)
+        if kind == 0:
+            kwargs["length"] = rng.choice([0, 9217, 16383])
+            return bench.packet(beats=rng.randrange(1, 4), **kwargs)
+        if kind == 1:
+            kwargs["mask"] = 0
+        elif kind == 2:
+            kwargs["discard"] = 1
+        elif kind == 3:
+            # Ends early or late, or runs into the next first beat
+            count = cells_of_len(length)
+            beats = bench.packet(beats=count, **kwargs)
+            choice = rng.randrange(3)
+            if choice == 0 and count > 1:
+                cut = rng.randrange(1, count)
+                beats = beats[:cut]
+                beats[-1].eop = 1
+            elif choice == 1:
+                beats[-1].eop = 0
+                extra = bench.packet(beats=rng.randrange(1, 3), **kwargs)
+                for beat in extra:
+                    beat.sop = 0
+                    beat.eop = 0
+                beats += extra
+            elif count > 1:
+                beats = beats[:rng.randrange(1, count)]
+                beats[-1].eop = 0
+            return beats
+        elif kind == 4:
+            beats = bench.packet(beats=1, **kwargs)
+            beats[0].sop = 0
+            return beats
+    return bench.packet(**kwargs)
+
+
+def random_traffic(profile, rng, load=0.7):
+    def traffic(bench):
+        if len(bench.beats) < 2 and rng.random() < load:
+            bench.send(random_packet(bench, rng, profile))
+    return traffic
+
+
+async def random_run(bench, rng, profile, cycles, phases):
+    """Phases of random traffic, each with its own settings, ports and storms, with
+    backpressure on the free port and the chain hand-over."""
+    for phase in range(phases):
+        bench.commit(random_settings(bench, rng))
+        bench.port_up = {0: 0x03, 1: 0x0F, 2: 0xFF}[bench.mode] & rng.choice([0xFF, 0xFF, rng.randrange(256)])
+        bench.storm = 0 if NO_STORM else rng.choice([0, 0, 1 << rng.randrange(64), rng.getrandbits(64) & rng.getrandbits(64)])
+        bench.id_cap = rng.choice([None, None, rng.randrange(0, 24)])
+        await bench.cycles(2)
+        bench.traffic = random_traffic(profile, rng, load=rng.choice([0.3, 0.7, 1.0]))
+        bench.pop_rate = rng.choice([0.1, 0.3, 0.6])
+        bench.release_rate = rng.choice([0.2, 0.5, 0.9])
+        bench.drop_ready_rate = rng.choice([1.0, 7 / 8])
+        bench.chain_ready_rate = rng.choice([1.0, 0.5])
+        await bench.cycles(cycles)
+        bench.traffic = None
+        await bench.quiet_check(f"phase {phase} of {profile}", full=phase == phases - 1)
+        if rng.random() < 0.3:
+            await bench.empty_queues()
+    bench.drop_ready_rate = bench.chain_ready_rate = 1.0
+
+
+@cocotb.test()
+async def test_random_unicast(dut):
+    bench = await bring_up(dut, seed=11, name="random_unicast")
+    rng = random.Random(11)
+    await random_run(bench, rng, "unicast", 1500, 4)
+    bench.log.info("stats %s", dict(bench.stats))
+    bench.check()
+
+
+@cocotb.test()
+async def test_random_multicast(dut):
+    bench = await bring_up(dut, seed=12, name="random_multicast")
+    rng = random.Random(12)
+    await random_run(bench, rng, "multicast", 1500, 4)
+    bench.log.info("stats %s", dict(bench.stats))
+    bench.check()
+
+
+@cocotb.test()
+async def test_random_lossless(dut):
+    bench = await bring_up(dut, seed=13, name="random_lossless")
+    rng = random.Random(13)
+    await random_run(bench, rng, "lossless", 1500, 4)
+    bench.log.info("stats %s", dict(bench.stats))
+    bench.check()
+
+
+@cocotb.test()
+async def test_random_errors(dut):
+    bench = await bring_up(dut, seed=14, name="random_errors")
+    rng = random.Random(14)
+    await random_run(bench, rng, "errors", 1500, 4)
+    bench.log.info("stats %s", dict(bench.stats))
+    bench.check()
+
+
+# Directed cases
+
+def settings_with(bench, **fields):
+    """The reset live set with some fields changed; lists are given as {index: value}."""
+    settings = Settings.reset(bench.num_cells, bench.num_replicas)
+    for name, value in fields.items():
+        if isinstance(value, dict):
+            target = getattr(settings, name)
+            for index, item in value.items():
+                target[index] = item
+        else:
+            setattr(settings, name, value)
+    return settings
+
+
+async def apply(bench, settings):
+    bench.commit(settings)
+    await bench.cycles(3)
+
+
+async def one(bench, expected_events, **packet):
+    """Send one packet, wait for its decision and compare the model's events with the
+    outcome the documents give for the case."""
+    count = len(bench.decisions)
+    bench.send(bench.packet(**packet))
+    await bench.drain()
+    verdict = bench.decisions[count][3]
+    names = sorted(EVENT_NAMES[event] for event in verdict.events)
+    if names != sorted(expected_events):
+        bench.error(f"case {packet.get('note', '')}: the model gives {names}, the case expects {sorted(expected_events)}")
+    return verdict
+
+
+async def finish(bench):
+    await bench.quiet_check("end of case")
+    await bench.empty_queues()
+    bench.log.info("stats %s", dict(bench.stats))
+    bench.check()
+
+
+@cocotb.test()
+async def test_decision_table(dut):
+    """One packet per row of the decision table, first rule wins."""
+    bench = await bring_up(dut, name="decision_table", mode=2, ports=0x7F)
+    await apply(bench, settings_with(bench, egress_pool=10, ingress_pool=40, lossless={1: 0x03},
+                                     q_alpha={1: 0}, g_alpha={8: 0}, g_headroom={8: 4},
+                                     ecn_drop={5: 1}, ecn_enable={5: 1}, ecn_kmax={5: 0},
+                                     g_id_limit={2: 1, 8: 1}))
+    bench.storm = 1 << 3
+    await bench.cycles(3)
+    rows = [
+        (["BAD_LEN"], dict(length=0, mask=0x80, beats=1, note="length 0 to a down port")),
+        (["BAD_LEN"], dict(length=9217, beats=2, note="length 9,217")),
+        (["EMPTY_MASK"], dict(length=64, mask=0, note="empty mask")),
+        (["PORT_DOWN"], dict(length=64, mask=0x80, note="port down")),
+        (["DISCARD"], dict(length=64, mask=0x81, discard=1, note="discard with one port down")),
+        (["WD_DROP"], dict(length=64, tc=3, mask=0x01, note="storm")),
+        (["THRESHOLD"], dict(length=11 * 256, note="lossy over the egress pool")),
+        (["ADMIT"], dict(length=2 * 256, src_port=1, pri=1, tc=1, note="lossless skips the queue check")),
+        (["LOSSLESS"], dict(length=5 * 256, src_port=1, pri=0, note="lossless over its group and headroom")),
+        (["ECN_DROP"], dict(length=64, tc=5, ect=0, note="ECN drop at the ramp end")),
+        (["ADMIT", "ECN_MARK"], dict(length=64, tc=5, ect=1, note="ECN mark at the ramp end")),
+        (["THRESHOLD"], dict(length=11 * 256, mask=0x06, note="multicast, no replica fits")),
+        (["MCAST"], dict(length=64, src_port=0, pri=2, mask=0x06, note="lossy multicast without ids")),
+        (["LOSSLESS"], dict(length=64, src_port=1, pri=0, mask=0x06, note="lossless multicast without ids")),
+        (["MCAST"], dict(length=64, mask=0x0E, note="fewer free ids in the block than replicas")),
+        (["ADMIT", "WD_DROP"], dict(length=64, tc=3, mask=0x09, note="storm takes one port")),
+        (["ADMIT"], dict(length=64, mask=0x03, note="otherwise")),
+    ]
+    for events, packet in rows:
+        bench.available_override = 2 if "fewer free ids" in packet["note"] else None
+        verdict = await one(bench, events, **packet)
+        if verdict.admitted:
+            await bench.empty_queues()
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_one_port_left(dut):
+    """A multicast mask left with one port, by a port down or by a storm, is a unicast packet
+    to it with its queue minimum and ECN ramp."""
+    bench = await bring_up(dut, name="one_port_left", mode=2, ports=0xFD)
+    await apply(bench, settings_with(bench, q_min={2: 4, 18: 4}, ecn_enable={18: 1}, ecn_kmax={18: 0}))
+    bench.storm = 1 << 26
+    await bench.cycles(3)
+    verdict = await one(bench, ["ADMIT", "ECN_MARK"], length=600, tc=2, mask=0x06, ect=1, note="port 1 down")
+    if verdict.charge.resv != 3:
+        bench.error("one port left by a port down: the model charges no reserved cells")
+    verdict = await one(bench, ["ADMIT", "WD_DROP"], length=600, tc=2, mask=0x09, note="port 3 in a storm")
+    if verdict.charge.resv != 3:
+        bench.error("one port left by a storm: the model charges no reserved cells")
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_multicast_queue_checks(dut):
+    """Each replica judged on its own queue's alpha and counts, ports with alpha 0 to 7."""
+    bench = await bring_up(dut, name="multicast_queue_checks")
+    await apply(bench, settings_with(bench, egress_pool=100, q_alpha={port * 8 + 2: port for port in range(8)}))
+    verdict = await one(bench, ["ADMIT"], length=3 * 256, tc=2, mask=0xFF, note="alpha per port")
+    if verdict.kept != 0xFC:
+        bench.error(f"the model keeps {verdict.kept:02x}, the case expects fc")
+    await finish(bench)
+
+
+async def preload(bench, queue_port, tc, cells, src_port=7, pri=7):
+    """One lossy packet left in a queue, for a later pop."""
+    bench.send(bench.packet(length=cells * 256, src_port=src_port, pri=pri, tc=tc, mask=1 << queue_port))
+    await bench.drain()
+
+
+@cocotb.test()
+async def test_pop_meets_decision(dut):
+    """A pop in each cycle around a decision that it decides, unicast and multicast: a decision
+    sees every pop up to the cycle before it (first beat accepted in t, decision in t + 3)."""
+    bench = await bring_up(dut, name="pop_meets_decision")
+    await apply(bench, settings_with(bench, egress_pool=100, q_alpha={11: 6}))
+    for mask in (0x02, 0x0A):
+        for offset in range(-1, 5):
+            await preload(bench, 1, 3, 34)
+            start = bench.cycle + 4
+            beats = bench.packet(length=4 * 256, src_port=0, pri=0, tc=3, mask=mask, note=f"pop at t{offset:+d}")
+            beats[0].at = start
+            bench.send(beats)
+            bench.schedule_pop(start + offset, 11)
+            count = len(bench.decisions)
+            await bench.drain()
+            beat, accept, decision, verdict = bench.decisions[count]
+            if accept != start:
+                bench.error(f"the case's first beat was accepted in cycle {accept}, not {start}")
+            seen = offset <= 2 - POP_DELAY
+            if bool(verdict.kept & 0x02) != seen:
+                bench.error(f"pop at t{offset:+d}: the model {'keeps' if verdict.kept & 2 else 'drops'} port 1")
+            await bench.empty_queues()
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_release_meets_decision(dut):
+    """A release in each cycle around a decision that it decides: a lossy packet that fits its
+    group's shared limit only once a shared cell of the group has left."""
+    bench = await bring_up(dut, name="release_meets_decision")
+    loading = settings_with(bench, ingress_pool=40)
+    testing = settings_with(bench, ingress_pool=18)
+    for offset in range(-1, 5):
+        # Group 9 holds 34 shared cells, popped at once so their releases are free to come
+        await apply(bench, loading)
+        await preload(bench, 2, 0, 34, src_port=1, pri=1)
+        queued = bench.queues[16].popleft()
+        bench.schedule_pop(bench.cycle + 2, 16)
+        bench.queues[16].appendleft(queued)
+        await bench.cycles(4)
+        bench.releasable.clear()
+        # Releases of all but one now, the last one in the cycle under test; an 18-cell packet
+        # fits the ingress pool of 18 only without that cell
+        for index in range(33):
+            bench.schedule_release(bench.cycle + 2 + index // 2, dict(src_port=1, pri=1, resv=0))
+        await bench.cycles(24)
+        await apply(bench, testing)
+        start = bench.cycle + 6
+        beats = bench.packet(length=18 * 256, src_port=1, pri=1, tc=1, mask=0x08, note=f"release at t{offset:+d}")
+        beats[0].at = start
+        bench.send(beats)
+        bench.schedule_release(start + offset, dict(src_port=1, pri=1, resv=0))
+        count = len(bench.decisions)
+        await bench.drain()
+        beat, accept, decision, verdict = bench.decisions[count]
+        if accept != start:
+            bench.error(f"the case's first beat was accepted in cycle {accept}, not {start}")
+        if verdict.admitted != (offset <= 2 - RELEASE_DELAY):
+            bench.error(f"release at t{offset:+d}: the model {'admits' if verdict.admitted else 'drops'} the packet")
+        await bench.empty_queues()
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_replica_ids(dut):
+    """SR-3: a lossless group with no shared id room fills its id headroom exactly and then
+    drops; a lossy group stops at its id limit; a returned id leaves headroom first."""
+    bench = await bring_up(dut, name="replica_ids")
+    await apply(bench, settings_with(bench, lossless={1: 0x01}, g_id_limit={8: 0, 2: 5}, g_id_headroom={8: 8}))
+    await one(bench, ["ADMIT"], length=64, src_port=1, pri=0, mask=0x0F, note="id headroom 4 of 8")
+    await one(bench, ["ADMIT"], length=64, src_port=1, pri=0, mask=0xF0, note="id headroom 8 of 8")
+    await one(bench, ["LOSSLESS"], length=64, src_port=1, pri=0, mask=0x03, note="id headroom full")
+    await one(bench, ["ADMIT"], length=64, src_port=0, pri=2, mask=0x07, note="lossy, 3 of 5 ids")
+    await one(bench, ["ADMIT"], length=64, src_port=0, pri=2, mask=0x03, note="lossy, 5 of 5 ids")
+    await one(bench, ["MCAST"], length=64, src_port=0, pri=2, mask=0x03, note="lossy, id limit reached")
+    await bench.quiet_check("ids held")
+    await bench.empty_queues()
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_ecn_ramp_edges(dut):
+    """The ramp at KMIN - 1, KMIN, KMIN + 1 with probability 1, KMAX - 1 and KMAX, for marks and
+    drops, with the queue count held still around each decision."""
+    bench = await bring_up(dut, name="ecn_ramp_edges")
+    await apply(bench, settings_with(bench, ecn_kmin={8: 4}, ecn_kmax={8: 8}, ecn_slope={8: 1}, ecn_pmax={8: 0},
+                                     ecn_enable={8: 1}, ecn_drop={8: 1}, lossless={0: 0x02}))
+    for count in (3, 4, 5, 7, 8, 9):
+        if count:
+            await preload(bench, 1, 0, count)
+        await bench.cycles(8)
+        always = count >= 8
+        await one(bench, ["ADMIT", "ECN_MARK"] if always else ["ADMIT"], length=64, tc=0, mask=0x02, ect=1,
+                  note=f"mark at a count of {count}")
+        await bench.cycles(8)
+        await one(bench, ["ECN_DROP"] if count + 1 >= 8 else ["ADMIT"], length=64, tc=0, mask=0x02, ect=0,
+                  note=f"drop at a count of {count + 1}")
+        await bench.cycles(8)
+        await one(bench, ["ADMIT"], length=64, tc=0, mask=0x02, ect=0, pri=1, note="lossless is never ECN-dropped")
+        await bench.empty_queues()
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_reversal_meets_release(dut):
+    """DR-6 and SR-2: a 36-cell packet charged to headroom fails at its last beat after 20 older
+    cells of its group were released, with the 20th release and a pop of the group around the
+    reversal; the reversal is by cell total with the departure rules."""
+    bench = await bring_up(dut, name="reversal_meets_release")
+    await apply(bench, settings_with(bench, lossless={1: 0x01}, g_alpha={8: 0}, g_headroom={8: 80},
+                                     q_min={2: 6}))
+    for offset in (0, 1, 2, 3, 4):
+        await preload(bench, 0, 2, 20, src_port=1, pri=0)
+        await preload(bench, 0, 2, 4, src_port=1, pri=0)
+        bench.schedule_pop(bench.cycle + 2, 2)
+        await bench.cycles(4)
+        bench.releasable.clear()
+        beats = bench.packet(length=36 * 256, src_port=1, pri=0, tc=2, mask=0x01, eop_at=34, beats=35,
+                             note="fails at its last beat")
+        start = bench.cycle + 4
+        beats[0].at = start
+        bench.send(beats)
+        for index in range(19):
+            bench.schedule_release(start + 2 + index, dict(src_port=1, pri=0, resv=int(index < 6)))
+        # The failing beat is accepted in start + 34 and reversed in start + 37
+        bench.schedule_release(start + 35 + offset, dict(src_port=1, pri=0, resv=0))
+        bench.schedule_pop(start + 35 + offset, 2)
+        await bench.drain()
+        await bench.quiet_check(f"reversal with a release at +{offset}", full=False)
+        await bench.empty_queues()
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_dr1_sr6(dut):
+    """DR-1: a multicast packet to a queue under its minimum is charged all shared, a unicast one
+    reserved up to the minimum with resv tags; SR-6: alpha 8 over a pool with few free cells."""
+    bench = await bring_up(dut, name="dr1_sr6")
+    await apply(bench, settings_with(bench, q_min={1: 4, 9: 4}, egress_pool=6, ingress_pool=100, q_alpha={17: 10}))
+    verdict = await one(bench, ["ADMIT"], length=3 * 256, tc=1, mask=0x03, note="multicast under the minimum")
+    if verdict.charge.resv:
+        bench.error("DR-1: the model charges multicast cells as reserved")
+    verdict = await one(bench, ["ADMIT"], length=3 * 256, tc=1, mask=0x01, note="unicast under the minimum")
+    if verdict.charge.resv != 3:
+        bench.error("DR-1: the model does not charge the unicast packet reserved")
+    await bench.empty_queues()
+    await one(bench, ["ADMIT"], length=6 * 256, tc=1, mask=0x04, note="SR-6: all six free cells")
+    await bench.empty_queues()
+    await one(bench, ["THRESHOLD"], length=7 * 256, tc=1, mask=0x04, note="SR-6: alpha 8 allows 48, the pool 6")
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_commit_meets_decision(dut):
+    """A commit in each cycle around a first beat: the packet takes the live set of the cycle
+    after its first beat is accepted, whole."""
+    bench = await bring_up(dut, name="commit_meets_decision")
+    old = settings_with(bench)
+    new = settings_with(bench, egress_pool=2, q_min={0: 0})
+    for offset in range(-2, 4):
+        await apply(bench, old)
+        await bench.cycles(4)
+        start = bench.cycle + 6
+        beats = bench.packet(length=3 * 256, tc=0, mask=0x01, note=f"commit at t{offset:+d}")
+        beats[0].at = start
+        bench.send(beats)
+        while bench.cycle < start + offset - 1:
+            await bench.cycles(1)
+        bench.commit(new)
+        count = len(bench.decisions)
+        await bench.drain()
+        beat, accept, decision, verdict = bench.decisions[count]
+        if accept != start:
+            bench.error(f"the case's first beat was accepted in cycle {accept}, not {start}")
+        bench.log.info("commit at t%+d: %s", offset, [EVENT_NAMES[e] for e in verdict.events])
+        await bench.empty_queues()
+    await finish(bench)
