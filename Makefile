@@ -69,6 +69,29 @@ unit-reduced-%:
 	$(call sv_sim,-f $(REDUCED_F) -f $(SIM_F) -f dv/unit/$*/tb.f,tb_$*,$(SEED),$(BUILD)/unit/$*.reduced.log) \
 	  && echo pass > $(RESULTS)/unit-reduced.$*.status || echo fail > $(RESULTS)/unit-reduced.$*.status
 
+# Admission runs cocotb against its own model, from a random start state of its flops.
+# These rules take the place of the pattern rules for this unit.
+ADM_TB = -f dv/unit/admission/tb.f $(call random_state,$(SEED),ltm_admission)
+ADM_ENV = COCOTB_TEST_MODULES=test_admission PYTHONPATH=dv/unit/admission:dv/top \
+  COCOTB_TOPLEVEL=tb_admission COCOTB_RANDOM_SEED=$(SEED) PYGPI_PYTHON_BIN=$(PYTHON) \
+  GPI_USERS="$$($(PYTHON) -m cocotb_tools.config --libpython);$$($(PYTHON) -m cocotb_tools.config --pygpi-entry-point)"
+
+unit-admission: venv
+	mkdir -p $(RESULTS) $(BUILD)/unit
+	rm -f $(RESULTS)/unit.admission.xml
+	COCOTB_RESULTS_FILE=$(RESULTS)/unit.admission.xml $(ADM_ENV) \
+	  $(call cocotb_sim,-f $(FULL_F) -f $(SIM_F) $(ADM_TB),tb_admission,$(BUILD)/unit/admission.log) || true
+	$(PYTHON) dv/top/sim_errors.py $(BUILD)/unit/admission.log $(RESULTS)/unit.admission.xml
+	$(PYTHON) dv/unit/admission/status.py $(RESULTS)/unit.admission.xml $(RESULTS)/unit.admission.status
+
+unit-reduced-admission: venv
+	mkdir -p $(RESULTS) $(BUILD)/unit
+	rm -f $(RESULTS)/unit-reduced.admission.xml
+	COCOTB_RESULTS_FILE=$(RESULTS)/unit-reduced.admission.xml $(ADM_ENV) \
+	  $(call cocotb_sim,-f $(REDUCED_F) -f $(SIM_F) $(ADM_TB),tb_admission,$(BUILD)/unit/admission.reduced.log) || true
+	$(PYTHON) dv/top/sim_errors.py $(BUILD)/unit/admission.reduced.log $(RESULTS)/unit-reduced.admission.xml
+	$(PYTHON) dv/unit/admission/status.py $(RESULTS)/unit-reduced.admission.xml $(RESULTS)/unit-reduced.admission.status
+
 # Top-level cocotb tests, one simulator run per test module.
 # TOP_SIM_OPTS_<module> adds simulator options for one module, for example a random start state.
 TOP_SIM_OPTS_test_reset = $(call random_state,$(SEED),$(TOP))
