@@ -416,7 +416,7 @@ class AdmissionBench:
         dec_valid = read(dut.dec_valid)
         while self.first_beats and self.first_beats[0][0].mask == 0 \
                 and (dec_valid or cycle >= self.first_beats[0][1] + REPORT_LATENCY):
-            self._decision_report(self.first_beats[0][1] + REPORT_LATENCY - 1, reported=False)
+            self._decision_report(self.model.committed + 1, reported=False)
         if dec_valid:
             self._decision_report(cycle - 1)
         if read(dut.reserve_valid):
@@ -445,7 +445,7 @@ class AdmissionBench:
         beat, accept = self.first_beats.popleft()
         if reported and beat.mask == 0:
             self.error(f"decision report of a packet with an empty mask")
-        if decision != accept + REPORT_LATENCY - 1:
+        if reported and decision != accept + REPORT_LATENCY - 1:
             stalled = any(c in self.stall_cycles for c in range(accept, decision + 1))
             if not stalled or decision < accept + REPORT_LATENCY - 1:
                 self.error(f"decision of the first beat accepted in cycle {accept} made in cycle {decision}, "
@@ -483,6 +483,8 @@ class AdmissionBench:
                        f"storm {self._masks(expected)} ce {int(verdict.ecn == ECN_YES)}, seen {self._masks(seen)} "
                        f"ce {seen_ce} class {read(dut.dec_class)} len {read(dut.dec_len)}; events "
                        f"{[EVENT_NAMES[e] for e in verdict.events]}; seen by the model: {verdict.seen}")
+        for what in set(self.model.near):
+            self.stats["within one cell: " + what] += 1
         for event in verdict.events:
             self.events_expected[event] += 1
             self.stats[EVENT_NAMES[event]] += 1
@@ -520,8 +522,10 @@ class AdmissionBench:
         states = [(model.g_shared[group], model.g_headroom[group])]
         if entry is not None and entry.group_counts is not None:
             states.append((entry.group_counts[0][group], entry.group_counts[1][group]))
-        ids = model.id_shared[group] + (0 if charge.id_headroom else charge.ids)
-        id_headroom = model.id_headroom[group] + (charge.ids if charge.id_headroom else 0)
+        # Ids after the charge: as the decision saw them, or with pop returns it did not see yet
+        views = [(model.view_shared[group], model.view_headroom[group]), (model.id_shared[group], model.id_headroom[group])]
+        views = [(shared + (0 if charge.id_headroom else charge.ids), headroom + (charge.ids if charge.id_headroom else 0))
+                 for shared, headroom in views]
         if arrival is None:
             self.error(f"no PFC arrival in the decision cycle {decision} of {self._describe(beat, None)}")
             return
@@ -545,12 +549,14 @@ class AdmissionBench:
             self.error(f"PFC arrival limit of group {group}: seen {arrival['limit']}, expected one of {sorted(limits)} "
                        f"(alpha {settings.g_alpha[group]}, pool {settings.ingress_pool}, use {sorted(before)} "
                        f"and {added} charged)")
-        # Returns the decision did not see yet may already be in the counts reported
         late = sum(1 for _, returned in model.id_returns if returned == group)
-        if not (ids - late <= arrival["ids"] <= ids and id_headroom - late <= arrival["id_headroom"] <= id_headroom
-                and ids + id_headroom - late <= arrival["ids"] + arrival["id_headroom"]):
-            self.error(f"PFC arrival ids of group {group}: expected shared {ids} headroom {id_headroom}, "
-                       f"seen {arrival['ids']} and {arrival['id_headroom']}")
+        high_shared, high_headroom = views[0]
+        low_shared = min(value[0] for value in views) - late
+        low_headroom = min(value[1] for value in views) - late
+        seen_ids = (arrival["ids"], arrival["id_headroom"])
+        if not (low_shared <= seen_ids[0] <= high_shared and low_headroom <= seen_ids[1] <= high_headroom):
+            self.error(f"PFC arrival ids of group {group}: expected shared {high_shared} headroom {high_headroom} "
+                       f"or up to {high_shared + high_headroom - low_shared - low_headroom} fewer, seen {seen_ids}")
 
     def _fail_report(self, cycle):
         if not self.fail_charges:
@@ -733,7 +739,7 @@ class AdmissionBench:
         cycle = self.cycle
         for name, pending in (("decision", self.first_beats), ("cell link write", self.links),
                               ("free", self.frees), ("partial chain", self.chains),
-                              ("failure report", self.fail_charges)):
+                              ("failure report", self.fail_charges), ("id cancel", self.cancels)):
             if pending:
                 item = pending[0]
                 started = item[-1] if isinstance(item[-1], int) else item[1]

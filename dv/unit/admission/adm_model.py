@@ -42,6 +42,7 @@ RAMP_AGE = 2
 # c - 1. ADM_POP_DELAY and ADM_RELEASE_DELAY set other readings of the rule.
 POP_DELAY = int(os.environ.get("ADM_POP_DELAY", "1"))
 RELEASE_DELAY = int(os.environ.get("ADM_RELEASE_DELAY", "1"))
+TRACE_GROUP = int(os.environ["ADM_TRACE_GROUP"]) if os.environ.get("ADM_TRACE_GROUP") else None
 
 # ECN outcomes
 ECN_NONE = "none"
@@ -141,8 +142,9 @@ class Verdict:
     lossless_packet: bool = False
     limit_used: tuple = None
     reserve: int = 0
-    # What the decision saw, for mismatch reports
+    # What the decision saw, for mismatch reports, and the checks it made within one cell
     seen: str = ""
+    near: list = field(default_factory=list)
 
     @property
     def admitted(self):
@@ -188,6 +190,11 @@ class AdmissionModel:
         self.g_headroom = [0] * NUM_GROUPS
         self.id_shared = [0] * NUM_GROUPS
         self.id_headroom = [0] * NUM_GROUPS
+        # Id counts the next decision sees: the counts of the cycle before with this cycle's
+        # charge and give-backs, without this cycle's pop returns
+        self.view_shared = [0] * NUM_GROUPS
+        self.view_headroom = [0] * NUM_GROUPS
+        self.near = []
         self.log = {}
         self.committed = None
         self.id_returns = deque()
@@ -231,34 +238,23 @@ class AdmissionModel:
         self.id_shared[group], self.id_headroom[group] = shared, headroom
 
     def commit(self, cycle):
-        """Charge, reversal, pops and releases of one cycle, in that order."""
+        """Reversal, pops and releases landing in a cycle, then the charge of its decision: a
+        departure takes headroom or shared by the counts before the cycle's charge."""
         entry = self.log.get(cycle) or CycleLog()
         self.log[cycle] = entry
         charge = entry.charge
-        if charge is not None:
-            for queue in charge.queues:
-                resv = charge.resv if len(charge.queues) == 1 else 0
-                self.q_resv[queue] += resv
-                self.q_shared[queue] += charge.cells - resv
-            self.g_resv[charge.group] += charge.resv
-            if charge.headroom:
-                self.g_headroom[charge.group] += charge.cells - charge.resv
-            else:
-                self.g_shared[charge.group] += charge.cells - charge.resv
-            if charge.id_headroom:
-                self.id_headroom[charge.group] += charge.ids
-            else:
-                self.id_shared[charge.group] += charge.ids
-        entry.egress_for_limit = self.egress_used()
-        entry.ingress_for_limit = self.ingress_used()
-        entry.group_counts = (list(self.g_shared), list(self.g_headroom))
+        if charge is not None and entry.reversal is charge:
+            # A packet that fails at its own first beat: charged and reversed in one cycle
+            charge = None
+            entry.reversal = None
+        egress_before, ingress_before = self.egress_used(), self.ingress_used()
+        group_before = (list(self.g_shared), list(self.g_headroom))
+        view_shared, view_headroom = list(self.id_shared), list(self.id_headroom)
         reversal = entry.reversal
         if reversal is not None:
             for queue in reversal.queues:
                 self._queue_depart(queue, reversal.cells)
             self._group_depart(reversal.group, reversal.resv, reversal.cells)
-            if reversal.ids:
-                self._ids_back(reversal.group, reversal.ids)
         pops = self.log.get(cycle - POP_DELAY) or CycleLog()
         for queue, desc in pops.pops:
             self._queue_depart(queue, cells_of_len(desc["len"]))
@@ -267,8 +263,49 @@ class AdmissionModel:
         releases = self.log.get(cycle - RELEASE_DELAY) or CycleLog()
         for tag in releases.discharges:
             self._group_depart(group_of(tag["src_port"], tag["pri"]), tag["resv"], 1)
-        while self.id_returns and self.id_returns[0][0] <= cycle + 1 - ID_RETURN_LAG:
+        # Id returns of pops up to cycle - 1 are in the counts from the end of this cycle,
+        # ahead of the give-backs and the charge
+        while self.id_returns and self.id_returns[0][0] <= cycle + 2 - ID_RETURN_LAG:
             self._ids_back(self.id_returns.popleft()[1], 1)
+        if reversal is not None and reversal.ids:
+            self._ids_back(reversal.group, reversal.ids)
+            view_shared[reversal.group], view_headroom[reversal.group] = return_ids(
+                view_shared[reversal.group], view_headroom[reversal.group], reversal.ids)
+        egress_charge = ingress_charge = 0
+        if charge is not None:
+            for queue in charge.queues:
+                resv = charge.resv if len(charge.queues) == 1 else 0
+                self.q_resv[queue] += resv
+                self.q_shared[queue] += charge.cells - resv
+                egress_charge += charge.cells - resv
+            self.g_resv[charge.group] += charge.resv
+            if charge.headroom:
+                self.g_headroom[charge.group] += charge.cells - charge.resv
+                group_before[1][charge.group] += charge.cells - charge.resv
+            else:
+                self.g_shared[charge.group] += charge.cells - charge.resv
+                group_before[0][charge.group] += charge.cells - charge.resv
+                ingress_charge = charge.cells - charge.resv
+            if charge.id_headroom:
+                self.id_headroom[charge.group] += charge.ids
+                view_headroom[charge.group] += charge.ids
+            else:
+                self.id_shared[charge.group] += charge.ids
+                view_shared[charge.group] += charge.ids
+        self.view_shared, self.view_headroom = view_shared, view_headroom
+        # The dynamic limits of the next decision count the cells leaving here as still used
+        entry.egress_for_limit = egress_before + egress_charge
+        entry.ingress_for_limit = ingress_before + ingress_charge
+        entry.group_counts = group_before
+        if TRACE_GROUP is not None:
+            group = TRACE_GROUP
+            touched = ((charge is not None and charge.group == group) or (reversal is not None and reversal.group == group)
+                       or any(group_of(t["src_port"], t["pri"]) == group for t in releases.discharges))
+            if touched:
+                print(f"commit {cycle}: group {group} resv {self.g_resv[group]} shared {self.g_shared[group]} "
+                      f"headroom {self.g_headroom[group]}; charge {charge if charge and charge.group == group else None} "
+                      f"reversal {reversal if reversal and reversal.group == group else None} releases "
+                      f"{[t for t in releases.discharges if group_of(t['src_port'], t['pri']) == group]}")
         entry.queue_counts = [self.q_resv[queue] + self.q_shared[queue] for queue in range(NUM_QUEUES)]
         self.committed = cycle
         self.log.pop(cycle - 16, None)
@@ -299,6 +336,7 @@ class AdmissionModel:
         if self.committed is not None and self.committed != decision_cycle - 1:
             raise ModelError(f"decision in cycle {decision_cycle} on a state committed through {self.committed}")
         settings = context.settings
+        self.near = []
         down = beat.mask & ~context.port_up & 0xFF
         up = beat.mask & context.port_up & 0xFF
         if beat.length == 0 or beat.length > MAX_PKT_BYTES:
@@ -327,11 +365,19 @@ class AdmissionModel:
 
     def _group_check(self, settings, group, shared, ingress_free, ingress_free_limit):
         limit = alpha_limit(settings.g_alpha[group], ingress_free_limit)
+        self._near("group limit", None if limit is None else limit - self.g_shared[group] - shared)
+        self._near("ingress free", ingress_free - shared)
         return (limit is None or self.g_shared[group] + shared <= limit) and shared <= ingress_free
 
     def _queue_check(self, settings, queue, shared, egress_free, egress_free_limit):
         limit = alpha_limit(settings.q_alpha[queue], egress_free_limit)
+        self._near("queue limit", None if limit is None else limit - self.q_shared[queue] - shared)
+        self._near("egress free", egress_free - shared)
         return (limit is None or self.q_shared[queue] + shared <= limit) and shared <= egress_free
+
+    def _near(self, what, margin):
+        if margin is not None and -1 <= margin <= 0:
+            self.near.append(what)
 
     def _unicast(self, beat, context, queue, decision_cycle, accept_cycle, multi):
         settings = context.settings
@@ -359,6 +405,7 @@ class AdmissionModel:
             if not lossless and not (queue_ok and group_ok):
                 return Verdict(events=[EV_THRESHOLD], threshold=port_bit, seen=notes)
             if lossless and not group_ok:
+                self._near("headroom", settings.g_headroom[group] - self.g_headroom[group] - shared)
                 if self.g_headroom[group] + shared > settings.g_headroom[group]:
                     return Verdict(events=[EV_LOSSLESS], lossless_mask=port_bit, seen=notes)
                 headroom = True
@@ -434,15 +481,15 @@ class AdmissionModel:
         charge = Charge(group=group, cells=cells, queues=queues, headroom=headroom)
         if len(kept) >= 2:
             count = len(kept)
-            room = max(0, min(settings.g_id_limit[group] - self.id_shared[group],
-                              settings.mc_id_pool - self.ids_used()))
-            notes = (f"group ids shared {self.id_shared[group]} headroom {self.id_headroom[group]}, limit "
+            room = max(0, min(settings.g_id_limit[group] - self.view_shared[group],
+                              settings.mc_id_pool - sum(self.view_shared)))
+            notes = (f"group ids shared {self.view_shared[group]} headroom {self.view_headroom[group]}, limit "
                      f"{settings.g_id_limit[group]}, id headroom {settings.g_id_headroom[group]}, pool "
-                     f"{settings.mc_id_pool} used {self.ids_used()}, room {room}, available {context.available}, "
+                     f"{settings.mc_id_pool} used {sum(self.view_shared)}, room {room}, available {context.available}, "
                      f"pops not yet seen (cycle, group) {list(self.id_returns)}")
             if count <= room:
                 pass
-            elif lossless and self.id_headroom[group] + count <= settings.g_id_headroom[group]:
+            elif lossless and self.view_headroom[group] + count <= settings.g_id_headroom[group]:
                 charge.id_headroom = True
             elif lossless:
                 return Verdict(events=[EV_LOSSLESS], lossless_mask=left, mcast=True, seen=notes)
@@ -461,5 +508,5 @@ class AdmissionModel:
         return limit
 
     def id_room(self, settings, group):
-        return max(0, min(settings.g_id_limit[group] - self.id_shared[group],
-                          settings.mc_id_pool - self.ids_used()))
+        return max(0, min(settings.g_id_limit[group] - self.view_shared[group],
+                          settings.mc_id_pool - sum(self.view_shared)))

@@ -32,18 +32,17 @@ async def test_smoke(dut):
 
 # Random traffic
 
-NO_STORM = False
-
 PROFILES = {
     # name: (multicast share, error share, lossless share, long packet share)
     "unicast": (0.05, 0.05, 0.3, 0.15),
     "multicast": (0.6, 0.05, 0.3, 0.1),
     "lossless": (0.2, 0.03, 0.8, 0.3),
     "errors": (0.2, 0.4, 0.3, 0.2),
+    "ecn": (0.0, 0.0, 0.2, 0.1),
 }
 
 
-def random_settings(bench, rng):
+def random_settings(bench, rng, profile):
     settings = Settings.reset(bench.num_cells, bench.num_replicas)
     settings.egress_pool = rng.choice([40, 120, 400, rng.randrange(0, 1000)])
     settings.ingress_pool = rng.choice([40, 120, 400, rng.randrange(0, 1000)])
@@ -51,12 +50,16 @@ def random_settings(bench, rng):
     for queue in range(64):
         settings.q_min[queue] = rng.choice([0, 0, 2, 8, 40])
         settings.q_alpha[queue] = rng.choice([15, 15, rng.randrange(0, 11)])
-        kmin = rng.randrange(0, 60)
+        kmin = rng.randrange(0, 24)
         settings.ecn_kmin[queue] = kmin
-        settings.ecn_kmax[queue] = kmin + rng.randrange(0, 60)
+        settings.ecn_kmax[queue] = kmin + rng.randrange(0, 24)
         settings.ecn_pmax[queue] = rng.choice([0, 1, 1, 40000])
         settings.ecn_slope[queue] = rng.choice([0, 1, 5000])
         ctrl = rng.randrange(4)
+        if profile == "ecn":
+            settings.ecn_kmin[queue] = kmin = rng.randrange(0, 6)
+            settings.ecn_kmax[queue] = kmin + rng.randrange(0, 6)
+            ctrl = rng.randrange(1, 4)
         settings.ecn_enable[queue] = ctrl & 1
         settings.ecn_drop[queue] = ctrl >> 1
     for group in range(64):
@@ -70,7 +73,30 @@ def random_settings(bench, rng):
     return settings
 
 
-def random_packet(bench, rng, profile):
+def known_issue(bench, beats):
+    """Stimuli of the open cases: a multicast mask left with one port by a storm, and an
+    admitted packet that fails at its own first beat."""
+    first = beats[0]
+    if first.sop and bin(first.mask).count("1") > 1:
+        up = first.mask & bench.port_up
+        storm = sum(1 << port for port in range(8) if (up >> port) & 1 and (bench.storm >> (port * 8 + first.tc)) & 1)
+        if storm and bin(up & ~storm).count("1") == 1:
+            return True
+    if first.sop and 0 < first.length <= 9216 and cells_of_len(first.length) > 1 and first.eop:
+        return True
+    return first.sop and cells_of_len(first.length) == 1 and not first.eop and 0 < first.length
+
+
+def random_packet(bench, rng, profile, clean=False):
+    while True:
+        beats = random_packet_any(bench, rng, profile)
+        if not clean or not known_issue(bench, beats):
+            return beats
+        for beat in beats:
+            bench.free_cells.append(beat.cell)
+
+
+def random_packet_any(bench, rng, profile):
     mcast, errors, lossless_share, long_share = PROFILES[profile]
     live = bench.settings
     src_port = rng.randrange(3)
@@ -79,7 +105,7 @@ def random_packet(bench, rng, profile):
         pri = rng.choice(lossless_pris)
     else:
         pri = rng.randrange(4)
-    tc = rng.randrange(4)
+    tc = rng.randrange(4) if profile != "ecn" else rng.randrange(2)
     length = rng.randrange(1, 9217) if rng.random() < long_share else rng.randrange(1, 1025)
     mode_ports = {0: 0x03, 1: 0x0F, 2: 0xFF}[bench.mode]
     if rng.random() < mcast:
@@ -126,24 +152,29 @@ def random_packet(bench, rng, profile):
     return bench.packet(**kwargs)
 
 
-def random_traffic(profile, rng, load=0.7):
+def random_traffic(profile, rng, load=0.7, clean=False):
     def traffic(bench):
-        if len(bench.beats) < 2 and rng.random() < load:
-            bench.send(random_packet(bench, rng, profile))
+        # The allocation port runs dry before the bench's addresses do
+        if len(bench.beats) < 2 and len(bench.free_cells) > 64 and rng.random() < load:
+            bench.send(random_packet(bench, rng, profile, clean))
     return traffic
 
 
-async def random_run(bench, rng, profile, cycles, phases):
+RANDOM_CYCLES = 4000
+RANDOM_PHASES = 5
+
+
+async def random_run(bench, rng, profile, cycles, phases, clean=False):
     """Phases of random traffic, each with its own settings, ports and storms, with
     backpressure on the free port and the chain hand-over."""
     for phase in range(phases):
-        bench.commit(random_settings(bench, rng))
+        bench.commit(random_settings(bench, rng, profile))
         bench.port_up = {0: 0x03, 1: 0x0F, 2: 0xFF}[bench.mode] & rng.choice([0xFF, 0xFF, rng.randrange(256)])
-        bench.storm = 0 if NO_STORM else rng.choice([0, 0, 1 << rng.randrange(64), rng.getrandbits(64) & rng.getrandbits(64)])
+        bench.storm = rng.choice([0, 0, 1 << rng.randrange(64), rng.getrandbits(64) & rng.getrandbits(64)])
         bench.id_cap = rng.choice([None, None, rng.randrange(0, 24)])
         await bench.cycles(2)
-        bench.traffic = random_traffic(profile, rng, load=rng.choice([0.3, 0.7, 1.0]))
-        bench.pop_rate = rng.choice([0.1, 0.3, 0.6])
+        bench.traffic = random_traffic(profile, rng, load=rng.choice([0.3, 0.7, 1.0]), clean=clean)
+        bench.pop_rate = rng.choice([0.1, 0.3, 0.6]) if profile != "ecn" else rng.choice([0.05, 0.1])
         bench.release_rate = rng.choice([0.2, 0.5, 0.9])
         bench.drop_ready_rate = rng.choice([1.0, 7 / 8])
         bench.chain_ready_rate = rng.choice([1.0, 0.5])
@@ -159,7 +190,7 @@ async def random_run(bench, rng, profile, cycles, phases):
 async def test_random_unicast(dut):
     bench = await bring_up(dut, seed=11, name="random_unicast")
     rng = random.Random(11)
-    await random_run(bench, rng, "unicast", 1500, 4)
+    await random_run(bench, rng, "unicast", RANDOM_CYCLES, RANDOM_PHASES)
     bench.log.info("stats %s", dict(bench.stats))
     bench.check()
 
@@ -168,7 +199,7 @@ async def test_random_unicast(dut):
 async def test_random_multicast(dut):
     bench = await bring_up(dut, seed=12, name="random_multicast")
     rng = random.Random(12)
-    await random_run(bench, rng, "multicast", 1500, 4)
+    await random_run(bench, rng, "multicast", RANDOM_CYCLES, RANDOM_PHASES)
     bench.log.info("stats %s", dict(bench.stats))
     bench.check()
 
@@ -177,7 +208,7 @@ async def test_random_multicast(dut):
 async def test_random_lossless(dut):
     bench = await bring_up(dut, seed=13, name="random_lossless")
     rng = random.Random(13)
-    await random_run(bench, rng, "lossless", 1500, 4)
+    await random_run(bench, rng, "lossless", RANDOM_CYCLES, RANDOM_PHASES)
     bench.log.info("stats %s", dict(bench.stats))
     bench.check()
 
@@ -186,7 +217,28 @@ async def test_random_lossless(dut):
 async def test_random_errors(dut):
     bench = await bring_up(dut, seed=14, name="random_errors")
     rng = random.Random(14)
-    await random_run(bench, rng, "errors", 1500, 4)
+    await random_run(bench, rng, "errors", RANDOM_CYCLES, RANDOM_PHASES)
+    bench.log.info("stats %s", dict(bench.stats))
+    bench.check()
+
+
+@cocotb.test()
+async def test_random_ecn(dut):
+    bench = await bring_up(dut, seed=15, name="random_ecn")
+    rng = random.Random(15)
+    await random_run(bench, rng, "ecn", RANDOM_CYCLES, RANDOM_PHASES)
+    bench.log.info("stats %s", dict(bench.stats))
+    bench.check()
+
+
+@cocotb.test()
+async def test_random_mixed_clean(dut):
+    """Every profile in turn, without the stimuli of the open cases, so the rest of the random
+    checking keeps running while they are open."""
+    bench = await bring_up(dut, seed=16, name="random_mixed_clean")
+    rng = random.Random(16)
+    for profile in PROFILES:
+        await random_run(bench, rng, profile, RANDOM_CYCLES // 2, 2, clean=True)
     bench.log.info("stats %s", dict(bench.stats))
     bench.check()
 
@@ -273,13 +325,14 @@ async def test_one_port_left(dut):
     """A multicast mask left with one port, by a port down or by a storm, is a unicast packet
     to it with its queue minimum and ECN ramp."""
     bench = await bring_up(dut, name="one_port_left", mode=2, ports=0xFD)
-    await apply(bench, settings_with(bench, q_min={2: 4, 18: 4}, ecn_enable={18: 1}, ecn_kmax={18: 0}))
+    await apply(bench, settings_with(bench, q_min={2: 4, 18: 4}, ecn_enable={18: 1, 2: 1}))
     bench.storm = 1 << 26
     await bench.cycles(3)
     verdict = await one(bench, ["ADMIT", "ECN_MARK"], length=600, tc=2, mask=0x06, ect=1, note="port 1 down")
     if verdict.charge.resv != 3:
         bench.error("one port left by a port down: the model charges no reserved cells")
-    verdict = await one(bench, ["ADMIT", "WD_DROP"], length=600, tc=2, mask=0x09, note="port 3 in a storm")
+    verdict = await one(bench, ["ADMIT", "ECN_MARK", "WD_DROP"], length=600, tc=2, mask=0x09, ect=1,
+                        note="port 3 in a storm")
     if verdict.charge.resv != 3:
         bench.error("one port left by a storm: the model charges no reserved cells")
     await finish(bench)
@@ -479,4 +532,39 @@ async def test_commit_meets_decision(dut):
             bench.error(f"the case's first beat was accepted in cycle {accept}, not {start}")
         bench.log.info("commit at t%+d: %s", offset, [EVENT_NAMES[e] for e in verdict.events])
         await bench.empty_queues()
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_fail_at_first_beat(dut):
+    """An admitted packet that fails at its own first beat: a single beat with eop whose length
+    needs two cells, and a one-cell packet without eop. Each counts as admitted and as a cell
+    count error, is charged at its decision and reversed whole, its cell goes to the walker
+    as a partial chain, and a multicast one reserves its ids and cancels them."""
+    bench = await bring_up(dut, name="fail_at_first_beat")
+    await one(bench, ["ADMIT"], length=300, beats=1, note="two-cell length, one beat")
+    await one(bench, ["ADMIT"], length=300, beats=1, mask=0x0F, note="multicast, two-cell length, one beat")
+    beats = bench.packet(length=64, beats=1, note="one cell without eop")
+    beats[0].eop = 0
+    bench.send(beats)
+    await bench.drain()
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_dr10_headroom(dut):
+    """DR-10: a lossless jumbo that crosses its group's shared limit goes to headroom whole,
+    reported to PFC with its headroom in the decision cycle; the next one that no longer fits the
+    headroom is dropped; releases take headroom first."""
+    bench = await bring_up(dut, name="dr10_headroom")
+    await apply(bench, settings_with(bench, ingress_pool=200, g_alpha={9: 6}, g_headroom={9: 40},
+                                     lossless={1: 0x02}))
+    await one(bench, ["ADMIT"], length=36 * 256, src_port=1, pri=1, note="36 shared, limit 100")
+    await one(bench, ["ADMIT"], length=36 * 256, src_port=1, pri=1, note="72 would pass 82")
+    verdict = await one(bench, ["ADMIT"], length=36 * 256, src_port=1, pri=1, note="jumbo into headroom")
+    if not verdict.charge.headroom:
+        bench.error("DR-10: the model does not charge the jumbo to headroom")
+    await one(bench, ["LOSSLESS"], length=36 * 256, src_port=1, pri=1, note="headroom full")
+    await bench.quiet_check("headroom in use")
+    await bench.empty_queues()
     await finish(bench)
