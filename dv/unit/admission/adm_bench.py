@@ -16,7 +16,7 @@ from adm_model import (ECN_EITHER, ECN_YES, EV_ADMIT, EV_CELL_COUNT, EV_ECN_DROP
                        EVENT_NAMES, NUM_EVENTS, AdmissionModel, Context, FirstBeat, ModelError,
                        Settings, ports_of)
 from ltm_env.model import alpha_limit
-from ltm_env.params import NUM_GROUPS, NUM_PORTS, NUM_QUEUES, cells_of_len, group_of
+from ltm_env.params import NUM_QUEUES, cells_of_len
 from ltm_env.pins import Drive, read
 
 CLOCK_PS = 2604
@@ -444,7 +444,7 @@ class AdmissionBench:
             return
         beat, accept = self.first_beats.popleft()
         if reported and beat.mask == 0:
-            self.error(f"decision report of a packet with an empty mask")
+            self.error("decision report of a packet with an empty mask")
         if reported and decision != accept + REPORT_LATENCY - 1:
             stalled = any(c in self.stall_cycles for c in range(accept, decision + 1))
             if not stalled or decision < accept + REPORT_LATENCY - 1:
@@ -726,7 +726,6 @@ class AdmissionBench:
             problems.append(f"node {read(dut.app_node)}, expected {exp_desc['head']}")
         if problems:
             self.error(f"append of {self._describe(open_packet.first, open_packet.accept)}: " + "; ".join(problems))
-        desc["timestamp"] = desc["timestamp"]
         if mask:
             for port in ports_of(mask):
                 self.queues[port * 8 + (queue & 7)].append(Queued(dict(desc), self.cycle))

@@ -5,7 +5,7 @@ from dataclasses import dataclass, field, replace
 
 from ltm_env.model import ECN_ONE, alpha_limit, ecn_probability
 from ltm_env.multicast import return_ids
-from ltm_env.params import (MAX_PKT_BYTES, NUM_GROUPS, NUM_PORTS, NUM_PRIS, NUM_QUEUES,
+from ltm_env.params import (MAX_PKT_BYTES, NUM_GROUPS, NUM_PORTS, NUM_QUEUES,
                             cells_of_len, group_of, queue_of)
 
 ALPHA_NONE = 15

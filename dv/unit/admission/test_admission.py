@@ -568,3 +568,101 @@ async def test_dr10_headroom(dut):
     await bench.quiet_check("headroom in use")
     await bench.empty_queues()
     await finish(bench)
+
+
+@cocotb.test()
+async def test_id_return_meets_decision(dut):
+    """A replica pop in each cycle around a multicast decision that its id return decides: a
+    decision in t + 3 sees the returns of pops up to t. Then the shared id pool at its edge."""
+    bench = await bring_up(dut, name="id_return_meets_decision")
+    await apply(bench, settings_with(bench, g_id_limit={2: 3}))
+    for offset in range(-2, 4):
+        # Group 2 holds two ids; one more packet of two fits only once one comes back
+        bench.send(bench.packet(length=64, src_port=0, pri=2, tc=1, mask=0x03))
+        await bench.drain()
+        start = bench.cycle + 6
+        beats = bench.packet(length=64, src_port=0, pri=2, tc=1, mask=0x0C, note=f"id pop at t{offset:+d}")
+        beats[0].at = start
+        bench.send(beats)
+        bench.schedule_pop(start + offset, 1)
+        count = len(bench.decisions)
+        await bench.drain()
+        beat, accept, decision, verdict = bench.decisions[count]
+        if accept != start:
+            bench.error(f"the case's first beat was accepted in cycle {accept}, not {start}")
+        if verdict.admitted != (offset <= 0):
+            bench.error(f"id pop at t{offset:+d}: the model {'admits' if verdict.admitted else 'drops'} the packet")
+        await bench.empty_queues()
+    await apply(bench, settings_with(bench, mc_id_pool=6))
+    await one(bench, ["ADMIT"], length=64, src_port=3, pri=0, mask=0x0F, note="pool 4 of 6")
+    await one(bench, ["ADMIT"], length=64, src_port=4, pri=0, mask=0x03, note="pool 6 of 6")
+    await one(bench, ["MCAST"], length=64, src_port=5, pri=0, mask=0x03, note="pool full")
+    await bench.empty_queues()
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_limit_counts_departing_cells(dut):
+    """A dynamic limit counts as used the cells whose departure lands in the decision cycle,
+    the pool-free check does not. Another group (queue) holds 20 of a pool of 40 and gives one
+    cell back around the decision of a 21-cell packet whose limit is the free count (alpha 1):
+    it is admitted only when the cell has left before the decision cycle."""
+    bench = await bring_up(dut, name="limit_counts_departing_cells")
+    for side in ("ingress", "egress"):
+        if side == "ingress":
+            settings = settings_with(bench, ingress_pool=40, g_alpha={0: 7})
+        else:
+            settings = settings_with(bench, egress_pool=40, q_alpha={0: 7})
+        await apply(bench, settings)
+        for offset in range(-1, 4):
+            await preload(bench, 3, 5, 20, src_port=4, pri=4)
+            if side == "ingress":
+                queued = bench.queues[29].popleft()
+                bench.schedule_pop(bench.cycle + 2, 29)
+                bench.queues[29].appendleft(queued)
+                await bench.cycles(4)
+                # One of its releases is the one under test, the rest come at the end
+                bench.releasable.pop()
+            start = bench.cycle + 6
+            beats = bench.packet(length=21 * 256, src_port=0, pri=0, tc=0, mask=0x01,
+                                 note=f"{side} departure at t{offset:+d}")
+            beats[0].at = start
+            bench.send(beats)
+            if side == "ingress":
+                bench.schedule_release(start + offset, dict(src_port=4, pri=4, resv=0))
+            else:
+                bench.schedule_pop(start + offset, 29)
+            count = len(bench.decisions)
+            await bench.drain()
+            beat, accept, decision, verdict = bench.decisions[count]
+            if accept != start:
+                bench.error(f"the case's first beat was accepted in cycle {accept}, not {start}")
+            if verdict.admitted != (offset <= 0):
+                bench.error(f"{side} departure at t{offset:+d}: the model {'admits' if verdict.admitted else 'drops'}")
+            await bench.empty_queues()
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_ramp_meets_pop(dut):
+    """The ECN ramp count is two cycles older than the counts of the decision: a queue of 8
+    cells (KMAX 8, always marks) loses 4 of them by a pop around the decision of an ECN-capable
+    packet, and the mark shows which count the ramp took."""
+    bench = await bring_up(dut, name="ramp_meets_pop")
+    await apply(bench, settings_with(bench, ecn_kmin={10: 6}, ecn_kmax={10: 8}, ecn_enable={10: 1}))
+    for offset in range(-3, 3):
+        await preload(bench, 1, 2, 4)
+        await preload(bench, 1, 2, 4)
+        start = bench.cycle + 6
+        beats = bench.packet(length=64, tc=2, mask=0x02, ect=1, note=f"pop at t{offset:+d}")
+        beats[0].at = start
+        bench.send(beats)
+        bench.schedule_pop(start + offset, 10)
+        count = len(bench.decisions)
+        await bench.drain()
+        beat, accept, decision, verdict = bench.decisions[count]
+        if accept != start:
+            bench.error(f"the case's first beat was accepted in cycle {accept}, not {start}")
+        bench.log.info("pop at t%+d: %s", offset, [EVENT_NAMES[e] for e in verdict.events])
+        await bench.empty_queues()
+    await finish(bench)
