@@ -157,6 +157,7 @@ class AdmissionBench:
         self.decisions = []
         self.fail_charges = deque()
         self.running = False
+        self.resetting = False
 
     # Errors
 
@@ -189,6 +190,45 @@ class AdmissionBench:
             await FallingEdge(self.dut.clk)
         self.running = True
         cocotb.start_soon(self._loop())
+
+    async def reset_mid_traffic(self, cycles=4, init_delay=8):
+        """Reset of the unit alone: everything it held is void, and so is every expectation.
+        A beat is offered from the first cycle after reset and must wait for init_done."""
+        self.resetting = True
+        self.drive["rst_n"].set(0)
+        self.drive["init_done"].set(0)
+        for name in ("enq_valid", "done_valid", "discharge_valid", "commit"):
+            self.drive[name].set(0)
+        for _ in range(cycles):
+            await FallingEdge(self.dut.clk)
+        self.model = AdmissionModel(self.num_cells, self.num_replicas)
+        for pending in (self.beats, self.first_beats, self.stream, self.links, self.frees, self.chains,
+                        self.appends, self.fails, self.cancels, self.fail_charges, self.id_changes):
+            pending.clear()
+        self.offer = None
+        self.open = None
+        self.reserves.clear()
+        self.arrivals.clear()
+        self.scheduled_pops.clear()
+        self.scheduled_releases.clear()
+        self.queues = [deque() for _ in range(NUM_QUEUES)]
+        self.releasable = []
+        self.mc_cells = {}
+        self.free_cells = deque(range(self.num_cells))
+        self.free_ids = self.num_replicas
+        self.events_expected = [0] * NUM_EVENTS
+        self.events_seen = [0] * NUM_EVENTS
+        self.drive["rst_n"].set(1)
+        self.resetting = False
+        beats = self.packet(length=600, tc=1, mask=0x01, note="offered in the first cycle after reset")
+        self.send(beats)
+        for _ in range(init_delay):
+            await FallingEdge(self.dut.clk)
+            await ReadOnly()
+            if read(self.dut.enq_ready):
+                self.error("enq_ready high before init_done")
+        await FallingEdge(self.dut.clk)
+        self.drive["init_done"].set(1)
 
     # Settings
 
@@ -256,6 +296,9 @@ class AdmissionBench:
         while self.running:
             await falling
             self.cycle = int(get_sim_time("ps")) // CLOCK_PS
+            if self.resetting:
+                await read_only
+                continue
             try:
                 self._drive_cycle()
                 await read_only
@@ -656,7 +699,6 @@ class AdmissionBench:
 
     def _check_outputs(self):
         dut = self.dut
-        cycle = self.cycle
         if read(dut.link_valid):
             seen = (read(dut.link_cell), read(dut.link_next))
             if not self.links:

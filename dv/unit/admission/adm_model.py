@@ -335,7 +335,6 @@ class AdmissionModel:
         cycle before it."""
         if self.committed is not None and self.committed != decision_cycle - 1:
             raise ModelError(f"decision in cycle {decision_cycle} on a state committed through {self.committed}")
-        settings = context.settings
         self.near = []
         down = beat.mask & ~context.port_up & 0xFF
         up = beat.mask & context.port_up & 0xFF
@@ -355,7 +354,7 @@ class AdmissionModel:
         left_ports = ports_of(left)
         if len(left_ports) == 1:
             verdict = self._unicast(beat, context, queue_of(left_ports[0], beat.tc), decision_cycle,
-                                    accept_cycle, multi=False)
+                                    accept_cycle)
         else:
             verdict = self._multicast(beat, context, left_ports, decision_cycle)
         verdict.events = verdict.events + lost
@@ -379,7 +378,7 @@ class AdmissionModel:
         if margin is not None and -1 <= margin <= 0:
             self.near.append(what)
 
-    def _unicast(self, beat, context, queue, decision_cycle, accept_cycle, multi):
+    def _unicast(self, beat, context, queue, decision_cycle, accept_cycle):
         settings = context.settings
         port_bit = 1 << (queue // 8)
         group = group_of(beat.src_port, beat.pri)

@@ -169,6 +169,7 @@ async def random_run(bench, rng, profile, cycles, phases, clean=False):
     backpressure on the free port and the chain hand-over."""
     for phase in range(phases):
         bench.commit(random_settings(bench, rng, profile))
+        bench.mode = rng.choice([0, 1, 2, 2])
         bench.port_up = {0: 0x03, 1: 0x0F, 2: 0xFF}[bench.mode] & rng.choice([0xFF, 0xFF, rng.randrange(256)])
         bench.storm = rng.choice([0, 0, 1 << rng.randrange(64), rng.getrandbits(64) & rng.getrandbits(64)])
         bench.id_cap = rng.choice([None, None, rng.randrange(0, 24)])
@@ -665,4 +666,24 @@ async def test_ramp_meets_pop(dut):
             bench.error(f"the case's first beat was accepted in cycle {accept}, not {start}")
         bench.log.info("pop at t%+d: %s", offset, [EVENT_NAMES[e] for e in verdict.events])
         await bench.empty_queues()
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_reset_mid_traffic(dut):
+    """Reset of admission alone in mid-traffic, three times, from different random states of
+    its counters and pipeline, then a beat in the first cycle after each reset, and random
+    traffic checked from the clean state."""
+    bench = await bring_up(dut, seed=17, name="reset_mid_traffic")
+    rng = random.Random(17)
+    for round_index in range(3):
+        bench.commit(random_settings(bench, rng, "errors"))
+        bench.traffic = random_traffic("multicast", rng, load=1.0, clean=True)
+        bench.pop_rate, bench.release_rate = 0.3, 0.5
+        await bench.cycles(rng.randrange(300, 900))
+        bench.traffic = None
+        bench.pop_rate = bench.release_rate = 0.0
+        await bench.reset_mid_traffic()
+        await bench.drain()
+        await random_run(bench, rng, "unicast", 800, 1, clean=True)
     await finish(bench)
