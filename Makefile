@@ -92,6 +92,22 @@ unit-reduced-admission: venv
 	$(PYTHON) dv/top/sim_errors.py $(BUILD)/unit/admission.reduced.log $(RESULTS)/unit-reduced.admission.xml
 	$(PYTHON) dv/unit/admission/status.py $(RESULTS)/unit-reduced.admission.xml $(RESULTS)/unit-reduced.admission.status
 
+# The same admission testbench under Verilator (outside CI), with VL_COVERAGE as for the
+# top-level tests
+ADM_VL_BUILD ?= $(BUILD)/unit-verilator/admission
+unit-vl-admission: venv
+	mkdir -p $(ADM_VL_BUILD) $(RESULTS)
+	verilator -cc --exe -Mdir $(ADM_VL_BUILD) --top-module tb_admission $(VL_FLAGS) \
+	  -LDFLAGS "-Wl,-rpath,$$($(PYTHON) -m cocotb_tools.config --lib-dir) -L$$($(PYTHON) -m cocotb_tools.config --lib-dir) -lcocotbvpi_verilator" \
+	  -f $(FULL_F) -f $(SIM_F) -f dv/unit/admission/tb.f \
+	  $$($(PYTHON) -m cocotb_tools.config --share)/lib/verilator/verilator.cpp > $(ADM_VL_BUILD)/build.log 2>&1
+	$(MAKE) -C $(ADM_VL_BUILD) -f Vtop.mk >> $(ADM_VL_BUILD)/build.log 2>&1
+	rm -f $(RESULTS)/unit-vl.admission.xml
+	cd $(ADM_VL_BUILD) && COCOTB_RESULTS_FILE=$(abspath $(RESULTS))/unit-vl.admission.xml \
+	  $(subst dv/,$(abspath dv)/,$(ADM_ENV)) ./Vtop +verilator+coverage+file+admission.dat > admission.log 2>&1 || true
+	$(PYTHON) dv/top/sim_errors.py $(ADM_VL_BUILD)/admission.log $(RESULTS)/unit-vl.admission.xml
+	$(PYTHON) dv/unit/admission/status.py $(RESULTS)/unit-vl.admission.xml $(RESULTS)/unit-vl.admission.status
+
 # Top-level cocotb tests, one simulator run per test module.
 # TOP_SIM_OPTS_<module> adds simulator options for one module, for example a random start state.
 TOP_SIM_OPTS_test_reset = $(call random_state,$(SEED),$(TOP))
