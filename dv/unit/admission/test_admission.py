@@ -512,7 +512,7 @@ async def test_dr1_sr6(dut):
 @cocotb.test()
 async def test_commit_meets_decision(dut):
     """A commit in each cycle around a first beat: the packet takes the live set of the cycle
-    after its first beat is accepted, whole."""
+    after its first beat is accepted, whole (the pool of the new set drops it)."""
     bench = await bring_up(dut, name="commit_meets_decision")
     old = settings_with(bench)
     new = settings_with(bench, egress_pool=2, q_min={0: 0})
@@ -531,7 +531,9 @@ async def test_commit_meets_decision(dut):
         beat, accept, decision, verdict = bench.decisions[count]
         if accept != start:
             bench.error(f"the case's first beat was accepted in cycle {accept}, not {start}")
-        bench.log.info("commit at t%+d: %s", offset, [EVENT_NAMES[e] for e in verdict.events])
+        # The new set is live from cycle t + offset, and the packet reads it in t + 1
+        if verdict.admitted != (offset > 1):
+            bench.error(f"commit at t{offset:+d}: the model gives {[EVENT_NAMES[e] for e in verdict.events]}")
         await bench.empty_queues()
     await finish(bench)
 
