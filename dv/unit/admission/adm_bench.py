@@ -844,11 +844,13 @@ class AdmissionBench:
             expected = dict(q_resv=model.q_resv[index], q_shared=model.q_shared[index],
                             g_resv=model.g_resv[index], g_shared=model.g_shared[index],
                             g_headroom=model.g_headroom[index], ids=model.id_shared[index],
-                            id_headroom=model.id_headroom[index])
+                            id_headroom=model.id_headroom[index], q_mark=model.q_peak[index],
+                            g_mark=model.g_peak[index])
             seen = dict(q_resv=read(dut.stat_q_resv), q_shared=read(dut.stat_q_shared),
                         g_resv=read(dut.stat_g_resv), g_shared=read(dut.stat_g_shared),
                         g_headroom=read(dut.stat_g_headroom), ids=read(dut.stat_g_ids),
-                        id_headroom=read(dut.stat_g_id_headroom))
+                        id_headroom=read(dut.stat_g_id_headroom), q_mark=read(dut.stat_q_watermark),
+                        g_mark=read(dut.stat_g_watermark))
             scan = dict(g_shared=read(dut.scan_shared), g_headroom=read(dut.scan_headroom),
                         ids=read(dut.scan_ids), id_headroom=read(dut.scan_id_headroom),
                         room=read(dut.scan_id_room))

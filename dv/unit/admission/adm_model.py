@@ -195,6 +195,9 @@ class AdmissionModel:
         self.view_shared = [0] * NUM_GROUPS
         self.view_headroom = [0] * NUM_GROUPS
         self.near = []
+        # Highest cell counts since reset, the watermarks with no read to clear them
+        self.q_peak = [0] * NUM_QUEUES
+        self.g_peak = [0] * NUM_GROUPS
         self.log = {}
         self.committed = None
         self.id_returns = deque()
@@ -307,6 +310,12 @@ class AdmissionModel:
                       f"reversal {reversal if reversal and reversal.group == group else None} releases "
                       f"{[t for t in releases.discharges if group_of(t['src_port'], t['pri']) == group]}")
         entry.queue_counts = [self.q_resv[queue] + self.q_shared[queue] for queue in range(NUM_QUEUES)]
+        if charge is not None:
+            for queue in charge.queues:
+                self.q_peak[queue] = max(self.q_peak[queue], entry.queue_counts[queue])
+            group = charge.group
+            self.g_peak[group] = max(self.g_peak[group],
+                                     self.g_resv[group] + self.g_shared[group] + self.g_headroom[group])
         self.committed = cycle
         self.log.pop(cycle - 16, None)
 
