@@ -689,3 +689,30 @@ async def test_reset_mid_traffic(dut):
         await bench.drain()
         await random_run(bench, rng, "unicast", 800, 1, clean=True)
     await finish(bench)
+
+
+@cocotb.test()
+async def test_port_down_meets_decision(dut):
+    """port.up falls in each cycle around a first beat: the first stage takes the port state
+    of the cycle after the beat is accepted, as it takes the settings."""
+    bench = await bring_up(dut, name="port_down_meets_decision")
+    for offset in range(-2, 4):
+        bench.port_up = 0xFF
+        await bench.cycles(4)
+        start = bench.cycle + 6
+        beats = bench.packet(length=300, tc=4, mask=0x20, note=f"port 5 down at t{offset:+d}")
+        beats[0].at = start
+        bench.send(beats)
+        while bench.cycle < start + offset - 1:
+            await bench.cycles(1)
+        bench.port_up = 0xDF
+        count = len(bench.decisions)
+        await bench.drain()
+        beat, accept, decision, verdict = bench.decisions[count]
+        if accept != start:
+            bench.error(f"the case's first beat was accepted in cycle {accept}, not {start}")
+        if verdict.admitted != (offset > 1):
+            bench.error(f"port down at t{offset:+d}: the model gives {[EVENT_NAMES[e] for e in verdict.events]}")
+        await bench.empty_queues()
+    bench.port_up = 0xFF
+    await finish(bench)
