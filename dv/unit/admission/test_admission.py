@@ -716,3 +716,41 @@ async def test_port_down_meets_decision(dut):
         await bench.empty_queues()
     bench.port_up = 0xFF
     await finish(bench)
+
+
+@cocotb.test()
+async def test_storm_and_free_ids_meet_decision(dut):
+    """A storm starts, and the replicator's free id count falls below two, in each cycle around
+    a first beat: the storm is taken in the first stage, for unicast and multicast alike, and the
+    free ids in the decision cycle."""
+    bench = await bring_up(dut, name="storm_and_free_ids")
+    for kind in ("storm", "multicast storm", "free ids"):
+        for offset in range(-2, 6):
+            bench.storm = 0
+            bench.available_override = None
+            await bench.cycles(4)
+            start = bench.cycle + 6
+            mask = {"storm": 0x20, "multicast storm": 0x70, "free ids": 0x30}[kind]
+            beats = bench.packet(length=300, tc=4, mask=mask, note=f"{kind} at t{offset:+d}")
+            beats[0].at = start
+            bench.send(beats)
+            while bench.cycle < start + offset - 1:
+                await bench.cycles(1)
+            if kind == "free ids":
+                bench.available_override = 1
+                seen = offset <= 3
+            else:
+                bench.storm = 1 << 44
+                seen = offset <= 1
+            count = len(bench.decisions)
+            await bench.drain()
+            beat, accept, decision, verdict = bench.decisions[count]
+            if accept != start:
+                bench.error(f"the case's first beat was accepted in cycle {accept}, not {start}")
+            expected = {"storm": 0x00, "multicast storm": 0x50, "free ids": 0x00}[kind] if seen else mask
+            if verdict.kept != expected:
+                bench.error(f"{kind} at t{offset:+d}: the model keeps {verdict.kept:02x}, the case expects {expected:02x}")
+            bench.storm = 0
+            bench.available_override = None
+            await bench.empty_queues()
+    await finish(bench)
