@@ -754,3 +754,20 @@ async def test_storm_and_free_ids_meet_decision(dut):
             bench.available_override = None
             await bench.empty_queues()
     await finish(bench)
+
+
+@cocotb.test()
+async def test_ecn_kmax_below_kmin(dut):
+    """A ramp with ECN_KMAX below ECN_KMIN, by the interface's rules in order: no mark below
+    KMIN, always from KMIN on."""
+    bench = await bring_up(dut, name="ecn_kmax_below_kmin")
+    await apply(bench, settings_with(bench, ecn_kmin={8: 6}, ecn_kmax={8: 3}, ecn_pmax={8: 0},
+                                     ecn_enable={8: 1}))
+    for count in (2, 4, 6):
+        if count:
+            await preload(bench, 1, 0, count)
+        await bench.cycles(8)
+        await one(bench, ["ADMIT", "ECN_MARK"] if count >= 6 else ["ADMIT"], length=64, tc=0, mask=0x02, ect=1,
+                  note=f"KMAX 3, KMIN 6, count {count}")
+        await bench.empty_queues()
+    await finish(bench)
