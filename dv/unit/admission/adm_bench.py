@@ -185,6 +185,7 @@ class AdmissionBench:
         for _ in range(4):
             await FallingEdge(self.dut.clk)
         self.drive["rst_n"].set(1)
+        self.model.lfsr_origin = self.cycle_now()
         self.drive["init_done"].set(1)
         for _ in range(2):
             await FallingEdge(self.dut.clk)
@@ -219,6 +220,7 @@ class AdmissionBench:
         self.events_expected = [0] * NUM_EVENTS
         self.events_seen = [0] * NUM_EVENTS
         self.drive["rst_n"].set(1)
+        self.model.lfsr_origin = self.cycle_now()
         self.resetting = False
         beats = self.packet(length=600, tc=1, mask=0x01, note="offered in the first cycle after reset")
         self.send(beats)
@@ -229,6 +231,9 @@ class AdmissionBench:
                 self.error("enq_ready high before init_done")
         await FallingEdge(self.dut.clk)
         self.drive["init_done"].set(1)
+
+    def cycle_now(self):
+        return int(get_sim_time("ps")) // CLOCK_PS
 
     # Settings
 
@@ -526,6 +531,7 @@ class AdmissionBench:
                        f"storm {self._masks(expected)} ce {int(verdict.ecn == ECN_YES)}, seen {self._masks(seen)} "
                        f"ce {seen_ce} class {read(dut.dec_class)} len {read(dut.dec_len)}; events "
                        f"{[EVENT_NAMES[e] for e in verdict.events]}; seen by the model: {verdict.seen}")
+        self.stats["ECN draws predicted"] = self.model.draws_used
         for what in set(self.model.near):
             self.stats["within one cell: " + what] += 1
         for event in verdict.events:

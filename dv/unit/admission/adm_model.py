@@ -44,6 +44,26 @@ POP_DELAY = int(os.environ.get("ADM_POP_DELAY", "1"))
 RELEASE_DELAY = int(os.environ.get("ADM_RELEASE_DELAY", "1"))
 TRACE_GROUP = int(os.environ["ADM_TRACE_GROUP"]) if os.environ.get("ADM_TRACE_GROUP") else None
 
+# ECN draws: Galois LFSR x -> (x >> 1) ^ (0xB400 if x & 1), 0x0001 in the first cycle after
+# reset, one lane per egress port, lane p 8,192 steps ahead of lane 0. The design before the
+# per-port lanes gave every port lane 0 (LFSR_LANES = 1).
+LFSR_TAPS = 0xB400
+LFSR_PERIOD = 65535
+LFSR_LANE_STEP = 8192
+LFSR_LANES = int(os.environ.get("ADM_LFSR_LANES", "1"))
+
+
+def lfsr_sequence():
+    values = []
+    state = 1
+    for _ in range(LFSR_PERIOD):
+        values.append(state)
+        state = (state >> 1) ^ (LFSR_TAPS if state & 1 else 0)
+    return values
+
+
+LFSR_VALUES = lfsr_sequence()
+
 # ECN outcomes
 ECN_NONE = "none"
 ECN_YES = "yes"
@@ -200,6 +220,9 @@ class AdmissionModel:
         self.g_peak = [0] * NUM_GROUPS
         self.log = {}
         self.committed = None
+        # First cycle after reset, in which every LFSR lane holds its reset value
+        self.lfsr_origin = None
+        self.draws_used = 0
         self.id_returns = deque()
 
     # State
@@ -327,11 +350,17 @@ class AdmissionModel:
         ingress = entry.ingress_for_limit if entry and entry.ingress_for_limit is not None else self.ingress_used()
         return max(0, settings.egress_pool - egress), max(0, settings.ingress_pool - ingress)
 
+    def draw(self, port, cycle):
+        """ECN draw of a packet to a port decided in a cycle, or None before the origin is known."""
+        if self.lfsr_origin is None:
+            return None
+        lane = port if LFSR_LANES > 1 else 0
+        return LFSR_VALUES[(cycle - self.lfsr_origin + LFSR_LANE_STEP * lane) % LFSR_PERIOD]
+
     def ramp_counts(self, decision_cycle, accept_cycle):
-        """Queue counts the ECN ramp may use: two cycles older than the decision's, and the
-        ones of the first stage when the decision was held back."""
+        """Queue counts the ECN ramp uses: the count of cycle D - 2, also while admission stalls."""
         counts = []
-        for cycle in sorted({decision_cycle - 1 - RAMP_AGE, accept_cycle}):
+        for cycle in (decision_cycle - 1 - RAMP_AGE,):
             entry = self.log.get(cycle)
             if entry is not None and entry.queue_counts is not None:
                 counts.append(entry.queue_counts)
@@ -431,6 +460,7 @@ class AdmissionModel:
         else:
             return
         outcomes = set()
+        draw = self.draw(queue // 8, decision_cycle)
         for counts in self.ramp_counts(decision_cycle, accept_cycle):
             probability = ecn_probability(counts[queue], settings.ecn_kmin[queue], settings.ecn_kmax[queue],
                                           settings.ecn_pmax[queue], settings.ecn_slope[queue])
@@ -439,6 +469,9 @@ class AdmissionModel:
                 outcomes.add(ECN_NONE)
             elif probability >= ECN_ONE:
                 outcomes.add(ECN_YES)
+            elif draw is not None:
+                outcomes.add(ECN_YES if draw < probability else ECN_NONE)
+                self.draws_used += 1
             else:
                 outcomes.add(ECN_EITHER)
         outcome = outcomes.pop() if len(outcomes) == 1 else ECN_EITHER

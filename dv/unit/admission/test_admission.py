@@ -58,7 +58,9 @@ def random_settings(bench, rng, profile):
         ctrl = rng.randrange(4)
         if profile == "ecn":
             settings.ecn_kmin[queue] = kmin = rng.randrange(0, 6)
-            settings.ecn_kmax[queue] = kmin + rng.randrange(0, 6)
+            settings.ecn_kmax[queue] = kmin + rng.randrange(2, 16)
+            settings.ecn_pmax[queue] = rng.choice([1, 40000, 65535])
+            settings.ecn_slope[queue] = rng.choice([1, 5000, 20000])
             ctrl = rng.randrange(1, 4)
         settings.ecn_enable[queue] = ctrl & 1
         settings.ecn_drop[queue] = ctrl >> 1
