@@ -330,7 +330,8 @@ class AdmissionBench:
         drive["port_up"].set(self.port_up)
         drive["storm"].set(self.storm)
         drive["mode"].set(self.mode)
-        self.age_now = (cycle >> 6) & 0xFFFF
+        # The timestamp moves every cycle here, so a stamp from the wrong cycle shows
+        self.age_now = cycle & 0xFFFF
         drive["age_now"].set(self.age_now)
         # Replica ids the replicator counts free
         while self.id_changes and self.id_changes[0][0] <= cycle:
@@ -760,7 +761,7 @@ class AdmissionBench:
         else:
             queue_ok = queue == exp_queue
         decision = open_packet.decision
-        stamps = {((c >> 6) & 0xFFFF) for c in range(decision - 2, decision + 2)}
+        stamps = {decision & 0xFFFF}
         problems = []
         if not queue_ok or mask != exp_mask:
             problems.append(f"queue {queue} mask {mask:02x}, expected {exp_queue} mask {exp_mask:02x}")
