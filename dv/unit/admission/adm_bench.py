@@ -480,6 +480,7 @@ class AdmissionBench:
             self._fail_report(cycle - 1)
         self.model.commit(cycle - 1)
         self._check_outputs()
+        self._check_idle()
         event = read(dut.adm_event)
         if event:
             for bit in range(NUM_EVENTS):
@@ -704,6 +705,17 @@ class AdmissionBench:
         queue = kept[0] * 8 + first.tc
         self.appends.append((queue, verdict.kept if len(kept) > 1 else 0, desc, open_packet, accept))
 
+    def _check_idle(self):
+        """A port is not idle while an admitted packet to it is being received; the report may
+        be one cycle late."""
+        open_packet = self.open
+        if open_packet is None or not open_packet.admitted or self.cycle < open_packet.decision + 2:
+            return
+        idle = read(self.dut.adm_idle)
+        if idle & open_packet.verdict.kept:
+            self.error(f"adm_idle {idle:02x} while {self._describe(open_packet.first, open_packet.accept)} "
+                       f"is open on ports {open_packet.verdict.kept:02x}")
+
     def _check_outputs(self):
         dut = self.dut
         if read(dut.link_valid):
@@ -826,7 +838,8 @@ class AdmissionBench:
         model = self.model
         dut = self.dut
         await ReadOnly()
-        for name, seen, expected in (("egress_used", read(dut.egress_used), model.egress_used()),
+        for name, seen, expected in (("adm_idle", read(dut.adm_idle), 0xFF),
+                                     ("egress_used", read(dut.egress_used), model.egress_used()),
                                      ("ingress_used", read(dut.ingress_used), model.ingress_used()),
                                      ("mc_ids_used", read(dut.mc_ids_used), model.ids_used())):
             if seen != expected:
