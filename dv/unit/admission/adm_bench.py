@@ -158,6 +158,7 @@ class AdmissionBench:
         self.fail_charges = deque()
         self.running = False
         self.resetting = False
+        self.quiet_points = 0
 
     # Errors
 
@@ -854,6 +855,7 @@ class AdmissionBench:
         else:
             indices = sorted(self.rng.sample(range(NUM_QUEUES), 8))
         live = self.live
+        clear = self.quiet_points % 2 == 1
         for index in indices:
             await FallingEdge(dut.clk)
             self.drive["stat_queue"].set(index)
@@ -884,7 +886,19 @@ class AdmissionBench:
             if scan != expected_scan:
                 diff = {key: (scan[key], expected_scan[key]) for key in scan if scan[key] != expected_scan[key]}
                 self.error(f"{what}: scan answer of group {index} (seen, expected) differ: {diff}")
+            # Every other quiet point reads the watermarks like software, which sets them to
+            # the current counts
+            if clear:
+                await FallingEdge(dut.clk)
+                self.drive["stat_q_mark_clear"].set(1)
+                self.drive["stat_g_mark_clear"].set(1)
+                await FallingEdge(dut.clk)
+                self.drive["stat_q_mark_clear"].set(0)
+                self.drive["stat_g_mark_clear"].set(0)
+                model.q_peak[index] = model.q_resv[index] + model.q_shared[index]
+                model.g_peak[index] = model.g_resv[index] + model.g_shared[index] + model.g_headroom[index]
         await FallingEdge(dut.clk)
+        self.quiet_points += 1
         self.traffic, self.pop_rate, self.release_rate = traffic, pop_rate, release_rate
 
     async def empty_queues(self, limit=20000):
