@@ -4,15 +4,14 @@ import logging
 import os
 import random
 from collections import Counter, deque
-from dataclasses import dataclass, field
+from dataclasses import dataclass, field, replace
 
 import cocotb
 from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 from cocotb.utils import get_sim_time
 
-from adm_model import (ECN_EITHER, ECN_YES, EV_ADMIT, EV_CELL_COUNT, EV_ECN_DROP, EV_ECN_MARK, EV_NO_SOP,
-                       EV_SOP_INSIDE,
+from adm_model import (EV_CELL_COUNT, EV_NO_SOP, EV_SOP_INSIDE,
                        EVENT_NAMES, NUM_EVENTS, AdmissionModel, Context, FirstBeat, ModelError,
                        Settings, ports_of)
 from ltm_env.model import alpha_limit
@@ -30,6 +29,12 @@ MISSING_AFTER = 64
 
 DESC_FIELDS = [("timestamp", 16), ("ce", 1), ("resv_cells", 6), ("rcount_m1", 3), ("mcast", 1),
                ("pri", 3), ("src_port", 3), ("len", 14)]
+
+
+def fails_at_first_beat(beat):
+    """A single beat whose length needs more cells, or a one-cell first beat without eop."""
+    cells = cells_of_len(beat.length)
+    return beat.sop and 0 < beat.length <= 9216 and ((beat.eop and cells > 1) or (not beat.eop and cells == 1))
 
 
 # Decisions in a range of cycles logged in full, ADM_TRACE=first:last
@@ -506,33 +511,28 @@ class AdmissionBench:
         beat.context = context
         first = FirstBeat(cell=beat.cell, length=beat.length, src_port=beat.src_port, pri=beat.pri,
                           tc=beat.tc, mask=beat.mask, ect=beat.ect, discard=beat.discard)
-        verdict = self.model.decide(first, context, decision, accept)
+        # Storms are taken from the cycle before the decision, the free ids in the decision cycle
+        storm = self.contexts[decision - 1].storm if decision - 1 in self.contexts else context.storm
+        available = self.contexts[decision].available if decision in self.contexts else context.available
+        verdict = self.model.decide(first, replace(context, available=available), decision, accept, storm)
+        if verdict.admitted and fails_at_first_beat(beat):
+            # Reported as admitted and failed, never charged
+            verdict.own_fail = True
+            verdict.charge = None
+            verdict.reserve = 0
         dut = self.dut
         seen = (read(dut.dec_kept), read(dut.dec_threshold), read(dut.dec_lossless), read(dut.dec_stream),
                 read(dut.dec_down), read(dut.dec_storm))
         seen_ce = read(dut.dec_ce)
-        # An ECN outcome we cannot predict is taken from the report
-        if verdict.ecn_drop_open:
-            self.stats["ecn_open"] += 1
-            if seen[0] == 0 and seen[1] == verdict.kept:
-                verdict.events = [EV_ECN_DROP if event == EV_ADMIT else event for event in verdict.events]
-                verdict.threshold = verdict.kept
-                verdict.kept = 0
-                verdict.charge = None
-        if verdict.ecn == ECN_EITHER and verdict.admitted:
-            self.stats["ecn_open"] += 1
-            verdict.ecn = ECN_YES if seen_ce else "none"
-            if seen_ce:
-                verdict.events.append(EV_ECN_MARK)
         expected = verdict.masks()
         if not reported:
             seen, seen_ce = expected, 0
             self.stats["empty_mask_unreported"] += 1
         if seen != expected or reported and (read(dut.dec_class) != beat.tc or read(dut.dec_len) != beat.length) \
-                or seen_ce != int(verdict.ecn == ECN_YES and verdict.admitted):
+                or seen_ce != verdict.marks:
             self.error(f"decision of {self._describe(beat, accept)}: expected kept/threshold/lossless/stream/down/"
-                       f"storm {self._masks(expected)} ce {int(verdict.ecn == ECN_YES)}, seen {self._masks(seen)} "
-                       f"ce {seen_ce} class {read(dut.dec_class)} len {read(dut.dec_len)}; events "
+                       f"storm {self._masks(expected)} marks {verdict.marks:02x}, seen {self._masks(seen)} "
+                       f"marks {seen_ce:02x} class {read(dut.dec_class)} len {read(dut.dec_len)}; events "
                        f"{[EVENT_NAMES[e] for e in verdict.events]}; seen by the model: {verdict.seen}")
         self.stats["ECN draws predicted"] = self.model.draws_used
         for what in set(self.model.near):
@@ -558,10 +558,10 @@ class AdmissionBench:
             self.id_changes.append((decision + 1, -verdict.reserve))
         # Group counts toward PFC in the decision cycle
         arrival = self.arrivals.pop(decision, None)
-        if verdict.admitted:
+        if verdict.charge is not None:
             self._check_arrival(beat, decision, verdict, arrival)
         elif arrival is not None:
-            self.error(f"PFC arrival in cycle {decision} for a dropped packet")
+            self.error(f"PFC arrival in cycle {decision} for a packet that is not charged")
         beat.verdict = verdict
         beat.decision = decision
 
@@ -623,7 +623,7 @@ class AdmissionBench:
             self.error(f"failure report of {self._describe(open_packet.first, open_packet.accept)}: expected "
                        f"class/ports/len {expected}, seen {seen}")
         self.model.entry(cycle).reversal = verdict.charge
-        if verdict.charge.ids:
+        if verdict.charge is not None and verdict.charge.ids:
             self.cancels.append((verdict.charge.ids, cycle))
             self.id_changes.append((cycle + 2, verdict.charge.ids))
 
@@ -692,7 +692,11 @@ class AdmissionBench:
     def _fail(self, open_packet, event, cycle):
         self.events_expected[event] += 1
         self.stats[EVENT_NAMES[event]] += 1
-        self.chains.append((open_packet.cells[0], len(open_packet.cells), open_packet.first, cycle))
+        if open_packet.verdict.own_fail:
+            self.frees.append((open_packet.cells[0], open_packet.accept))
+            self.stats["failed at the first beat"] += 1
+        else:
+            self.chains.append((open_packet.cells[0], len(open_packet.cells), open_packet.first, cycle))
         self.fail_charges.append((open_packet, cycle))
 
     def _append(self, open_packet, accept):
@@ -702,9 +706,11 @@ class AdmissionBench:
         kept = ports_of(verdict.kept)
         desc = dict(head=open_packet.cells[0], len=first.length, src_port=first.src_port, pri=first.pri,
                     mcast=int(len(kept) > 1), rcount_m1=len(kept) - 1 if len(kept) > 1 else 0,
-                    resv_cells=charge.resv, ce=int(verdict.ecn == ECN_YES), timestamp=None)
+                    resv_cells=charge.resv, ce=int(bool(verdict.marks)) if len(kept) == 1 else None,
+                    timestamp=None)
         queue = kept[0] * 8 + first.tc
-        self.appends.append((queue, verdict.kept if len(kept) > 1 else 0, desc, open_packet, accept))
+        marks = verdict.marks if len(kept) > 1 else 0
+        self.appends.append((queue, verdict.kept if len(kept) > 1 else 0, marks, desc, open_packet, accept))
 
     def _check_idle(self):
         """A port is not idle while an admitted packet to it is being received; the report may
@@ -767,7 +773,7 @@ class AdmissionBench:
         if not self.appends:
             self.error(f"append to queue {queue} not expected")
             return
-        exp_queue, exp_mask, exp_desc, open_packet, accept = self.appends.popleft()
+        exp_queue, exp_mask, exp_marks, exp_desc, open_packet, accept = self.appends.popleft()
         self.stats["appends_checked"] += 1
         if mask:
             queue_ok = (queue & 7) == (exp_queue & 7)
@@ -778,7 +784,12 @@ class AdmissionBench:
         problems = []
         if not queue_ok or mask != exp_mask:
             problems.append(f"queue {queue} mask {mask:02x}, expected {exp_queue} mask {exp_mask:02x}")
+        marks = read(dut.app_marks)
+        if marks != exp_marks:
+            problems.append(f"marks {marks:02x}, expected {exp_marks:02x}")
         for name, value in exp_desc.items():
+            if value is None and name == "ce":
+                continue
             if name == "timestamp":
                 if desc[name] not in stamps:
                     problems.append(f"timestamp {desc[name]} not from the decision cycle")
@@ -807,8 +818,8 @@ class AdmissionBench:
                 if cycle - started > MISSING_AFTER and not self.stall_cycles.intersection(range(cycle - 8, cycle)):
                     self.error(f"{name} expected since cycle {started} did not come: {item}")
                     pending.popleft()
-        if self.appends and cycle - self.appends[0][4] > MISSING_AFTER:
-            self.error(f"append of {self._describe(self.appends[0][3].first, self.appends[0][4])} did not come")
+        if self.appends and cycle - self.appends[0][5] > MISSING_AFTER:
+            self.error(f"append of {self._describe(self.appends[0][4].first, self.appends[0][5])} did not come")
             self.appends.popleft()
 
     # Quiet points
@@ -840,7 +851,8 @@ class AdmissionBench:
         dut = self.dut
         await ReadOnly()
         for name, seen, expected in (("adm_idle", read(dut.adm_idle), 0xFF),
-                                     ("egress_used", read(dut.egress_used), model.egress_used()),
+                                     ("egress_used", read(dut.egress_used),
+                                      min(model.egress_used(), (1 << self.occ_w) - 1)),
                                      ("ingress_used", read(dut.ingress_used), model.ingress_used()),
                                      ("mc_ids_used", read(dut.mc_ids_used), model.ids_used())):
             if seen != expected:

@@ -34,8 +34,6 @@ EVENT_NAMES = ["ADMIT", "NO_SOP", "SOP_INSIDE", "CELL_COUNT", "BAD_LEN", "EMPTY_
 # "pops in the last three cycles" as D, D - 1 and D - 2, since a pop is registered before it
 # reaches the counts and the rooms are formed in D - 1.
 ID_RETURN_LAG = 3
-# The ECN ramp count is this many cycles older than the counts of the decision
-RAMP_AGE = 2
 # A pop or a release in cycle p shows in the counters from p + 2, and a decision in D sees
 # what has landed there by D, so the counts it uses hold the pops and releases up to D - 2 and
 # the charges up to D - 1. We model the committed state of cycle c with the departures of
@@ -45,12 +43,10 @@ RELEASE_DELAY = int(os.environ.get("ADM_RELEASE_DELAY", "1"))
 TRACE_GROUP = int(os.environ["ADM_TRACE_GROUP"]) if os.environ.get("ADM_TRACE_GROUP") else None
 
 # ECN draws: Galois LFSR x -> (x >> 1) ^ (0xB400 if x & 1), 0x0001 in the first cycle after
-# reset, one lane per egress port, lane p 8,192 steps ahead of lane 0. The design before the
-# per-port lanes gave every port lane 0 (LFSR_LANES = 1).
+# reset, one lane per egress port, lane p 8,192 steps ahead of lane 0.
 LFSR_TAPS = 0xB400
 LFSR_PERIOD = 65535
 LFSR_LANE_STEP = 8192
-LFSR_LANES = int(os.environ.get("ADM_LFSR_LANES", "1"))
 
 
 def lfsr_sequence():
@@ -63,11 +59,6 @@ def lfsr_sequence():
 
 
 LFSR_VALUES = lfsr_sequence()
-
-# ECN outcomes
-ECN_NONE = "none"
-ECN_YES = "yes"
-ECN_EITHER = "either"
 
 
 class ModelError(AssertionError):
@@ -155,11 +146,11 @@ class Verdict:
     storm: int = 0
     charge: Charge = None
     mcast: bool = False
-    ecn: str = ECN_NONE
-    # The ECN outcome is open (a draw we cannot predict): admitted with or without a mark,
-    # or dropped by ECN
-    ecn_drop_open: bool = False
+    # Kept ports whose packet or replica is marked
+    marks: int = 0
     lossless_packet: bool = False
+    # Admitted, but fails at its own first beat: never charged
+    own_fail: bool = False
     limit_used: tuple = None
     reserve: int = 0
     # What the decision saw, for mismatch reports, and the checks it made within one cell
@@ -354,23 +345,12 @@ class AdmissionModel:
         """ECN draw of a packet to a port decided in a cycle, or None before the origin is known."""
         if self.lfsr_origin is None:
             return None
-        lane = port if LFSR_LANES > 1 else 0
-        return LFSR_VALUES[(cycle - self.lfsr_origin + LFSR_LANE_STEP * lane) % LFSR_PERIOD]
+        return LFSR_VALUES[(cycle - self.lfsr_origin + LFSR_LANE_STEP * port) % LFSR_PERIOD]
 
-    def ramp_counts(self, decision_cycle, accept_cycle):
-        """Queue counts the ECN ramp uses: the count of cycle D - 2, also while admission stalls."""
-        counts = []
-        for cycle in (decision_cycle - 1 - RAMP_AGE,):
-            entry = self.log.get(cycle)
-            if entry is not None and entry.queue_counts is not None:
-                counts.append(entry.queue_counts)
-        if not counts:
-            counts.append([self.q_resv[queue] + self.q_shared[queue] for queue in range(NUM_QUEUES)])
-        return counts
-
-    def decide(self, beat, context, decision_cycle, accept_cycle):
+    def decide(self, beat, context, decision_cycle, accept_cycle, storm_state):
         """Decision of a first beat in decision_cycle, on the state committed through the
-        cycle before it."""
+        cycle before it, with the settings and port states of its first stage and the storms
+        of the cycle before the decision."""
         if self.committed is not None and self.committed != decision_cycle - 1:
             raise ModelError(f"decision in cycle {decision_cycle} on a state committed through {self.committed}")
         self.near = []
@@ -384,17 +364,16 @@ class AdmissionModel:
             return Verdict(events=[EV_PORT_DOWN], down=down)
         if beat.discard:
             return Verdict(events=[EV_DISCARD], down=down, stream=up)
-        storm = sum(1 << port for port in ports_of(up) if (context.storm >> queue_of(port, beat.tc)) & 1)
+        storm = sum(1 << port for port in ports_of(up) if (storm_state >> queue_of(port, beat.tc)) & 1)
         left = up & ~storm
         lost = [EV_WD_DROP] if storm else []
         if not left:
             return Verdict(events=[EV_WD_DROP], down=down, storm=storm)
-        left_ports = ports_of(left)
-        if len(left_ports) == 1:
-            verdict = self._unicast(beat, context, queue_of(left_ports[0], beat.tc), decision_cycle,
+        if bin(up).count("1") == 1:
+            verdict = self._unicast(beat, context, queue_of(ports_of(up)[0], beat.tc), decision_cycle,
                                     accept_cycle)
         else:
-            verdict = self._multicast(beat, context, left_ports, decision_cycle)
+            verdict = self._multicast(beat, context, ports_of(left), decision_cycle, accept_cycle)
         verdict.events = verdict.events + lost
         verdict.down |= down
         verdict.storm |= storm
@@ -450,95 +429,110 @@ class AdmissionModel:
         self._ecn(beat, settings, queue, lossless, verdict, decision_cycle, accept_cycle)
         return verdict
 
-    def _ecn(self, beat, settings, queue, lossless, verdict, decision_cycle, accept_cycle):
-        enable = settings.ecn_enable[queue]
-        drop = settings.ecn_drop[queue]
-        if beat.ect and enable:
-            kind = "mark"
-        elif not beat.ect and not lossless and drop:
-            kind = "drop"
+    def _ecn_hit(self, settings, queue, decision_cycle, accept_cycle):
+        """The queue's ramp at the count of the first stage against its port's draw of the
+        decision cycle."""
+        entry = self.log.get(accept_cycle)
+        if entry is not None and entry.queue_counts is not None:
+            count = entry.queue_counts[queue]
         else:
-            return
-        outcomes = set()
-        draw = self.draw(queue // 8, decision_cycle)
-        for counts in self.ramp_counts(decision_cycle, accept_cycle):
-            probability = ecn_probability(counts[queue], settings.ecn_kmin[queue], settings.ecn_kmax[queue],
-                                          settings.ecn_pmax[queue], settings.ecn_slope[queue])
-            # A draw is 1 to 65535 and hits when it is below the probability
-            if probability <= 1:
-                outcomes.add(ECN_NONE)
-            elif probability >= ECN_ONE:
-                outcomes.add(ECN_YES)
-            elif draw is not None:
-                outcomes.add(ECN_YES if draw < probability else ECN_NONE)
-                self.draws_used += 1
-            else:
-                outcomes.add(ECN_EITHER)
-        outcome = outcomes.pop() if len(outcomes) == 1 else ECN_EITHER
-        if kind == "mark":
-            verdict.ecn = outcome
-            if outcome == ECN_YES:
-                verdict.events.append(EV_ECN_MARK)
-        elif outcome == ECN_YES:
-            port_bit = verdict.kept
-            verdict.events = [EV_ECN_DROP]
-            verdict.kept = 0
-            verdict.threshold = port_bit
-            verdict.charge = None
-        elif outcome == ECN_EITHER:
-            verdict.ecn_drop_open = True
+            count = self.q_resv[queue] + self.q_shared[queue]
+        probability = ecn_probability(count, settings.ecn_kmin[queue], settings.ecn_kmax[queue],
+                                      settings.ecn_pmax[queue], settings.ecn_slope[queue])
+        if probability <= 1:
+            return False
+        if probability >= ECN_ONE:
+            return True
+        self.draws_used += 1
+        return self.draw(queue // 8, decision_cycle) < probability
 
-    def _multicast(self, beat, context, left_ports, decision_cycle):
+    def _ecn(self, beat, settings, queue, lossless, verdict, decision_cycle, accept_cycle):
+        if beat.ect and settings.ecn_enable[queue]:
+            if self._ecn_hit(settings, queue, decision_cycle, accept_cycle):
+                verdict.marks = verdict.kept
+                verdict.events.append(EV_ECN_MARK)
+        elif not beat.ect and not lossless and settings.ecn_drop[queue]:
+            if self._ecn_hit(settings, queue, decision_cycle, accept_cycle):
+                verdict.events = [EV_ECN_DROP]
+                verdict.threshold = verdict.kept
+                verdict.kept = 0
+                verdict.charge = None
+
+    def _multicast(self, beat, context, left_ports, decision_cycle, accept_cycle):
+        """Group check, then per candidate its queue check, its own ECN ramp and the egress
+        pool, lowest port first, then the replica ids."""
         settings = context.settings
         group = group_of(beat.src_port, beat.pri)
         cells = cells_of_len(beat.length)
         lossless = settings.is_lossless(beat.src_port, beat.pri)
         left = sum(1 << port for port in left_ports)
-        egress_free = max(0, settings.egress_pool - self.egress_used())
         ingress_free = max(0, settings.ingress_pool - self.ingress_used())
         egress_limit, ingress_limit = self.pool_free_for_limits(settings, decision_cycle)
         headroom = False
-        group_notes = (f"group shared {self.g_shared[group]} headroom {self.g_headroom[group]}, alpha "
-                       f"{settings.g_alpha[group]}, ingress free {ingress_free} ({ingress_limit} for limits), "
-                       f"egress free {egress_free} ({egress_limit} for limits)")
+        notes = (f"group shared {self.g_shared[group]} headroom {self.g_headroom[group]}, alpha "
+                 f"{settings.g_alpha[group]}, ingress free {ingress_free} ({ingress_limit} for limits), "
+                 f"egress free for multicast {egress_limit}; queues " + ", ".join(
+                     f"{queue_of(port, beat.tc)}: shared {self.q_shared[queue_of(port, beat.tc)]} alpha "
+                     f"{settings.q_alpha[queue_of(port, beat.tc)]}" for port in left_ports))
         if not self._group_check(settings, group, cells, ingress_free, ingress_limit):
             if not lossless:
-                return Verdict(events=[EV_THRESHOLD], threshold=left, mcast=True, seen=group_notes)
+                return Verdict(events=[EV_THRESHOLD], threshold=left, mcast=True, seen=notes)
             if self.g_headroom[group] + cells > settings.g_headroom[group]:
-                return Verdict(events=[EV_LOSSLESS], lossless_mask=left, mcast=True, seen=group_notes)
+                return Verdict(events=[EV_LOSSLESS], lossless_mask=left, mcast=True, seen=notes)
             headroom = True
-        kept = [port for port in left_ports
-                if lossless or self._queue_check(settings, queue_of(port, beat.tc), cells, egress_free,
-                                                 egress_limit)]
+
+        # Queue checks on the egress free count the limits use
+        passed = [port for port in left_ports
+                  if lossless or self._queue_check(settings, queue_of(port, beat.tc), cells, egress_limit,
+                                                   egress_limit)]
+        if not passed:
+            return Verdict(events=[EV_THRESHOLD], threshold=left, mcast=True, seen=notes)
+
+        # Each replica on its own ramp with its own port's draw
+        marks = 0
+        survivors = []
+        for port in passed:
+            queue = queue_of(port, beat.tc)
+            if beat.ect and settings.ecn_enable[queue]:
+                if self._ecn_hit(settings, queue, decision_cycle, accept_cycle):
+                    marks |= 1 << port
+            elif not beat.ect and not lossless and settings.ecn_drop[queue]:
+                if self._ecn_hit(settings, queue, decision_cycle, accept_cycle):
+                    continue
+            survivors.append(port)
+        if not survivors:
+            return Verdict(events=[EV_ECN_DROP], threshold=left, mcast=True, seen=notes)
+
+        # Egress pool, lowest port first
+        kept = survivors if lossless else survivors[:egress_limit // cells]
+        if len(kept) < len(survivors):
+            self.near.append("multicast egress pool")
         kept_mask = sum(1 << port for port in kept)
-        group_notes += "; queues " + ", ".join(
-            f"{queue_of(port, beat.tc)}: shared {self.q_shared[queue_of(port, beat.tc)]} alpha "
-            f"{settings.q_alpha[queue_of(port, beat.tc)]}" for port in left_ports)
-        if not kept:
-            return Verdict(events=[EV_THRESHOLD], threshold=left, mcast=True)
-        queues = [queue_of(port, beat.tc) for port in kept]
+        marks &= kept_mask
         verdict = Verdict(events=[EV_ADMIT], kept=kept_mask, threshold=left & ~kept_mask, mcast=True,
-                          lossless_packet=lossless)
-        charge = Charge(group=group, cells=cells, queues=queues, headroom=headroom)
+                          lossless_packet=lossless, marks=marks, seen=notes)
+        if marks:
+            verdict.events.append(EV_ECN_MARK)
+        charge = Charge(group=group, cells=cells, queues=[queue_of(port, beat.tc) for port in kept],
+                        headroom=headroom)
         if len(kept) >= 2:
             count = len(kept)
             room = max(0, min(settings.g_id_limit[group] - self.view_shared[group],
                               settings.mc_id_pool - sum(self.view_shared)))
-            notes = (f"group ids shared {self.view_shared[group]} headroom {self.view_headroom[group]}, limit "
-                     f"{settings.g_id_limit[group]}, id headroom {settings.g_id_headroom[group]}, pool "
-                     f"{settings.mc_id_pool} used {sum(self.view_shared)}, room {room}, available {context.available}, "
-                     f"pops not yet seen (cycle, group) {list(self.id_returns)}")
+            verdict.seen = (f"group ids shared {self.view_shared[group]} headroom {self.view_headroom[group]}, "
+                            f"limit {settings.g_id_limit[group]}, id headroom {settings.g_id_headroom[group]}, "
+                            f"pool {settings.mc_id_pool} used {sum(self.view_shared)}, room {room}, available "
+                            f"{context.available}; " + notes)
             if count <= room:
                 pass
             elif lossless and self.view_headroom[group] + count <= settings.g_id_headroom[group]:
                 charge.id_headroom = True
             elif lossless:
-                return Verdict(events=[EV_LOSSLESS], lossless_mask=left, mcast=True, seen=notes)
+                return Verdict(events=[EV_LOSSLESS], lossless_mask=left, mcast=True, seen=verdict.seen)
             else:
-                return Verdict(events=[EV_MCAST], threshold=left, mcast=True, seen=notes + "; " + group_notes)
+                return Verdict(events=[EV_MCAST], threshold=left, mcast=True, seen=verdict.seen)
             if count > context.available:
-                return Verdict(events=[EV_MCAST], threshold=left, mcast=True, seen=notes)
-            verdict.seen = notes + "; " + group_notes
+                return Verdict(events=[EV_MCAST], threshold=left, mcast=True, seen=verdict.seen)
             charge.ids = count
             verdict.reserve = count
         verdict.charge = charge

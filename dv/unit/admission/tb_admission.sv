@@ -28,6 +28,7 @@ module tb_admission
     output logic [     NODE_W-1:0] app_node,
     output logic [$bits(desc_t)-1:0] app_desc,
     output logic [  NUM_PORTS-1:0] app_mask,
+    output logic [  NUM_PORTS-1:0] app_marks,
 
     // Frees of dropped cells and partial chains
     output logic              drop_valid,
@@ -116,7 +117,7 @@ module tb_admission
     output logic [NUM_PORTS-1:0] dec_down,
     output logic [NUM_PORTS-1:0] dec_storm,
     output logic [    LEN_W-1:0] dec_len,
-    output logic                 dec_ce,
+    output logic [NUM_PORTS-1:0] dec_ce,
     output logic                 fail_valid,
     output logic [  CLASS_W-1:0] fail_class,
     output logic [NUM_PORTS-1:0] fail_ports,
@@ -197,6 +198,7 @@ module tb_admission
   assign app_node = link.app_node;
   assign app_desc = link.app_desc;
   assign app_mask = link.app_mask;
+  assign app_marks = link.app_marks;
 
   // Frees and chains
   assign drop_valid = drop_rel.valid;

@@ -47,6 +47,9 @@ def random_settings(bench, rng, profile):
     settings.egress_pool = rng.choice([40, 120, 400, rng.randrange(0, 1000)])
     settings.ingress_pool = rng.choice([40, 120, 400, rng.randrange(0, 1000)])
     settings.mc_id_pool = rng.choice([6, 16, 40, rng.randrange(0, 120)])
+    if profile == "multicast":
+        # Small egress pools cut lossy multicast at the egress free count
+        settings.egress_pool = rng.choice([8, 16, 40, 120])
     for queue in range(64):
         settings.q_min[queue] = rng.choice([0, 0, 2, 8, 40])
         settings.q_alpha[queue] = rng.choice([15, 15, rng.randrange(0, 11)])
@@ -75,30 +78,7 @@ def random_settings(bench, rng, profile):
     return settings
 
 
-def known_issue(bench, beats):
-    """Stimuli of the open cases: a multicast mask left with one port by a storm, and an
-    admitted packet that fails at its own first beat."""
-    first = beats[0]
-    if first.sop and bin(first.mask).count("1") > 1:
-        up = first.mask & bench.port_up
-        storm = sum(1 << port for port in range(8) if (up >> port) & 1 and (bench.storm >> (port * 8 + first.tc)) & 1)
-        if storm and bin(up & ~storm).count("1") == 1:
-            return True
-    if first.sop and 0 < first.length <= 9216 and cells_of_len(first.length) > 1 and first.eop:
-        return True
-    return first.sop and cells_of_len(first.length) == 1 and not first.eop and 0 < first.length
-
-
-def random_packet(bench, rng, profile, clean=False):
-    while True:
-        beats = random_packet_any(bench, rng, profile)
-        if not clean or not known_issue(bench, beats):
-            return beats
-        for beat in beats:
-            bench.free_cells.append(beat.cell)
-
-
-def random_packet_any(bench, rng, profile):
+def random_packet(bench, rng, profile):
     mcast, errors, lossless_share, long_share = PROFILES[profile]
     live = bench.settings
     src_port = rng.randrange(3)
@@ -154,11 +134,11 @@ def random_packet_any(bench, rng, profile):
     return bench.packet(**kwargs)
 
 
-def random_traffic(profile, rng, load=0.7, clean=False):
+def random_traffic(profile, rng, load=0.7):
     def traffic(bench):
         # The allocation port runs dry before the bench's addresses do
         if len(bench.beats) < 2 and len(bench.free_cells) > 64 and rng.random() < load:
-            bench.send(random_packet(bench, rng, profile, clean))
+            bench.send(random_packet(bench, rng, profile))
     return traffic
 
 
@@ -166,7 +146,7 @@ RANDOM_CYCLES = 4000
 RANDOM_PHASES = 5
 
 
-async def random_run(bench, rng, profile, cycles, phases, clean=False):
+async def random_run(bench, rng, profile, cycles, phases):
     """Phases of random traffic, each with its own settings, ports and storms, with
     backpressure on the free port and the chain hand-over."""
     for phase in range(phases):
@@ -176,7 +156,7 @@ async def random_run(bench, rng, profile, cycles, phases, clean=False):
         bench.storm = rng.choice([0, 0, 1 << rng.randrange(64), rng.getrandbits(64) & rng.getrandbits(64)])
         bench.id_cap = rng.choice([None, None, rng.randrange(0, 24)])
         await bench.cycles(2)
-        bench.traffic = random_traffic(profile, rng, load=rng.choice([0.3, 0.7, 1.0]), clean=clean)
+        bench.traffic = random_traffic(profile, rng, load=rng.choice([0.3, 0.7, 1.0]))
         bench.pop_rate = rng.choice([0.1, 0.3, 0.6]) if profile != "ecn" else rng.choice([0.05, 0.1])
         bench.release_rate = rng.choice([0.2, 0.5, 0.9])
         bench.drop_ready_rate = rng.choice([1.0, 7 / 8])
@@ -235,13 +215,12 @@ async def test_random_ecn(dut):
 
 
 @cocotb.test()
-async def test_random_mixed_clean(dut):
-    """Every profile in turn, without the stimuli of the open cases, so the rest of the random
-    checking keeps running while they are open."""
-    bench = await bring_up(dut, seed=16, name="random_mixed_clean")
+async def test_random_mixed(dut):
+    """Every profile in turn on one bench, so each starts from the counts the last one left."""
+    bench = await bring_up(dut, seed=16, name="random_mixed")
     rng = random.Random(16)
     for profile in PROFILES:
-        await random_run(bench, rng, profile, RANDOM_CYCLES // 2, 2, clean=True)
+        await random_run(bench, rng, profile, RANDOM_CYCLES // 2, 2)
     bench.log.info("stats %s", dict(bench.stats))
     bench.check()
 
@@ -292,7 +271,7 @@ async def test_decision_table(dut):
     bench = await bring_up(dut, name="decision_table", mode=2, ports=0x7F)
     await apply(bench, settings_with(bench, egress_pool=10, ingress_pool=40, lossless={1: 0x03},
                                      q_alpha={1: 0}, g_alpha={8: 0}, g_headroom={8: 4},
-                                     ecn_drop={5: 1}, ecn_enable={5: 1}, ecn_kmax={5: 0},
+                                     ecn_drop={5: 1, 13: 1}, ecn_enable={5: 1, 13: 1},
                                      g_id_limit={2: 1, 8: 1}))
     bench.storm = 1 << 3
     await bench.cycles(3)
@@ -309,6 +288,7 @@ async def test_decision_table(dut):
         (["ECN_DROP"], dict(length=64, tc=5, ect=0, note="ECN drop at the ramp end")),
         (["ADMIT", "ECN_MARK"], dict(length=64, tc=5, ect=1, note="ECN mark at the ramp end")),
         (["THRESHOLD"], dict(length=11 * 256, mask=0x06, note="multicast, no replica fits")),
+        (["ECN_DROP"], dict(length=64, tc=5, mask=0x03, ect=0, note="multicast, every replica on an ECN ramp")),
         (["MCAST"], dict(length=64, src_port=0, pri=2, mask=0x06, note="lossy multicast without ids")),
         (["LOSSLESS"], dict(length=64, src_port=1, pri=0, mask=0x06, note="lossless multicast without ids")),
         (["MCAST"], dict(length=64, mask=0x0E, note="fewer free ids in the block than replicas")),
@@ -325,8 +305,9 @@ async def test_decision_table(dut):
 
 @cocotb.test()
 async def test_one_port_left(dut):
-    """A multicast mask left with one port, by a port down or by a storm, is a unicast packet
-    to it with its queue minimum and ECN ramp."""
+    """A multicast mask left with one port by a port down is a unicast packet to it with its
+    queue minimum and ECN ramp; one left by a storm stays multicast with one replica, all its
+    cells shared, on that replica's own ramp."""
     bench = await bring_up(dut, name="one_port_left", mode=2, ports=0xFD)
     await apply(bench, settings_with(bench, q_min={2: 4, 18: 4}, ecn_enable={18: 1, 2: 1}))
     bench.storm = 1 << 26
@@ -336,8 +317,8 @@ async def test_one_port_left(dut):
         bench.error("one port left by a port down: the model charges no reserved cells")
     verdict = await one(bench, ["ADMIT", "ECN_MARK", "WD_DROP"], length=600, tc=2, mask=0x09, ect=1,
                         note="port 3 in a storm")
-    if verdict.charge.resv != 3:
-        bench.error("one port left by a storm: the model charges no reserved cells")
+    if verdict.charge.resv != 0 or verdict.marks != 0x01:
+        bench.error("one port left by a storm: the model charges reserved cells or does not mark")
     await finish(bench)
 
 
@@ -524,11 +505,11 @@ async def test_commit_meets_decision(dut):
         start = bench.cycle + 6
         beats = bench.packet(length=3 * 256, tc=0, mask=0x01, note=f"commit at t{offset:+d}")
         beats[0].at = start
+        count = len(bench.decisions)
         bench.send(beats)
         while bench.cycle < start + offset - 1:
             await bench.cycles(1)
         bench.commit(new)
-        count = len(bench.decisions)
         await bench.drain()
         beat, accept, decision, verdict = bench.decisions[count]
         if accept != start:
@@ -682,14 +663,14 @@ async def test_reset_mid_traffic(dut):
     rng = random.Random(17)
     for round_index in range(3):
         bench.commit(random_settings(bench, rng, "errors"))
-        bench.traffic = random_traffic("multicast", rng, load=1.0, clean=True)
+        bench.traffic = random_traffic("multicast", rng, load=1.0)
         bench.pop_rate, bench.release_rate = 0.3, 0.5
         await bench.cycles(rng.randrange(300, 900))
         bench.traffic = None
         bench.pop_rate = bench.release_rate = 0.0
         await bench.reset_mid_traffic()
         await bench.drain()
-        await random_run(bench, rng, "unicast", 800, 1, clean=True)
+        await random_run(bench, rng, "unicast", 800, 1)
     await finish(bench)
 
 
@@ -704,11 +685,11 @@ async def test_port_down_meets_decision(dut):
         start = bench.cycle + 6
         beats = bench.packet(length=300, tc=4, mask=0x20, note=f"port 5 down at t{offset:+d}")
         beats[0].at = start
+        count = len(bench.decisions)
         bench.send(beats)
         while bench.cycle < start + offset - 1:
             await bench.cycles(1)
         bench.port_up = 0xDF
-        count = len(bench.decisions)
         await bench.drain()
         beat, accept, decision, verdict = bench.decisions[count]
         if accept != start:
@@ -723,8 +704,8 @@ async def test_port_down_meets_decision(dut):
 @cocotb.test()
 async def test_storm_and_free_ids_meet_decision(dut):
     """A storm starts, and the replicator's free id count falls below two, in each cycle around
-    a first beat: the storm is taken in the first stage, for unicast and multicast alike, and the
-    free ids in the decision cycle."""
+    a first beat: the storm is taken in the cycle before the decision, for unicast and
+    multicast alike, and the free ids in the decision cycle."""
     bench = await bring_up(dut, name="storm_and_free_ids")
     for kind in ("storm", "multicast storm", "free ids"):
         for offset in range(-2, 6):
@@ -735,6 +716,7 @@ async def test_storm_and_free_ids_meet_decision(dut):
             mask = {"storm": 0x20, "multicast storm": 0x70, "free ids": 0x30}[kind]
             beats = bench.packet(length=300, tc=4, mask=mask, note=f"{kind} at t{offset:+d}")
             beats[0].at = start
+            count = len(bench.decisions)
             bench.send(beats)
             while bench.cycle < start + offset - 1:
                 await bench.cycles(1)
@@ -743,8 +725,7 @@ async def test_storm_and_free_ids_meet_decision(dut):
                 seen = offset <= 3
             else:
                 bench.storm = 1 << 44
-                seen = offset <= 1
-            count = len(bench.decisions)
+                seen = offset <= 2
             await bench.drain()
             beat, accept, decision, verdict = bench.decisions[count]
             if accept != start:
@@ -772,4 +753,51 @@ async def test_ecn_kmax_below_kmin(dut):
         await one(bench, ["ADMIT", "ECN_MARK"] if count >= 6 else ["ADMIT"], length=64, tc=0, mask=0x02, ect=1,
                   note=f"KMAX 3, KMIN 6, count {count}")
         await bench.empty_queues()
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_multicast_replica_ecn_and_pool(dut):
+    """Each replica on its own queue's ramp with its own port's draw, marked or dropped alone;
+    a lossy packet keeps the replicas left lowest port first while they fit the egress pool
+    together (the interface's example of ports 1, 2, 5 and 6 with 10 and 7 free cells); a
+    lossless one keeps them all."""
+    bench = await bring_up(dut, name="multicast_replica_ecn_and_pool")
+    never = 1000
+    await apply(bench, settings_with(bench, ecn_enable={9: 1, 17: 1, 41: 1},
+                                     ecn_kmin={17: never}, ecn_kmax={17: never}))
+    verdict = await one(bench, ["ADMIT", "ECN_MARK"], length=64, tc=1, mask=0x66, ect=1,
+                        note="marks on ports 1 and 5")
+    if verdict.marks != 0x22:
+        bench.error(f"the model marks {verdict.marks:02x}, the case expects 22")
+    await bench.empty_queues()
+    for pool, kept in ((10, 0x42), (7, 0x02)):
+        await apply(bench, settings_with(bench, egress_pool=pool, q_alpha={17: 0}, ecn_drop={41: 1},
+                                         lossless={1: 0x01}))
+        verdict = await one(bench, ["ADMIT"], length=4 * 256, tc=1, mask=0x66, note=f"egress pool {pool}")
+        if verdict.kept != kept or verdict.threshold != 0x66 & ~kept:
+            bench.error(f"egress pool {pool}: the model keeps {verdict.kept:02x}, the case expects {kept:02x}")
+        await bench.empty_queues()
+    verdict = await one(bench, ["ADMIT"], length=4 * 256, src_port=1, pri=0, tc=1, mask=0x66,
+                        note="lossless past the egress pool")
+    if verdict.kept != 0x66:
+        bench.error(f"lossless: the model keeps {verdict.kept:02x}, the case expects 66")
+    await bench.empty_queues()
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_egress_use_past_range(dut):
+    """Lossless 36-cell broadcasts to eight ports take the egress use past the range of
+    EGRESS_USED, which then reads its largest value, and every count comes back."""
+    bench = await bring_up(dut, name="egress_use_past_range")
+    await apply(bench, settings_with(bench, lossless={2: 0x01}))
+    packets = (1 << bench.occ_w) // (36 * 8) + 2
+    for _ in range(packets):
+        bench.send(bench.packet(length=9216, src_port=2, pri=0, tc=3, mask=0xFF))
+    await bench.drain(limit=packets * 40 + 1000)
+    if bench.model.egress_used() < 1 << bench.occ_w:
+        bench.error(f"the case reaches an egress use of {bench.model.egress_used()} only")
+    await bench.quiet_check("egress use past its range")
+    await bench.empty_queues(limit=200000)
     await finish(bench)
