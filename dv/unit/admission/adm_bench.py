@@ -1,5 +1,4 @@
-"""Testbench of the admission unit: the bench is every neighbour of admission, so it drives
-every pop, release, id count and setting, and checks every output against the model."""
+"""Admission testbench: the bench is every neighbour of the unit and checks every output."""
 import logging
 import os
 import random

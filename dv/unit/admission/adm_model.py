@@ -1,4 +1,4 @@
-"""Cycle-exact model of the admission unit, driven by the testbench's own pops, releases and id counts."""
+"""Cycle-exact model of the admission unit, driven by the bench's own pops, releases and ids."""
 import os
 from collections import deque
 from dataclasses import dataclass, field, replace
@@ -186,9 +186,10 @@ class AdmissionModel:
 
     The testbench commits cycle c once it has seen the reports of cycle c + 1, which name
     the decision and the reversal made in c. A decision in cycle D is judged on the state
-    committed through D - 1, with the dynamic limits on the pool use before the departures
-    of D - 1, the ECN ramp on the queue counts of D - 3 and the id counts without the pops
-    of the last three cycles.
+    committed through D - 1, with the dynamic limits (and the multicast free checks) on the
+    pool use before the departures landing in D - 1, the ECN ramp on the queue counts of the
+    cycle its first beat was accepted in, and the id counts without the returns of pops in
+    D - 2 and D - 1.
     """
 
     def __init__(self, num_cells, num_replicas):
