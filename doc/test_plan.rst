@@ -124,7 +124,7 @@ SymbiYosys proves the buffer core at 16 cells. The build define ``LTM_FORMAL`` s
 
 Properties are written over a symbolic cell or symbolic packets, free constants that the solver picks, with a small shadow in the harness that follows where the watched item is. Because yosys takes only immediate assertions or a one-expression ``assert property``, the harnesses use immediate assertions. The properties of the pool and queue proofs also run as concurrent SVA in every simulation (see Checkers below).
 
-``make formal`` runs the seven proofs, one result each (``formal.<harness>.<proof>``), and is part of ``make check``. A proof that fails, is undecided or runs past 15 minutes is a failure. ``make formal-cover`` shows which of the harnesses' main events the depths reach, and ``make formal-faults`` runs the planted faults below. Neither is part of CI.
+``make formal`` runs the eight proofs, one result each (``formal.<harness>.<proof>``), and is part of ``make check``. A proof that fails, is undecided or runs past 15 minutes is a failure. ``make formal-cover`` shows which of the harnesses' main events the depths reach, and ``make formal-faults`` runs the planted faults below. Neither is part of CI.
 
 Harnesses
 ~~~~~~~~~
@@ -149,7 +149,7 @@ Harnesses
 Proofs
 ~~~~~~
 
-Times are the elapsed time of each proof in one ``make formal`` run with one job at a time, which took 3 min 15 s in all, model building included.
+Times are the elapsed time of each proof in one ``make formal`` run with one job at a time, which took 3 min 15 s in all, model building included, before ``formal.pool.maint_share`` was added (measured alone).
 
 .. list-table::
    :header-rows: 1
@@ -171,6 +171,10 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
      - A release held from the maintenance walker is taken within eight cycles, the one-in-eight share of the internal release port that the specification gives the walker. This proof fails (see below).
      - BMC, 34 cycles, checked from cycle 24
      - 5 s
+   * - ``formal.pool.maint_share``
+     - The share as the specification now states it: a release held from the maintenance walker is taken within eight cycles that have no counted egress release.
+     - k-induction, unbounded (k = 22)
+     - 8 s
    * - ``formal.queue.ordering``
      - Two symbolic packets appended to one queue in that order leave it in that order, and the first leaves exactly at its turn (the pop that finds no packet ahead of it returns it, with the descriptor it was appended with). Every popped node was queued. The one-packet queue with an append and a pop in one cycle is among the traces. This is also the queue's progress bound: a packet with k packets ahead of it leaves at the (k + 1)-th pop of its queue, so within 2k + 2 cycles when a pop is offered every other cycle.
      - BMC, 8 cycles
@@ -197,7 +201,7 @@ What the proofs leave out
 * Admission, the scheduler, the port calendar, registers, aging and the watchdog are replaced by free inputs. Reset is applied once at the start, never in mid-traffic.
 * Conservation across the whole core is split at the cell pool's ports: the pool harness proves the free list and the release counts against any legal release order, and the dequeue harness proves that the cells it sends and walks are the queued ones. No single proof follows a cell from allocation through a queue back to the free list.
 * At 7 cycles the dequeue harness reaches the first cell of a packet on a port, a replica and a maintenance release, but not a later cell of a packet, which goes out in the ninth cycle at the earliest. So the chain-order property is exercised only for first cells (see ``make formal-cover``). Simulation checks the later cells.
-* ``formal.pool.maint_wait`` fails. A counted maintenance release (a flushed or aged replica) is not eligible while a counted egress release is in the same cycle, because the release counts take one update per cycle, and the turn counter advances only on granted drops. In the counterexample the walker's release of a cell with R = 8 waits eight cycles behind seven egress releases of the same cell and one drop. While the egress side returns multicast addresses in every cycle the wait has no bound. The simulation checkers do not carry this property, so that the top-level tests are not failed by it.
+* ``formal.pool.maint_wait`` fails, as the specification now states. A counted maintenance release (a flushed or aged replica) is not eligible while a counted egress release is in the same cycle, because the release counts take one update per cycle, and the turn counter advances only on granted drops. In the counterexample the walker's release of a cell with R = 8 waits eight cycles behind seven egress releases of the same cell and one drop. While the egress side returns multicast addresses in every cycle the wait has no bound. ``formal.pool.maint_share`` proves the bound that remains. The simulation checkers carry neither property.
 
 Checkers
 ~~~~~~~~
@@ -272,5 +276,9 @@ Each fault is a one-line change in ``formal/faults.tsv``, applied by ``make form
      - The first cell of a packet is never sent (``ltm_port_walker``).
      - ``formal.deq.progress``
      - fails (BMC counterexample)
+   * - F10
+     - The maintenance walker never gets its turn while drops wait (``ltm_cell_pool``).
+     - ``formal.pool.maint_share``
+     - fails (induction step, undecided)
 
 ``formal/vcd_rows.py`` prints chosen signals of a counterexample trace, one line per cycle, for example ``python3 formal/vcd_rows.py build/formal/pool.maint_wait/engine_0/trace.vcd u_cell_pool.maint_held u_cell_pool.grant_maint``.

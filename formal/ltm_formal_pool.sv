@@ -332,6 +332,30 @@ module ltm_formal_pool
   end
 `endif
 
+`ifdef PROVE_MAINT_SHARE
+  // A release held from the maintenance walker is taken within eight cycles that have no
+  // counted egress release, as the specification now states
+  logic [3:0] share_wait;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n || !u_cell_pool.maint_held || u_cell_pool.grant_maint) begin
+      share_wait <= '0;
+    end else if (!u_cell_pool.egress_counted && share_wait != '1) begin
+      share_wait <= share_wait + 1'b1;
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_maint_share : assert (share_wait < 4'd8);
+      // Every such cycle without the walker's grant is a granted drop, which the turn
+      // counter counts
+      a_share_counted : assert (!u_cell_pool.maint_held
+          || share_wait <= 4'(u_cell_pool.share_count));
+    end
+  end
+`endif
+
 `ifdef COVER
   always_comb begin
     if (rst_n) begin

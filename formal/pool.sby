@@ -3,6 +3,7 @@
 conservation
 progress
 maint_wait
+maint_share
 cover
 
 [options]
@@ -15,6 +16,8 @@ progress: depth 22
 maint_wait: mode bmc
 maint_wait: depth 34
 maint_wait: skip 24
+maint_share: mode prove
+maint_share: depth 22
 
 [engines]
 smtbmc yices
@@ -23,6 +26,7 @@ smtbmc yices
 conservation: read_slang -D LTM_FORMAL -D PROVE_CONSERVATION -f formal/pool.f --top ltm_formal_pool
 progress: read_slang -D LTM_FORMAL -D PROVE_PROGRESS -f formal/pool.f --top ltm_formal_pool
 maint_wait: read_slang -D LTM_FORMAL -D PROVE_MAINT_WAIT -f formal/pool.f --top ltm_formal_pool
+maint_share: read_slang -D LTM_FORMAL -D PROVE_MAINT_SHARE -f formal/pool.f --top ltm_formal_pool
 cover: read_slang -D LTM_FORMAL -D COVER -f formal/pool.f --top ltm_formal_pool
 prep -top ltm_formal_pool
 memory_map
