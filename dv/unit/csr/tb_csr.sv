@@ -853,7 +853,7 @@ module tb_csr;
             CAUSE_KEPT: begin
               count(q, K_ENQ_PKTS, 1);
               count(q, K_ENQ_BYTES, qevent.dec_len);
-              if (qevent.dec_ce) begin
+              if (qevent.dec_ce[p]) begin
                 count(q, K_MARK_PKTS, 1);
                 count(q, K_MARK_BYTES, qevent.dec_len);
               end
@@ -928,7 +928,7 @@ module tb_csr;
     qevent.dec_class = '0;
     clear_masks();
     qevent.dec_len = '0;
-    qevent.dec_ce = 1'b0;
+    qevent.dec_ce = '0;
     qevent.fail_valid = 1'b0;
     qevent.fail_class = '0;
     qevent.fail_ports = '0;
@@ -1011,7 +1011,7 @@ module tb_csr;
           qevent.dec_class = CLASS_W'(hot_queue % NUM_CLASSES);
           set_cause(hot_queue / NUM_CLASSES, hot_cause);
           qevent.dec_len = LEN_W'(MAX_LEN);
-          qevent.dec_ce = 1'b1;
+          qevent.dec_ce = '1;
           qevent.fail_valid = 1'b1;
           qevent.fail_class = CLASS_W'(hot_queue % NUM_CLASSES);
           qevent.fail_ports = '0;
@@ -1029,7 +1029,7 @@ module tb_csr;
             set_cause(p, $urandom_range(1) ? CAUSE_KEPT : random_drop());
           end
           qevent.dec_len = random_len();
-          qevent.dec_ce = $urandom_range(1);
+          qevent.dec_ce = NUM_PORTS'($urandom);
           qevent.fail_valid = $urandom_range(1);
           qevent.fail_class = CLASS_W'($urandom);
           qevent.fail_ports = '1;
@@ -1053,7 +1053,7 @@ module tb_csr;
             set_cause($urandom_range(NUM_PORTS - 1), cause_e'($urandom_range(6, 1)));
           end
           qevent.dec_len = random_len();
-          qevent.dec_ce = $urandom_range(1);
+          qevent.dec_ce = NUM_PORTS'($urandom);
           qevent.fail_valid = $urandom_range(3) == 0;
           qevent.fail_class = CLASS_W'($urandom);
           qevent.fail_ports = 8'(1 << $urandom_range(7));
