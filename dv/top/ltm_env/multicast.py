@@ -3,7 +3,8 @@ from collections import Counter, deque
 from dataclasses import dataclass, field, replace
 
 from . import regs
-from .model import LOSSLESS_DROP, ModelError, Packet, RefModel, ShadowRegisters, alpha_limit
+from .model import (ECN_DROP, ECN_MARK, ECN_ONE, LOSSLESS_DROP, ModelError, Packet, RefModel, ShadowRegisters,
+                    alpha_limit, ecn_probability)
 from .egress import FRAME_OVERHEAD_BYTES
 from .env import LtmEnv
 from .params import (MAX_PKT_BYTES, NUM_CLASSES, NUM_GROUPS, NUM_PORTS, Event, Tag, cells_of_len,
@@ -147,6 +148,7 @@ class Replica:
         self.ce = 0
         self.pending_drop = None
         self.ecn_pending = None
+        self.probability = 0
         self.pid = (packet.pid, queue)
         self.id_held = True
 
@@ -209,6 +211,9 @@ class McastVerdict:
     drop_kind: object = None
     # Both id charges were possible
     id_split_unsure: bool = False
+    # ECN of the kept replicas: queue -> mark probability, and the queues dropped on their ramp
+    marks: dict = field(default_factory=dict)
+    ecn_dropped: list = field(default_factory=list)
 
 
 @dataclass
@@ -267,6 +272,7 @@ class McastModel(RefModel):
         self.id_split_unsure = set()
         self._bounds_cache = None
         self.flushing = set()
+        self.replica_ecn_outcome = None
 
     # Replica id settings and counts
 
@@ -477,19 +483,68 @@ class McastModel(RefModel):
                 verdict.decision = LOSSLESS_DROP
                 return verdict
             verdict.headroom = True
+        # Queue checks, each on its own counts, and the egress free count shared by the kept replicas
+        taken = 0
         for port in ports:
             queue = queue_of(port, beat.tc)
             if not lossless:
                 queue_limit = alpha_limit(config.queue_alpha[queue], egress_free)
-                if (queue_limit is not None and occ.queue_shared[queue] + cells > queue_limit) \
-                        or cells > egress_free:
+                if queue_limit is not None and occ.queue_shared[queue] + cells > queue_limit:
                     continue
+                if taken + cells > egress_free:
+                    continue
+                taken += cells
             verdict.queues.append(queue)
+        self._replica_ecn(beat, lossless, verdict)
         if not verdict.queues:
-            verdict.decision = Event.THRESHOLD
+            verdict.decision = ECN_DROP if verdict.ecn_dropped else Event.THRESHOLD
         elif len(verdict.queues) >= 2:
             self.id_decision(group, len(verdict.queues), lossless, verdict)
         return verdict
+
+    def _replica_ecn(self, beat, lossless, verdict):
+        """Each kept replica on its own queue's ramp: an ECN-capable one may be marked, and a
+        lossy one that is not leaves the packet when its draw falls below the ramp."""
+        config = self.config
+        kept = []
+        for queue in verdict.queues:
+            ctrl = config.ecn_ctrl[queue]
+            probability = ecn_probability(self.occ.queue_resv[queue] + self.occ.queue_shared[queue],
+                                          config.ecn_kmin[queue], config.ecn_kmax[queue],
+                                          config.ecn_pmax[queue], config.ecn_slope[queue])
+            if beat.ect and ctrl & regs.ECN_CTRL_ENABLE:
+                verdict.marks[queue] = probability
+            elif not beat.ect and not lossless and ctrl & regs.ECN_CTRL_DROP:
+                if self._replica_draw(ECN_DROP, probability, queue):
+                    verdict.ecn_dropped.append(queue)
+                    continue
+            kept.append(queue)
+        verdict.queues = kept
+
+    def _replica_draw(self, kind, probability, queue):
+        """Outcome of a replica's draw: certain at the ends of the ramp, otherwise given by
+        replica_ecn_outcome(kind, probability, queue), which a test fills from the ports."""
+        if probability <= 1:
+            return False
+        if probability >= ECN_ONE:
+            return True
+        outcome = None if self.replica_ecn_outcome is None else self.replica_ecn_outcome(kind, probability, queue)
+        if outcome is None:
+            raise ModelError(f"replica of queue {queue} on its ramp at probability {probability}: the test "
+                             f"gives no outcome")
+        return bool(outcome)
+
+    def _replica_mark(self, entry, probability):
+        """A kept replica, or the one replica of an R = 1 packet, on its marking ramp."""
+        entry.probability = probability
+        if probability <= 1:
+            entry.ce = 0
+        elif probability >= ECN_ONE:
+            entry.ce = 0
+            self.resolve_mark(entry, True)
+        else:
+            entry.ecn_pending = (ECN_MARK, probability)
+            entry.ce = None
 
     def spare_cycles(self, first, last):
         """Cycles from first to last without a unicast append."""
@@ -535,6 +590,9 @@ class McastModel(RefModel):
             occ.queue_shared[packet.queue] += cells
             self._charge_group(packet.group, cells, verdict.headroom, packet)
             self._xoff_admitted(packet.group, ingress_free)
+            self._count_ecn_drops(verdict)
+            if packet.queue in verdict.marks:
+                self._replica_mark(packet, verdict.marks[packet.queue])
             self.mcast_stats["single_replica"] += 1
             return packet
         packet = McastPacket(pid=self.next_pid, src_port=beat.src_port, pri=beat.pri, tc=beat.tc,
@@ -558,10 +616,20 @@ class McastModel(RefModel):
         if verdict.id_charge == HEADROOM_IDS:
             self.mcast_stats["id_headroom"] += 1
         self._xoff_admitted(packet.group, ingress_free)
+        self._count_ecn_drops(verdict)
+        for replica in packet.replicas:
+            if replica.queue in verdict.marks:
+                self._replica_mark(replica, verdict.marks[replica.queue])
         self.mcast_stats["admitted"] += 1
         if verdict.maybe_dropped:
             self.mcast_stats["maybe_dropped"] += 1
         return packet
+
+    def _count_ecn_drops(self, verdict):
+        """Replicas dropped on their ramp by a packet that keeps others, one ECN drop each."""
+        for _ in verdict.ecn_dropped:
+            self._event(ECN_DROP)
+        self.mcast_stats["replica_ecn_drops"] += len(verdict.ecn_dropped)
 
     def _charge_group(self, group, cells, headroom, packet):
         occ = self.occ
