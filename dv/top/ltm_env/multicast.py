@@ -105,6 +105,7 @@ class McastPacket:
     pending_drop: str = None
     ecn_pending: tuple = None
     dropped: bool = False
+    mark_counted: bool = False
 
     @property
     def ncells(self):
@@ -483,21 +484,22 @@ class McastModel(RefModel):
                 verdict.decision = LOSSLESS_DROP
                 return verdict
             verdict.headroom = True
-        # Queue checks, each on its own counts, and the egress free count shared by the kept replicas
-        taken = 0
+        # Queue checks, each on its own counts, then each replica's ramp, then the egress pool
         for port in ports:
             queue = queue_of(port, beat.tc)
             if not lossless:
                 queue_limit = alpha_limit(config.queue_alpha[queue], egress_free)
-                if queue_limit is not None and occ.queue_shared[queue] + cells > queue_limit:
+                if (queue_limit is not None and occ.queue_shared[queue] + cells > queue_limit) \
+                        or cells > egress_free:
                     continue
-                if taken + cells > egress_free:
-                    continue
-                taken += cells
             verdict.queues.append(queue)
+        passed = bool(verdict.queues)
         self._replica_ecn(beat, lossless, verdict)
+        if not lossless:
+            # Lowest port first, as many as fit in the egress free count together
+            verdict.queues = verdict.queues[:egress_free // cells]
         if not verdict.queues:
-            verdict.decision = ECN_DROP if verdict.ecn_dropped else Event.THRESHOLD
+            verdict.decision = ECN_DROP if passed else Event.THRESHOLD
         elif len(verdict.queues) >= 2:
             self.id_decision(group, len(verdict.queues), lossless, verdict)
         return verdict
@@ -535,10 +537,14 @@ class McastModel(RefModel):
         return bool(outcome)
 
     def _replica_mark(self, entry, probability):
-        """A kept replica, or the one replica of an R = 1 packet, on its marking ramp."""
+        """A kept replica, or the one replica of an R = 1 packet, on its marking ramp. A
+        certain mark of an R = 1 packet counts as a unicast packet's does, at its admission."""
         entry.probability = probability
         if probability <= 1:
             entry.ce = 0
+        elif probability >= ECN_ONE and not isinstance(entry, Replica):
+            entry.ce = 1
+            self._event(ECN_MARK)
         elif probability >= ECN_ONE:
             entry.ce = 0
             self.resolve_mark(entry, True)
@@ -626,10 +632,19 @@ class McastModel(RefModel):
         return packet
 
     def _count_ecn_drops(self, verdict):
-        """Replicas dropped on their ramp by a packet that keeps others, one ECN drop each."""
-        for _ in verdict.ecn_dropped:
-            self._event(ECN_DROP)
+        """Replicas dropped on their ramp by a packet that keeps others count only in their
+        queues' drop counters."""
         self.mcast_stats["replica_ecn_drops"] += len(verdict.ecn_dropped)
+
+    def resolve_mark(self, entry, marked):
+        """A replica's mark as egr_ce shows it. CNT_ECN_MARK counts its packet once."""
+        if not isinstance(entry, Replica):
+            return super().resolve_mark(entry, marked)
+        entry.ecn_pending = None
+        entry.ce = int(marked)
+        if marked and not entry.packet.mark_counted:
+            entry.packet.mark_counted = True
+            self._event(ECN_MARK)
 
     def _charge_group(self, group, cells, headroom, packet):
         occ = self.occ
