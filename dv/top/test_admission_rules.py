@@ -6,6 +6,7 @@ from ltm_env.counters import Q_ENQ_PKTS, QueueCounters
 from ltm_env.env import LtmEnv
 from ltm_env.hooks import CycleHooks, DirectApb
 from ltm_env.model import ECN_DROP, ECN_MARK, ECN_ONE, ecn_probability
+from ltm_env.multicast import start_multicast
 from ltm_env.params import NUM_PORTS, Event, Mode, queue_of
 from ltm_env.scoreboard import ScoreboardError
 from ltm_env.thresholds import Admission, bring_up, fail_if, first_beat, hold_classes
@@ -78,34 +79,39 @@ class EnableWindow:
         self.old = old
         self.new = new
         self.access = None
-        self.decide = self.model.decide
-        self.model.decide = self.deciding
+        self.on_beat = self.model.on_beat
+        self.model.on_beat = self.beating
 
-    def deciding(self, beat):
+    def beating(self, beat, serial=None):
         config = self.model.config
         if self.access is not None and self.env.cycle >= self.access + ENABLE_SEEN_AFTER:
             config.port_enable = self.new
         else:
             config.port_enable = self.old
-        return self.decide(beat)
+        return self.on_beat(beat, serial)
 
     def close(self):
-        self.model.decide = self.decide
+        self.model.on_beat = self.on_beat
         self.model.config.port_enable = self.new
 
 
-async def enable_window(env, hooks, direct, factory, new, ports):
-    """Single-cell packets one per cycle, each to its own queue of the ports, around a
-    PORT_ENABLE write. Returns (first-beat cycle minus the access cycle, queue) per packet."""
+async def enable_window(env, hooks, direct, factory, new, ports, masks=None):
+    """Single-cell packets one per cycle, each to its own class of the ports (or of the
+    masks, taken in turn), around a PORT_ENABLE write. Returns (first-beat cycle minus the
+    access cycle, queue of the first port) per packet."""
     old = env.model.config.port_enable
     window = EnableWindow(env, old, new)
     plans = []
     queues = []
     for index in range(WINDOW):
-        port = ports[index % len(ports)]
-        tc = index // len(ports)
-        queues.append(queue_of(port, tc))
-        plans += factory.packet(256, port=port, tc=tc, src_port=index % 8, pri=tc)
+        if masks is None:
+            mask = 1 << ports[index % len(ports)]
+            tc = index // len(ports)
+        else:
+            mask = masks[index % len(masks)]
+            tc = index // len(masks)
+        queues.append(queue_of((mask & -mask).bit_length() - 1, tc))
+        plans += factory.packet(256, port_mask=mask, tc=tc, src_port=index % 8, pri=tc)
     first = plans[0].serial
     start = env.cycle + 8
     for index, plan in enumerate(plans):
@@ -184,3 +190,37 @@ async def decisions_around_port_enable(dut):
                             f"expected {expected} ({expected - counts_before[queue]} in this window)")
     await counters.check(problems, queues=[queue_of(port, tc) for port in ports for tc in range(8)])
     fail_if(problems, "decisions around PORT_ENABLE")
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def multicast_masks_around_port_enable(dut):
+    """4x50G with every class held: packets to masks of ports 0 and 2 and of ports 1, 2 and
+    3, one per cycle, each to its own class, while ports 2 and 3 are taken down. A packet
+    decided with the old enables is multicast, and its replica on port 0 or 1 leaves with
+    mcast set in its tag and its replica count, while one decided with the new enables is a
+    unicast packet to the port left. Then the two ports are enabled again and the same masks
+    go from unicast to multicast."""
+    env, multicast = await start_multicast(dut, 543, Mode.M4X50G, max_cycles=120_000)
+    admission = Admission(env)
+    env.scoreboard.keep_logs = True
+    hooks = CycleHooks(env)
+    direct = DirectApb(env, hooks)
+    factory = PacketFactory()
+    masks = [0b0101, 0b1110]
+    hold_classes(env, range(4))
+    await env.cycles(8)
+
+    for new in (0b0011, 0b1111):
+        offsets = await enable_window(env, hooks, direct, factory, new, [], masks=masks)
+        if new == 0b0011:
+            await env.finish_flushes(ports=[2, 3])
+        kinds = []
+        for offset, queue in offsets:
+            entries = env.model.pending[queue]
+            kinds.append((offset, type(entries[-1]).__name__ if entries else None))
+        env.log.info("PORT_ENABLE 0x%x: model decisions by first-beat offset %s", new, kinds)
+        hold_classes(env, range(4), on=False)
+        await multicast.quiet(admission=admission)
+        hold_classes(env, range(4))
+        await env.cycles(80)
+    env.log.info("multicast model: %s", multicast.stats())

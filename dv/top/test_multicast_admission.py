@@ -8,10 +8,11 @@ import cocotb
 from ltm_env import regs
 from ltm_env.counters import QueueCounters
 from ltm_env.model import ECN_DROP
-from ltm_env.multicast import Replica, port_list, start_multicast
+from ltm_env.ecn_draws import fit_offsets
+from ltm_env.multicast import port_list, start_multicast
 from ltm_env.params import MAX_PKT_BYTES, Event, Mode, queue_of
 from ltm_env.scoreboard import ScoreboardError
-from ltm_env.thresholds import Admission, fail_if, hold_classes
+from ltm_env.thresholds import Admission, fail_if, first_beat, hold_classes
 from ltm_env.traffic import PacketFactory, delayed
 from test_ecn import binomial_check
 
@@ -52,16 +53,26 @@ class ReplicaMarks:
 
     def __init__(self, model):
         self.by_queue = defaultdict(list)
-        self.by_packet = defaultdict(list)
+        self.draws = []
         resolve_mark = model.resolve_mark
 
         def resolving(entry, marked):
             resolve_mark(entry, marked)
-            packet = entry.packet if isinstance(entry, Replica) else entry
             self.by_queue[entry.queue].append((entry.probability, marked))
-            self.by_packet[packet.pid].append((entry.queue, entry.probability, marked))
+            self.draws.append((entry.serial, entry.queue // 8, entry.probability, marked))
 
         model.resolve_mark = resolving
+
+
+def check_draws(env, draws, label, problems):
+    """The outcomes against the port lanes of the interface's LFSR, at one offset from the
+    first beat for every packet, found by trying each."""
+    outcomes = [(first_beat(env, serial) - env.reset_release_cycle, port, probability, happened)
+                for serial, port, probability, happened in draws]
+    fits = fit_offsets(outcomes)
+    env.log.info("%s: %d outcomes, LFSR lane offsets that explain all of them: %s", label, len(outcomes), fits)
+    if not fits:
+        problems.append(f"{label}: no offset of the port lanes explains the {len(outcomes)} outcomes")
 
 
 async def setup(dut, seed, mode, held):
@@ -112,13 +123,13 @@ async def replica_mark_ramps(dut):
         plans += delayed(packet, cycle)
     env.ingress.send(plans)
     await env.wait_until(env.ingress.idle, packets * SPACING[1] + 2_000, "packets sent")
-    await multicast.held(queues="all", admission=admission)
     hold_classes(env, range(4), on=False)
     await multicast.quiet(admission=admission)
 
     problems = []
     for queue in ramps:
         binomial_check(f"queue {queue} replica marks", marks.by_queue[queue], problems, env.log)
+    check_draws(env, marks.draws, "replica marks", problems)
     plain = marks.by_queue.get(queue_of(3, tc), [])
     if plain:
         problems.append(f"queue {queue_of(3, tc)} without ECN has {len(plain)} replicas on a ramp")
@@ -153,6 +164,7 @@ async def replica_drop_ramps(dut):
     await admission.apply(settings)
     deferred = DeferredBeats(model)
     outcomes = defaultdict(list)
+    draws = []
     masks = [0b0111] * 6 + [0b0011, 0b1001, 0b1011, 0b0101]
     queues = [ramp_a, ramp_b, plain, always]
 
@@ -183,6 +195,7 @@ async def replica_drop_ramps(dut):
         model.replica_ecn_outcome = None
         for queue, probability in probabilities.items():
             outcomes[queue].append((probability, queue not in kept))
+            draws.append((plans[0].serial, queue // 8, probability, queue not in kept))
         expected = {queue_of(port, tc) for port in port_list(mask)} - {always}
         if kept - expected:
             raise ScoreboardError(f"packet to mask 0x{mask:x}: replicas kept on {sorted(kept)}, the ramps allow "
@@ -195,6 +208,7 @@ async def replica_drop_ramps(dut):
     problems = []
     for queue in drop_ramps:
         binomial_check(f"queue {queue} replica drops", outcomes[queue], problems, env.log)
+    check_draws(env, draws, "replica drops", problems)
     await counters.check(problems, queues=queues)
     env.log.info("replica drops: %d packets, %d ECN drops, %d dropped whole, model stats %s", packets,
                  model.events[ECN_DROP], model.events[Event.THRESHOLD], multicast.stats())
