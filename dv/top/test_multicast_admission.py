@@ -1,5 +1,6 @@
 """Multicast replicas on their own queues' ECN ramps, and the egress free count shared by the
 replicas a lossy packet keeps."""
+import math
 import random
 from collections import defaultdict
 
@@ -7,14 +8,14 @@ import cocotb
 
 from ltm_env import regs
 from ltm_env.counters import QueueCounters
-from ltm_env.model import ECN_DROP
+from ltm_env.model import ECN_DROP, ECN_ONE
 from ltm_env.ecn_draws import fit_offsets
 from ltm_env.multicast import port_list, start_multicast
 from ltm_env.params import MAX_PKT_BYTES, Event, Mode, queue_of
 from ltm_env.scoreboard import ScoreboardError
 from ltm_env.thresholds import Admission, fail_if, first_beat, hold_classes
 from ltm_env.traffic import PacketFactory, delayed
-from test_ecn import binomial_check
+from test_ecn import SIGMAS, binomial_check
 
 # Packets at least this far apart, so the count each decision sees is exact
 SPACING = (5, 9)
@@ -75,6 +76,30 @@ def check_draws(env, draws, label, problems):
         problems.append(f"{label}: no offset of the port lanes explains the {len(outcomes)} outcomes")
 
 
+def check_pairs(draws, problems, log):
+    """Two replicas of one packet, both on a ramp, are marked together about as often as
+    independent draws give: a 4-sigma bound on the count of joint marks."""
+    by_packet = defaultdict(list)
+    for serial, _, probability, marked in draws:
+        if 1 < probability < ECN_ONE:
+            by_packet[serial].append((probability / ECN_ONE, marked))
+    mean = variance = 0.0
+    seen = pairs = 0
+    for outcomes in by_packet.values():
+        for first in range(len(outcomes)):
+            for second in range(first + 1, len(outcomes)):
+                joint = outcomes[first][0] * outcomes[second][0]
+                mean += joint
+                variance += joint * (1 - joint)
+                seen += outcomes[first][1] and outcomes[second][1]
+                pairs += 1
+    sigma = math.sqrt(variance)
+    log.info("replica pairs on ramps: %d pairs, %d marked together, mean %.1f, sigma %.1f", pairs, seen, mean, sigma)
+    if abs(seen - mean) > SIGMAS * max(sigma, 1.0):
+        problems.append(f"replica pairs: {seen} of {pairs} marked together, expected {mean:.1f} +/- "
+                        f"{SIGMAS} x {sigma:.1f}")
+
+
 async def setup(dut, seed, mode, held):
     env, multicast = await start_multicast(dut, seed, mode, max_cycles=250_000)
     admission = Admission(env)
@@ -97,8 +122,9 @@ async def replica_mark_ramps(dut):
     ports, the class-2 queues of ports 0 to 2 on ramps of their own and port 3 without ECN.
     Each replica is marked on its own queue's ramp with the count that queue had, which
     egr_ce shows when the queues drain: a 4-sigma binomial bound per queue, over its ramp and
-    each quarter of it, and no mark on port 3. Per-queue mark counters and CNT_ECN_MARK
-    against the model."""
+    each quarter of it, no mark on port 3, joint marks of two replicas as for independent
+    draws, and one offset of the port lanes of the interface's LFSR that explains every
+    outcome. Per-queue mark counters and CNT_ECN_MARK against the model."""
     env, multicast, admission, counters = await setup(dut, 531, Mode.M4X50G, held=range(4))
     model = env.model
     marks = ReplicaMarks(model)
@@ -130,6 +156,7 @@ async def replica_mark_ramps(dut):
     for queue in ramps:
         binomial_check(f"queue {queue} replica marks", marks.by_queue[queue], problems, env.log)
     check_draws(env, marks.draws, "replica marks", problems)
+    check_pairs(marks.draws, problems, env.log)
     plain = marks.by_queue.get(queue_of(3, tc), [])
     if plain:
         problems.append(f"queue {queue_of(3, tc)} without ECN has {len(plain)} replicas on a ramp")
@@ -149,7 +176,8 @@ async def replica_drop_ramps(dut):
     show which replicas were kept, and the model takes the draws from them: a dropped
     replica leaves the packet and counts as an ECN drop on its queue, a packet left with one
     replica is unicast and one left with none is dropped. A 4-sigma binomial bound on the
-    drops of each ramp, every decision and the per-queue drop counters against the model."""
+    drops of each ramp, one offset of the LFSR's port lanes for every outcome, and every
+    decision and the per-queue drop counters against the model."""
     env, multicast, admission, counters = await setup(dut, 532, Mode.M4X50G, held=range(4))
     model = env.model
     rng = random.Random(532)

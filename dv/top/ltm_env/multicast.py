@@ -741,6 +741,8 @@ class McastModel(RefModel):
             return
         packet.dropped = True
         self.events[Event.ADMIT] -= 1
+        if packet.mark_counted:
+            self.events[ECN_MARK] -= 1
         self._event(packet.drop_kind)
         self.mcast_stats["dropped"] += 1
         self.mcast_stats["admitted"] -= 1
