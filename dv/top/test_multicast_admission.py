@@ -8,9 +8,9 @@ import cocotb
 
 from ltm_env import regs
 from ltm_env.counters import QueueCounters
-from ltm_env.model import ECN_DROP, ECN_ONE
 from ltm_env.ecn_draws import fit_offsets
-from ltm_env.multicast import port_list, start_multicast
+from ltm_env.model import ECN_DROP, ECN_ONE, Beat
+from ltm_env.multicast import McastModel, port_list, start_multicast
 from ltm_env.params import MAX_PKT_BYTES, Event, Mode, queue_of
 from ltm_env.scoreboard import ScoreboardError
 from ltm_env.thresholds import Admission, fail_if, first_beat, hold_classes
@@ -318,3 +318,33 @@ async def egress_pool_kept_replicas(dut):
     env.log.info("egress pool %d: peak EGRESS_USED %d polled, kept replica counts %s, model stats %s", pool,
                  peak["used"], dict(sorted(kept_sizes.items())), multicast.stats())
     fail_if(problems, "egress pool and kept replicas")
+
+
+@cocotb.test()
+async def model_follows_the_interface_example(dut):
+    """The multicast model alone on the interface's example: a lossy 4-cell packet to ports
+    1, 2, 5 and 6, the queue of port 2 failing its check and the replica on port 5 dropped on
+    its ramp, keeps ports 1 and 6 with F_e = 10 and only port 1 with F_e = 7."""
+    for free, kept in ((10, [1, 6]), (7, [1])):
+        model = McastModel(regs.FULL_NUM_CELLS)
+        model.config.mode = Mode.M8X25G
+        model.config.port_enable = 0xFF
+        tc = 2
+        settings = [(regs.EGRESS_POOL, free), (regs.q_alpha(queue_of(2, tc)), 0)]
+        settings += ramp_settings(queue_of(5, tc), 0, 0, 0, 0, regs.ECN_CTRL_DROP)
+        for addr, value in settings:
+            model.register_write(addr, value)
+        model.commit()
+        cells = list(range(4))
+        for cell in cells:
+            model.on_alloc(cell)
+        events = []
+        for index, cell in enumerate(cells):
+            events += model.on_beat(Beat(cell=cell, sop=int(index == 0), eop=int(index == 3), length=4 * 256,
+                                         tc=tc, port_mask=0b0110_0110))
+        queues = [queue for queue in range(64) if model.pending[queue]]
+        if events != [Event.ADMIT] or queues != [queue_of(port, tc) for port in kept]:
+            raise ScoreboardError(f"F_e = {free}: model gives {events} with packets in queues {queues}, the "
+                                  f"interface keeps ports {kept}")
+        if model.occ.egress_used() != 4 * len(kept):
+            raise ScoreboardError(f"F_e = {free}: egress use {model.occ.egress_used()}, expected {4 * len(kept)}")
