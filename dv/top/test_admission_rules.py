@@ -48,19 +48,30 @@ async def ramp_end_below_start(dut):
                 raise ScoreboardError(f"model: ramp {kmin} to {kmax} gives {probability} at count {count}, "
                                       f"which a draw would decide")
 
-    # Marks on port 0, drops on port 1, one packet per ramp and port every SPACING cycles
+    # Marks on port 0, drops on port 1, one packet per ramp and port in each step. A step
+    # lasts as long as its packets take to send plus SPACING, so no queue's packets bunch up.
     start = env.cycle + 8
+    step_cycles = 2 * len(ramps) + SPACING
     steps = max(max(kmin, kmax) for _, kmin, kmax, _, _ in ramps) + 8
     for step in range(steps):
         for index, (tc, kmin, kmax, _, _) in enumerate(ramps):
             if step >= max(kmin, kmax) + 8:
                 continue
             marked = factory.packet(256, port=0, tc=tc, src_port=index, ect=1)
-            marked[0].not_before = start + SPACING * step
+            marked[0].not_before = start + step_cycles * step
             env.ingress.send(marked)
             dropped = factory.packet(256, port=1, tc=tc, src_port=index + 4)
-            dropped[0].not_before = start + SPACING * step
+            dropped[0].not_before = start + step_cycles * step
             env.ingress.send(dropped)
+    await env.wait_until(env.ingress.idle, 40_000, "packets sent")
+    problems = []
+    for queue in {queue_of(port, tc) for port in (0, 1) for tc, _, _, _, _ in ramps}:
+        cycles = sorted(cycle for cycle, plan, _, _ in env.scoreboard.beat_log
+                        if plan.sop and queue_of(plan.port_mask.bit_length() - 1, plan.tc) == queue)
+        gap = min(b - a for a, b in zip(cycles, cycles[1:]))
+        if gap < SPACING:
+            problems.append(f"queue {queue}: two packets {gap} cycles apart, the count seen may lag")
+    fail_if(problems, "packet spacing")
     await admission.quiet(drain=False, queues="all", groups="all", limit=40_000)
     model = env.model
     env.log.info("ramps with the end below the start: %d marks, %d ECN drops, %d admitted", model.events[ECN_MARK],

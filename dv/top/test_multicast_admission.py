@@ -60,7 +60,8 @@ class ReplicaMarks:
         def resolving(entry, marked):
             resolve_mark(entry, marked)
             self.by_queue[entry.queue].append((entry.probability, marked))
-            self.draws.append((entry.serial, entry.queue // 8, entry.probability, marked))
+            # A certain mark is resolved at the admission, before the packet has its serial
+            self.draws.append((entry, entry.queue // 8, entry.probability, marked))
 
         model.resolve_mark = resolving
 
@@ -68,8 +69,8 @@ class ReplicaMarks:
 def check_draws(env, draws, label, problems):
     """The outcomes against the port lanes of the interface's LFSR, at one offset from the
     first beat for every packet, found by trying each."""
-    outcomes = [(first_beat(env, serial) - env.reset_release_cycle, port, probability, happened)
-                for serial, port, probability, happened in draws]
+    outcomes = [(first_beat(env, getattr(serial, "serial", serial)) - env.reset_release_cycle, port, probability,
+                 happened) for serial, port, probability, happened in draws if 1 < probability < ECN_ONE]
     fits = fit_offsets(outcomes)
     env.log.info("%s: %d outcomes, LFSR lane offsets that explain all of them: %s", label, len(outcomes), fits)
     if not fits:
@@ -80,9 +81,9 @@ def check_pairs(draws, problems, log):
     """Two replicas of one packet, both on a ramp, are marked together about as often as
     independent draws give: a 4-sigma bound on the count of joint marks."""
     by_packet = defaultdict(list)
-    for serial, _, probability, marked in draws:
+    for entry, _, probability, marked in draws:
         if 1 < probability < ECN_ONE:
-            by_packet[serial].append((probability / ECN_ONE, marked))
+            by_packet[entry.serial].append((probability / ECN_ONE, marked))
     mean = variance = 0.0
     seen = pairs = 0
     for outcomes in by_packet.values():
