@@ -69,6 +69,45 @@ unit-reduced-%:
 	$(call sv_sim,-f $(REDUCED_F) -f $(SIM_F) -f dv/unit/$*/tb.f,tb_$*,$(SEED),$(BUILD)/unit/$*.reduced.log) \
 	  && echo pass > $(RESULTS)/unit-reduced.$*.status || echo fail > $(RESULTS)/unit-reduced.$*.status
 
+# Admission runs cocotb against its own model, from a random start state of its flops.
+# These rules take the place of the pattern rules for this unit.
+ADM_TB = -f dv/unit/admission/tb.f $(call random_state,$(SEED),ltm_admission)
+ADM_ENV = COCOTB_TEST_MODULES=test_admission PYTHONPATH=dv/unit/admission:dv/top \
+  COCOTB_TOPLEVEL=tb_admission COCOTB_RANDOM_SEED=$(SEED) PYGPI_PYTHON_BIN=$(PYTHON) \
+  GPI_USERS="$$($(PYTHON) -m cocotb_tools.config --libpython);$$($(PYTHON) -m cocotb_tools.config --pygpi-entry-point)"
+
+unit-admission: venv
+	mkdir -p $(RESULTS) $(BUILD)/unit
+	rm -f $(RESULTS)/unit.admission.xml
+	COCOTB_RESULTS_FILE=$(RESULTS)/unit.admission.xml $(ADM_ENV) \
+	  $(call cocotb_sim,-f $(FULL_F) -f $(SIM_F) $(ADM_TB),tb_admission,$(BUILD)/unit/admission.log) || true
+	$(PYTHON) dv/top/sim_errors.py $(BUILD)/unit/admission.log $(RESULTS)/unit.admission.xml
+	$(PYTHON) dv/unit/admission/status.py $(RESULTS)/unit.admission.xml $(RESULTS)/unit.admission.status
+
+unit-reduced-admission: venv
+	mkdir -p $(RESULTS) $(BUILD)/unit
+	rm -f $(RESULTS)/unit-reduced.admission.xml
+	COCOTB_RESULTS_FILE=$(RESULTS)/unit-reduced.admission.xml $(ADM_ENV) \
+	  $(call cocotb_sim,-f $(REDUCED_F) -f $(SIM_F) $(ADM_TB),tb_admission,$(BUILD)/unit/admission.reduced.log) || true
+	$(PYTHON) dv/top/sim_errors.py $(BUILD)/unit/admission.reduced.log $(RESULTS)/unit-reduced.admission.xml
+	$(PYTHON) dv/unit/admission/status.py $(RESULTS)/unit-reduced.admission.xml $(RESULTS)/unit-reduced.admission.status
+
+# The same admission testbench under Verilator (outside CI), with VL_COVERAGE as for the
+# top-level tests
+ADM_VL_BUILD ?= $(BUILD)/unit-verilator/admission
+unit-vl-admission: venv
+	mkdir -p $(ADM_VL_BUILD) $(RESULTS)
+	verilator -cc --exe -Mdir $(ADM_VL_BUILD) --top-module tb_admission $(VL_FLAGS) \
+	  -LDFLAGS "-Wl,-rpath,$$($(PYTHON) -m cocotb_tools.config --lib-dir) -L$$($(PYTHON) -m cocotb_tools.config --lib-dir) -lcocotbvpi_verilator" \
+	  -f $(FULL_F) -f $(SIM_F) -f dv/unit/admission/tb.f \
+	  $$($(PYTHON) -m cocotb_tools.config --share)/lib/verilator/verilator.cpp > $(ADM_VL_BUILD)/build.log 2>&1
+	$(MAKE) -C $(ADM_VL_BUILD) -f Vtop.mk >> $(ADM_VL_BUILD)/build.log 2>&1
+	rm -f $(RESULTS)/unit-vl.admission.xml
+	cd $(ADM_VL_BUILD) && COCOTB_RESULTS_FILE=$(abspath $(RESULTS))/unit-vl.admission.xml \
+	  $(subst dv/,$(abspath dv)/,$(ADM_ENV)) ./Vtop +verilator+coverage+file+admission.dat > admission.log 2>&1 || true
+	$(PYTHON) dv/top/sim_errors.py $(ADM_VL_BUILD)/admission.log $(RESULTS)/unit-vl.admission.xml
+	$(PYTHON) dv/unit/admission/status.py $(RESULTS)/unit-vl.admission.xml $(RESULTS)/unit-vl.admission.status
+
 # Top-level cocotb tests, one simulator run per test module.
 # TOP_SIM_OPTS_<module> adds simulator options for one module, for example a random start state.
 TOP_SIM_OPTS_test_reset = $(call random_state,$(SEED),$(TOP))
