@@ -239,8 +239,8 @@ async def replica_drop_ramps(dut):
         binomial_check(f"queue {queue} replica drops", outcomes[queue], problems, env.log)
     check_draws(env, draws, "replica drops", problems)
     await counters.check(problems, queues=queues)
-    env.log.info("replica drops: %d packets, %d ECN drops, %d dropped whole, model stats %s", packets,
-                 model.events[ECN_DROP], model.events[Event.THRESHOLD], multicast.stats())
+    env.log.info("replica drops: %d packets, %d dropped whole on the ramps (CNT_ECN_DROP), %d threshold drops, "
+                 "model stats %s", packets, model.events[ECN_DROP], model.events[Event.THRESHOLD], multicast.stats())
     fail_if(problems, "replica drop ramps")
 
 
