@@ -22,6 +22,9 @@ SPACING = (5, 9)
 # Cycles from a packet's last beat until its replicas are in their queues
 REPLICATED = 32
 EGRESS_POLL = 16
+# Lane steps from the first cycle after reset to the draw of a first beat accepted there: the
+# lanes step at the first edge with rst_n high, and the decision is three cycles after the beat
+DRAW_OFFSET = 4
 
 
 class DeferredBeats:
@@ -67,14 +70,15 @@ class ReplicaMarks:
 
 
 def check_draws(env, draws, label, problems):
-    """The outcomes against the port lanes of the interface's LFSR, at one offset from the
-    first beat for every packet, found by trying each."""
+    """The outcomes against the port lanes of the interface's LFSR. Every offset from the
+    first beat is tried, and the one the interface gives must explain them all."""
     outcomes = [(first_beat(env, getattr(serial, "serial", serial)) - env.reset_release_cycle, port, probability,
                  happened) for serial, port, probability, happened in draws if 1 < probability < ECN_ONE]
     fits = fit_offsets(outcomes)
     env.log.info("%s: %d outcomes, LFSR lane offsets that explain all of them: %s", label, len(outcomes), fits)
-    if not fits:
-        problems.append(f"{label}: no offset of the port lanes explains the {len(outcomes)} outcomes")
+    if DRAW_OFFSET not in fits:
+        problems.append(f"{label}: the draws {DRAW_OFFSET} steps after the first beat do not explain the "
+                        f"{len(outcomes)} outcomes, offsets {fits} do")
 
 
 def check_pairs(draws, problems, log):
