@@ -13,7 +13,7 @@ ROOT = Path(__file__).resolve().parents[2]
 TABLE = Path(__file__).with_name("mutants.tsv")
 COLUMNS = ["id", "unit", "file", "line", "kind", "operator", "old", "new", "test"]
 
-# Units whose own unit tests pass, with their RTL files and the test that should catch a fault
+# Units with their RTL files
 UNITS = {
     "cell_pool": ["rtl/ltm_cell_pool.sv", "rtl/ltm_free_list.sv", "rtl/ltm_release_count.sv"],
     "queue_link": ["rtl/ltm_queue_link.sv", "rtl/ltm_cell_link.sv"],
