@@ -54,7 +54,7 @@ def split_test(test):
 def builds(folder, test):
     """The mutated testbench elaborates in an open front end, so a failed run is a real kill. A
     top-level test or a unit testbench that is not in SystemVerilog elaborates the whole design."""
-    if split_test(test)[0] is None and (folder / "dv" / "unit" / test / "tb.f").exists():
+    if split_test(test)[0] is None and (folder / "dv" / "unit" / test / f"tb_{test}.sv").exists():
         command = ["slang", "-q", "--top", f"tb_{test}", "-f", "rtl/ltm_full.f", "-f", "dv/sim.f",
                    "-f", f"dv/unit/{test}/tb.f"]
     else:
