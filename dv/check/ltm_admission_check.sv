@@ -2,6 +2,7 @@
 // replica reservations, replica ids per group and per-queue counter events
 module ltm_admission_check
   import ltm_pkg::*;
+  import ltm_adm_pkg::*;
 (
     input logic                    clk,
     input logic                    rst_n,
@@ -28,6 +29,7 @@ module ltm_admission_check
     input node_t                   app_node,
     input desc_t                   app_desc,
     input logic  [  NUM_PORTS-1:0] app_mask,
+    input logic  [  NUM_PORTS-1:0] app_marks,
 
     // Replica reservations
     input logic       reserve_valid,
@@ -44,6 +46,7 @@ module ltm_admission_check
     input logic [NUM_PORTS-1:0] dec_stream,
     input logic [NUM_PORTS-1:0] dec_down,
     input logic [NUM_PORTS-1:0] dec_storm,
+    input logic [NUM_PORTS-1:0] dec_ce,
     input logic [NUM_PORTS-1:0] decided_mask,
     input logic                 decided_first,
     input logic                 fail_valid,
@@ -61,8 +64,11 @@ module ltm_admission_check
     input logic   [PKT_CELLS_W-1:0] charge_over,
     input logic                     beat_checked,
     input logic                     beat_ect,
-    input logic                     ecn_mark,
-    input logic                     ecn_drop,
+    input logic   [  NUM_PORTS-1:0] beat_ports,
+    input logic   [  NUM_PORTS-1:0] ecn_mark,
+    input logic   [  NUM_PORTS-1:0] ecn_drop,
+    input chances_t                 chances,
+    input ecn_setting_t [NUM_PORTS-1:0] ecn,
     input logic                     lossless,
     input occ_t                     q_min,
     input alpha_t                   q_alpha,
@@ -70,15 +76,14 @@ module ltm_admission_check
     input occ_t                     g_headroom_size,
     input occ_t                     egress_pool,
     input occ_t                     ingress_pool,
-    input logic                     ecn_enable,
-    input logic                     ecn_drop_enable,
+    input logic   [PKT_CELLS_W+3:0] charge_egress,
     input occ_t                     q_resv_all     [NUM_QUEUES],
     input occ_t                     q_shared_all   [NUM_QUEUES],
     input occ_t                     g_shared_now,
     input occ_t                     g_headroom_now,
-    input occ_t                     egress_use,
+    input use_t                     egress_use,
     input occ_t                     ingress_use,
-    input prob_t                    lfsr,
+    input prob_t  [  NUM_PORTS-1:0] lfsr,
 
     // Replica ids: the decision's charge and cancel, its settings and the group counters
     input group_t       charge_group,
@@ -166,6 +171,11 @@ module ltm_admission_check
       app_mask
   ) - 1 && app_desc.resv_cells == '0);
 
+  // Replica marks only on kept replicas, the descriptor's mark only on a single queue
+  a_app_marks :
+  assert property (app_valid |-> (app_marks & ~app_mask) == '0 &&
+                   (app_mask == '0 || !app_desc.ce));
+
   // Reservations: within the counts, at most one per cycle, each ended once
   a_reserve_room :
   assert property (reserve_valid |-> reserve_count >= 4'd2 && reserve_count <= 4'd8 &&
@@ -208,6 +218,9 @@ module ltm_admission_check
 
   a_dec_one_cause :
   assert property (dec_valid |-> dec_one_cause);
+
+  a_dec_marks_kept :
+  assert property (dec_valid |-> (dec_ce & ~dec_kept) == '0);
 
   a_fail_ports :
   assert property (fail_valid |-> fail_ports != '0);
@@ -271,6 +284,16 @@ module ltm_admission_check
   a_shared_within_egress_free :
   assert property (shared_on && !lossless |-> int'(charge_over) <= egress_free);
 
+  // Lossy admission never takes the egress pool's use past its size, whatever the number of
+  // replicas. Lossless packets skip the egress check and may.
+  a_lossy_within_egress_pool :
+  assert property (charge_on && !lossless && charge_egress != '0 |=>
+                   int'(egress_use) <= int'($past(egress_pool)));
+
+  a_egress_charge_replicas :
+  assert property (charge_on && mcast |->
+                   int'(charge_egress) == $countones(charge_ports) * int'(charge_over));
+
   a_queue_limit :
   assert property (shared_on && !mcast && !lossless && q_alpha <= ALPHA_MAX |->
                    (int'(q_shared_now) + int'(charge_over)) * 128 <= egress_free * (1 << q_alpha));
@@ -296,18 +319,67 @@ module ltm_admission_check
   assert property (shared_on && g_alpha <= ALPHA_MAX |->
                    (int'(g_shared_now) + int'(charge_over)) * 128 <= ingress_free * (1 << g_alpha));
 
-  // ECN marks and drops
+  // ECN marks and drops, each on its own port's ramp
+  localparam chance_t ALWAYS = chance_t'(1) << PROB_W;
+
+  logic [NUM_PORTS-1:0] ecn_enable;
+  logic [NUM_PORTS-1:0] ecn_drop_enable;
+  logic [NUM_PORTS-1:0] step_odd;
+  logic [NUM_PORTS-1:0] never;
+  logic [NUM_PORTS-1:0] always_on;
+  logic [NUM_PORTS-1:0] over_pmax;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      ecn_enable[p] = ecn[p].enable;
+      ecn_drop_enable[p] = ecn[p].drop;
+      step_odd[p] = ecn[p].kmax <= ecn[p].kmin && chances[p] != '0 && chances[p] != ALWAYS;
+      never[p] = chances[p] == '0;
+      always_on[p] = chances[p] == ALWAYS;
+      over_pmax[p] = chances[p] > chance_t'(ecn[p].pmax);
+    end
+  end
+
   a_mark_capable :
-  assert property (charge_on && ecn_mark |-> beat_ect && ecn_enable);
+  assert property (charge_on && ecn_mark != '0 |-> beat_ect && (ecn_mark & ~ecn_enable) == '0);
 
   a_ecn_drop_lossy :
-  assert property (commit && beat_checked && ecn_drop |-> !beat_ect && !lossless && ecn_drop_enable);
+  assert property (commit && beat_checked && ecn_drop != '0 |->
+                   !beat_ect && !lossless && (ecn_drop & ~ecn_drop_enable) == '0);
 
   a_ecn_drop_uncharged :
-  assert property (commit && beat_checked && ecn_drop |-> !charge_valid);
+  assert property (commit && beat_checked && !mcast && (ecn_drop & beat_ports) != '0 |->
+                   !charge_valid);
+
+  a_ecn_drop_not_kept :
+  assert property (charge_on && mcast |-> (charge_ports & ecn_drop) == '0);
+
+  // A ramp whose ECN_KMAX is not above ECN_KMIN is a step at ECN_KMIN, so its probability is
+  // never or always, and those two never miss
+  a_ramp_step :
+  assert property (beat_checked |-> step_odd == '0);
+
+  a_chance_never :
+  assert property (beat_checked |-> ((ecn_mark | ecn_drop) & never) == '0);
+
+  a_chance_always :
+  assert property (beat_checked && beat_ect |-> (ecn_mark & always_on & ecn_enable) ==
+                   (always_on & ecn_enable));
+
+  a_chance_within_pmax :
+  assert property (beat_checked |-> (over_pmax & ~always_on) == '0);
+
+  logic lfsr_dead;
+
+  always_comb begin
+    lfsr_dead = 1'b0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (lfsr[p] == '0) lfsr_dead = 1'b1;
+    end
+  end
 
   a_lfsr_live :
-  assert property (lfsr != '0);
+  assert property (!lfsr_dead);
 
   // Replica ids: a charge only with room for it, exactly R ids for R kept replicas
   logic id_charge_on;
