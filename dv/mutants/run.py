@@ -44,19 +44,21 @@ def apply(row, folder):
 
 
 def split_test(test):
-    """(module, case) of a row's test top.MODULE or top.MODULE.CASE, (None, None) for a unit testbench."""
+    """(kind, name, case) of a row's test: a unit testbench NAME, a top-level module top.NAME,
+    and either with .CASE for one cocotb test case of it."""
     parts = test.split(".")
-    if parts[0] == "top":
-        return parts[1], (parts[2] if len(parts) > 2 else None)
-    return None, None
+    kind = "top" if parts[0] == "top" and len(parts) > 1 else "unit"
+    parts = parts[1:] if kind == "top" else parts
+    return kind, parts[0], (parts[1] if len(parts) > 1 else None)
 
 
 def builds(folder, test):
     """The mutated testbench elaborates in an open front end, so a failed run is a real kill. A
-    top-level test or a unit testbench that is not in SystemVerilog elaborates the whole design."""
-    if split_test(test)[0] is None and (folder / "dv" / "unit" / test / f"tb_{test}.sv").exists():
-        command = ["slang", "-q", "--top", f"tb_{test}", "-f", "rtl/ltm_full.f", "-f", "dv/sim.f",
-                   "-f", f"dv/unit/{test}/tb.f"]
+    top-level test or a unit testbench without an SV top elaborates the whole design."""
+    kind, name, _ = split_test(test)
+    if kind == "unit" and (folder / "dv" / "unit" / name / f"tb_{name}.sv").exists():
+        command = ["slang", "-q", "--top", f"tb_{name}", "-f", "rtl/ltm_full.f", "-f", "dv/sim.f",
+                   "-f", f"dv/unit/{name}/tb.f"]
     else:
         command = ["slang", "-q", "--top", "ltm_top", "-f", "rtl/ltm_full.f", "-f", "dv/sim.f",
                    "-f", "dv/top/tb.f"]
@@ -64,7 +66,7 @@ def builds(folder, test):
     return result.returncode == 0, (result.stdout + result.stderr).strip().splitlines()[:3]
 
 
-def top_outcome(results, case):
+def cocotb_outcome(results, case):
     """'pass' when every test case ran and passed, and the named one ran if one is named."""
     if not results.exists():
         return "no status"
@@ -80,17 +82,13 @@ def unit_test(folder, test, seed, timeout, venv):
     """Run the row's test in the copy: 'pass', 'fail' or 'timeout'."""
     environment = {key: value for key, value in os.environ.items()
                    if key not in ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL", "COCOTB_TEST_FILTER")}
-    module, case = split_test(test)
-    if module:
-        status = folder / "build" / "results" / f"top.{module}.xml"
-        target = [f"top-{module}", f"VENV={venv}"]
-        if case:
-            environment["COCOTB_TEST_FILTER"] = rf"\.{case}$"
-    else:
-        status = folder / "build" / "results" / f"unit.{test}.status"
-        target = [f"unit-{test}"]
+    kind, name, case = split_test(test)
+    results = folder / "build" / "results"
+    status = results / f"{kind}.{name}.xml" if kind == "top" or case else results / f"unit.{name}.status"
+    if case:
+        environment["COCOTB_TEST_FILTER"] = rf"\.{case}$"
     status.unlink(missing_ok=True)
-    command = ["make", "-C", str(folder), *target, "BUILD=build", f"SEED={seed}"]
+    command = ["make", "-C", str(folder), f"{kind}-{name}", f"VENV={venv}", "BUILD=build", f"SEED={seed}"]
     process = subprocess.Popen(command, env=environment, stdout=subprocess.DEVNULL,
                                stderr=subprocess.DEVNULL, start_new_session=True)
     try:
@@ -99,8 +97,8 @@ def unit_test(folder, test, seed, timeout, venv):
         os.killpg(process.pid, signal.SIGKILL)
         process.wait()
         return "timeout"
-    if module:
-        return top_outcome(status, case)
+    if status.suffix == ".xml":
+        return cocotb_outcome(status, case)
     return status.read_text().strip() if status.exists() else "no status"
 
 
@@ -130,7 +128,7 @@ def reference(args, test):
 
 
 def test_name(row):
-    return row["test"] if split_test(row["test"])[0] else f"unit.{row['test']}"
+    return row["test"] if split_test(row["test"])[0] == "top" else f"unit.{row['test']}"
 
 
 def mutant(args, row):
@@ -147,8 +145,8 @@ def mutant(args, row):
     if not built:
         return "does not build: " + " | ".join(messages)
     outcome = unit_test(folder, row["test"], args.seed, args.timeout, args.venv)
-    module = split_test(row["test"])[0]
-    log = f"build/top/{module}.log" if module else f"build/unit/{row['test']}.log"
+    kind, name, _ = split_test(row["test"])
+    log = f"build/{kind}/{name}.log"
     if outcome == "fail":
         return f"killed by {test_name(row)}, log in {folder}/{log}"
     has_proof = Path(__file__).with_name(f"{row['id']}.eqy").exists()
