@@ -588,6 +588,27 @@ async def test_id_return_meets_decision(dut):
 
 
 @cocotb.test()
+async def test_id_cancel_meets_pop(dut):
+    """A multicast packet that fails at its second beat gives its ids back while a replica of an
+    older packet of the same group is popped, the pop swept over the cycles around the cancel:
+    the shared id pool takes each return once."""
+    bench = await bring_up(dut, name="id_cancel_meets_pop")
+    for offset in range(8):
+        bench.send(bench.packet(length=64, src_port=0, pri=2, tc=1, mask=0x03))
+        await bench.drain()
+        start = bench.cycle + 6
+        beats = bench.packet(length=3 * 256, src_port=0, pri=2, tc=1, mask=0x0C, eop_at=1, beats=2,
+                             note=f"fails with a pop at +{offset}")
+        beats[0].at = start
+        bench.send(beats)
+        bench.schedule_pop(start + offset, 1)
+        await bench.drain()
+        await bench.quiet_check(f"cancel with a pop at +{offset}", full=False)
+        await bench.empty_queues()
+    await finish(bench)
+
+
+@cocotb.test()
 async def test_limit_counts_departing_cells(dut):
     """A dynamic limit counts as used the cells whose departure lands in the decision cycle,
     the pool-free check does not. Another group (queue) holds 20 of a pool of 40 and gives one
