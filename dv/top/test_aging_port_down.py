@@ -1,5 +1,6 @@
 """Aging on a port that is taken down while its paused queues hold packets: every packet is
-removed once and counted once, as aged or as port down."""
+removed once and counted once, as aged if aging popped it before the port went down and as
+port down if the drain did, aged or not."""
 import random
 
 import cocotb
@@ -10,7 +11,7 @@ from ltm_env.counters import (NUM_QUEUE_COUNTERS, Q_DROP_AGED, Q_DROP_BYTES, Q_D
 from ltm_env.env import LtmEnv
 from ltm_env.maintenance import poll
 from ltm_env.params import NUM_CLASSES, Mode, ports_of_mode, queue_of
-from ltm_env.sched_model import AGE_REMOVE_CYCLES, AgingBounds, SchedSettings
+from ltm_env.sched_model import AgingBounds, SchedSettings
 from ltm_env.scoreboard import ScoreboardError
 from ltm_env.traffic import PacketFactory
 
@@ -29,10 +30,9 @@ BEFORE = (6, 7)
 BEFORE_COMMIT = 1_200
 BEFORE_DOWN = {Mode.M2X100G: 150, Mode.M8X25G: 600}
 DURING_START = 300
-# Whether a head that aged within this many cycles of its pop counts as aged or as port down
-# is left open by the interface, because an aged head may wait that long for its removal
-OPEN_CYCLES = AGE_REMOVE_CYCLES
 POLL_GAP = 4
+# Aging pops of a port that is up are one in eight of its slots
+MAINTENANCE_SLOTS = 8
 
 
 class Beats:
@@ -122,7 +122,7 @@ async def run_aging_port_down(dut, mode, port, seed):
         first = beats.last[sent[tc][0][0]]
         limits[tc] = (down_at + DURING_START - first) // TICK
     for tc in BEFORE:
-        limits[tc] = (commit_at - OPEN_CYCLES - 2 * TICK - done_sending) // TICK
+        limits[tc] = (commit_at - 4 * TICK - done_sending) // TICK
     for tc, limit in limits.items():
         await settings.age_limit(tc, limit)
     await env.cycles(max(0, commit_at - env.cycle))
@@ -135,11 +135,16 @@ async def run_aging_port_down(dut, mode, port, seed):
     def aged_by(serial, tc):
         return bounds.aged_by(beats.first[serial] + DECISION_CYCLES, tc)
 
+    # The queues that age are read last, right before the write that takes the port down
     await env.cycles(max(0, down_at - 40 - env.cycle))
     aged_before = await env.apb.read_ok(regs.counter(regs.CNT_AGED))
     waiting = [await env.apb.read_ok(regs.queue_stats(queue_of(port, tc))[0]) for tc in range(NUM_CLASSES)]
-    down = env.cycle
+    last_read = env.cycle
     await env.set_port_enable(ports & ~(1 << port))
+    down = env.cycle
+    # Aging pops in the cycles between the last read and the write, and one already on its way
+    spacing = MAINTENANCE_SLOTS * ports_of_mode(mode)
+    late_pops = 1 + (down - last_read) // spacing
 
     # One queue of a DURING class is watched packet by packet during the drain
     watched_tc = DURING[0]
@@ -152,6 +157,7 @@ async def run_aging_port_down(dut, mode, port, seed):
 
     problems = []
     aged_total = 0
+    removed_before = 0
     rows = []
     for tc in range(NUM_CLASSES):
         queue = queue_of(port, tc)
@@ -161,13 +167,13 @@ async def run_aging_port_down(dut, mode, port, seed):
         total_bytes = sum(length for _, length in sent[tc])
         aged, port_down = counts[Q_DROP_AGED], counts[Q_DROP_PORT_DOWN]
         aged_total += aged
-        if limits[tc]:
-            may_age = sum(1 for serial in serials if earliest(serial, tc) <= drained)
-            must_age = sum(1 for serial in serials if aged_by(serial, tc) + OPEN_CYCLES <= down)
-        else:
-            may_age = must_age = 0
+        # The drain counts what it removes as port down, so only aging pops before it count as aged
+        gone = len(serials) - waiting[tc]
+        removed_before += gone
+        could_age = sum(1 for serial in serials if limits[tc] and earliest(serial, tc) <= down)
+        least, most = gone, min(could_age, gone + late_pops)
         rows.append(f"queue {queue} (AGE_LIMIT {limits[tc]}): {waiting[tc]} waiting at the port down, "
-                    f"{aged} aged, {port_down} port down, aged allowed {must_age} to {may_age}")
+                    f"{aged} aged, {port_down} port down, aged allowed {least} to {most}")
         expected = [0] * NUM_QUEUE_COUNTERS
         expected[Q_ENQ_PKTS] = len(serials)
         expected[Q_ENQ_BYTES] = total_bytes
@@ -181,8 +187,8 @@ async def run_aging_port_down(dut, mode, port, seed):
         if aged + port_down != len(serials):
             problems.append(f"queue {queue}: {aged} aged and {port_down} port down of {len(serials)} packets, "
                             f"each must count exactly once")
-        if not must_age <= aged <= may_age:
-            problems.append(f"queue {queue}: {aged} packets counted as aged, expected {must_age} to {may_age}")
+        if not least <= aged <= most:
+            problems.append(f"queue {queue}: {aged} packets counted as aged, expected {least} to {most}")
         if packets:
             problems.append(f"queue {queue} holds {packets} packets with its port drained")
 
@@ -194,22 +200,19 @@ async def run_aging_port_down(dut, mode, port, seed):
     watched_rows = []
     for (serial, _), (before, after, cause) in zip(sent[watched_tc][first_left:], removals):
         name = "aged" if cause == Q_DROP_AGED else "port down"
-        opens, closes = earliest(serial, watched_tc), aged_by(serial, watched_tc) + OPEN_CYCLES
         watched_rows.append(f"packet {serial} removed {before - down} to {after - down} cycles after the "
-                            f"port down as {name}, may age from {opens - down}, aged by "
-                            f"{closes - OPEN_CYCLES - down}")
-        if cause == Q_DROP_AGED and after < opens:
-            problems.append(f"queue {watched}: packet {serial} counted as aged, removed by cycle {after}, "
-                            f"before it was queued for AGE_LIMIT x AGE_TICK (cycle {opens})")
-        if cause == Q_DROP_PORT_DOWN and before > closes:
-            problems.append(f"queue {watched}: packet {serial} counted as port down, still queued at cycle "
-                            f"{before}, {before - closes + OPEN_CYCLES} cycles after it aged")
+                            f"port down as {name}, may age from {earliest(serial, watched_tc) - down}, aged by "
+                            f"{aged_by(serial, watched_tc) - down}")
+        if cause != Q_DROP_PORT_DOWN:
+            problems.append(f"queue {watched}: packet {serial} removed by the drain {before - down} to "
+                            f"{after - down} cycles after the port down, counted as {name}")
 
     aged_counter = await env.apb.read_ok(regs.counter(regs.CNT_AGED))
     if aged_counter != aged_total:
         problems.append(f"CNT_AGED {aged_counter}, expected the sum of Q_DROP_AGED, {aged_total}")
-    if aged_before > aged_counter:
-        problems.append(f"CNT_AGED fell from {aged_before} to {aged_counter}")
+    if not aged_before <= aged_counter <= removed_before + late_pops:
+        problems.append(f"CNT_AGED {aged_before} before the port down and {aged_counter} after it, with "
+                        f"{removed_before} packets aged before the last read")
     env.log.info("%s port %d down at cycle %d (%d after the commit), drained %d cycles later; CNT_AGED %d "
                  "before the port down and %d after:\n  %s\n  %s", mode.name, port, down, down - committed,
                  drained - down, aged_before, aged_counter, "\n  ".join(rows), "\n  ".join(watched_rows))
