@@ -445,7 +445,7 @@ While it holds, a lossless multicast packet within its id headroom is never drop
 Aging
 -----
 
-A timestamp counter advances once every ``AGE_TICK`` cycles, and every packet is stamped with it at its decision. A packet at the head of queue q of class c is aged when (now - stamp) mod 65536 > ``AGE_LIMIT[c]`` ticks, with ``AGE_LIMIT`` 0 turning aging off for the class. An aged head is removed by the block: popped, its cells freed internally, and counted by the aged counter. It never leaves on the egress side after that. A packet is never removed before it has been queued for ``AGE_LIMIT[c]`` x ``AGE_TICK`` cycles, and an aged head is removed within 512 cycles unless the scheduler picks it first, in which case it leaves normally. That bound holds for one aged queue of a port at a time, because a port takes one maintenance pop in eight of its slots, shared round robin among its aged and flushed queues, so in 8x25G eight classes of one port aged together are removed 64 cycles apart. A head that the scheduler has just picked is never aged in its place, so aging never removes the packet behind it (DR-3). Aging works the same on paused queues and on ports that are down.
+A timestamp counter advances once every ``AGE_TICK`` cycles, and every packet is stamped with it at its decision. A packet at the head of queue q of class c is aged when (now - stamp) mod 65536 > ``AGE_LIMIT[c]`` ticks, with ``AGE_LIMIT`` 0 turning aging off for the class. An aged head is removed by the block: popped, its cells freed internally, and counted by the aged counter. It never leaves on the egress side after that. A packet is never removed before it has been queued for ``AGE_LIMIT[c]`` x ``AGE_TICK`` cycles, and an aged head is removed within 512 cycles unless the scheduler picks it first, in which case it leaves normally. That bound holds for one aged queue of a port at a time, because a port takes one maintenance pop in eight of its slots, shared round robin among its aged and flushed queues, so in 8x25G eight classes of one port aged together are removed 64 cycles apart. A head that the scheduler has just picked is never aged in its place, so aging never removes the packet behind it (DR-3). Aging works the same on paused queues. On a port that is down, or a queue in a pause storm or being flushed, the drain removes the packets, aged or not, and counts them by its own cause (see the register document, Per-queue counters).
 
 Release
 -------
