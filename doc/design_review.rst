@@ -123,3 +123,58 @@ Second review
      - high
      - A packet is charged to a shared pool only if its shared cells fit in the pool's free count, taken as zero when negative. Rule stated in the specification.
      - ``top.test_thresholds`` (SR-6 case)
+
+Review of the feature-complete design
+-------------------------------------
+
+The landed RTL, documents and known-issues list were read against the requirements once every unit ran at the top level. Each finding is listed with the test or run that now covers it.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - PR-1
+     - The partition rule added the egress and the ingress shared pools, but every admitted shared cell is charged in both views and lossless packets skip the egress check. Software that kept the rule (2,700 cells in each pool with 10 km headroom) left about half of the shared buffer unused.
+     - medium
+     - Each cell is counted once, in the ingress view: queue minimums, the ingress pool, all headroom and the cells no view holds must fit in ``NUM_CELLS``, and the egress pool may be as large as the buffer. The interface gives the in-flight term. The egress use counter was widened, because lossless multicast can take it past ``NUM_CELLS``.
+     - ``top.test_incast_partition``, ``top.test_partition_fill``
+   * - PR-2
+     - A multicast packet with two or more ports left took no ECN ramp, so a congested queue reached by multicast was never marked.
+     - medium
+     - Each replica takes its own queue's ramp with its own draw (one LFSR lane per egress port). A marked replica carries ``egr_ce`` alone, and a lossy replica that is not ECN-capable leaves the mask on an ECN drop.
+     - ``unit.admission``, ``top.test_multicast_admission``
+   * - PR-3
+     - Every replica of a lossy multicast packet was checked against the same egress free count, so one packet could take the egress use (R - 1) x n cells past ``EGRESS_POOL``.
+     - medium
+     - A lossy packet keeps its replicas lowest port first while their shared cells fit the free count together. A checker asserts that lossy admission never takes the egress use past the pool.
+     - ``unit.admission``, ``top.test_multicast_admission``
+   * - PR-4
+     - Raising ``PFC_QUANTA`` and ``PFC_REFRESH`` in one commit let the partner's pause run out, because the partner keeps the last frame's quanta until the next refresh.
+     - medium
+     - A commit that changes either value sends a frame with the new quanta two cycles after the commit on every port with a priority in XOFF, and restarts its refresh period.
+     - ``unit.pfc_gen``, ``top.test_pfc_commit``
+   * - PR-5
+     - The ECN ramp was undefined for ``ECN_KMAX`` below ``ECN_KMIN``, and the cycle from which a decision sees a ``PORT_ENABLE`` write was not stated.
+     - low
+     - The ramp becomes a step at ``ECN_KMIN``. A first beat accepted in the cycle after the write's access cycle, or later, sees the new enables.
+     - ``unit.admission``, ``top.test_admission_rules``
+   * - PR-6
+     - On a port that is down, aged heads were counted as port down while the register document read as if they counted as aged.
+     - low
+     - Documents fixed to the design: a queue being drained loses every packet to the drain, which counts it by its own cause.
+     - ``top.test_aging_port_down``
+   * - PR-7
+     - The 2% target was measured with two queues per port only.
+     - low
+     - Test added with all eight queues of a port overloaded (strict and shaped, two guaranteed, five DWRR).
+     - ``top.test_sched_full_port``
+   * - PR-8
+     - The proof of the maintenance walker's share found that a multicast cell freed with its count waits while the egress side returns multicast cells in every cycle, because the release counts take one counted update per cycle and the egress release port is never stalled.
+     - medium
+     - None in the RTL. The specification states the limit, ``formal.pool.maint_share`` proves the share in the cycles the egress side leaves, and the failing proof stays in the known issues.
+     - ``formal.pool.maint_wait`` (known failing), ``formal.pool.maint_share``
