@@ -21,11 +21,13 @@ Unit tests
    * - ``unit.scheduler``
      - Picks in flight in 2x100G (a queue with k packets picked exactly k times, maintenance pops counted), the committed-cell limit per mode, paused classes and down ports never picked, maintenance spacing, DWRR shares against an independent fair-share model (128:64, 3:1 with mixed lengths, 1:2:4:8, and the second review's capped 75% case), one pop per cycle in every mode. Strict classes starving the lower tiers and yielding under pause, guarantee plus weighted excess for mixed guaranteed and DWRR queues, queue and port shaper rates from RATE 213 up, aging pops never taken while a pick of the queue is in flight.
    * - ``unit.pfc_gen``
-     - The XOFF/XON rule against a model every cycle, with random arrivals and scan answers, refresh periods, quanta and commits; SR-1, DR-10, an arrival meeting a stale scan of its group, refresh while XOFF holds, the XON frame, a lossless mask change in XOFF; the replica id terms at rooms 7, 8, 15 and 16, a group with no ids and no room, cells and ids holding XOFF together.
+     - The XOFF/XON rule against a model every cycle, with random arrivals and scan answers, refresh periods, quanta and commits; SR-1, DR-10, an arrival meeting a stale scan of its group, refresh while XOFF holds, the XON frame, a lossless mask change in XOFF; the replica id terms at rooms 7, 8, 15 and 16, a group with no ids and no room, cells and ids holding XOFF together. A commit that changes the quanta or the refresh period resends the frame two cycles later, and a partner whose pause must never run out over raises and lowers at random points of the period.
    * - ``unit.csr``
      - Every register's reset value, range checks and read-back, shadow and live sets and COMMIT, the replica id settings and statistics, the eleven per-queue counters against a model of the event pins (every drop cause, the removal classes of maintenance pops, mark bytes, multicast decisions on eight queues in one cycle, reads racing updates, the latched high half, the carry into the high word, the 48-bit wrap).
    * - ``unit.mc_replicator``
      - Unicast passing through, multicast appends of two to eight ports with reservations and cancels, id returns in random order: every replica appended once in append order, no id handed out twice, unicast never delayed, the side FIFO filled to its 4,096 packets (512 reduced), packets back to back and into an empty FIFO, RAM read and write in one cycle, reset with a deep FIFO.
+   * - ``unit.admission``
+     - A cocotb testbench at the unit's own boundary (``dv/unit/admission``), in which the bench drives every neighbour of admission: enqueue beats with gaps, every pop, release and free replica id count, the live settings with their commit, port and storm states, and backpressure on the drop and chain ports. A cycle-exact model written from the documents predicts every decision, reserved split, mark and LFSR draw, and every output is checked against it (decision and failure reports, appends with their descriptors and per-replica marks, cell links, frees and partial chains, replica id reservations and cancels, PFC arrivals, events), with statistics, watermarks and scan answers at quiet points. Directed cases cover every row of the decision table, DR-1, DR-6 with SR-2, DR-10, SR-3, SR-6, one port left, ECN per replica, the egress pool filled lowest port first, the ECN step, packets failing at their own first beat, and a pop, release, id return, id cancel, commit, port down, storm or free-id change in each cycle around a decision. Random traffic in six profiles with a reset in mid-traffic, from a random start state of the unit's flops, on both builds.
    * - ``unit.watchdog``
      - Timer, storm entry at the timeout, restore, a pop restarting the timer, lossless mask changes, timeout 0 off.
    * - ``unit.port_calendar``
@@ -100,6 +102,22 @@ Top-level tests
      - Every per-queue counter against the model at quiet points in random traffic; a directed case of every drop cause (threshold, ECN drop and mark, lossless, replica ids short in a lossy and a lossless group, bad length, discard, cell count and sop inside after admission, port down and outside the mode on unicast and multicast masks, aged heads, a flush that counts nothing, storm drain and storm drops, the drain of a port taken down); DR-5 with eight queues updated by one packet; reads racing the updates, refused writes, watermarks.
    * - ``test_watchdog``
      - A pause storm on one class beside line-rate lossy traffic (the requirements' corner case): storm within its timeout, the lossy rate kept, no other lossless drop, recovery; a pop restarting the timer, the watchdog off and shadowed, storm timing and its end.
+   * - ``test_incast_partition``
+     - The 7:1 incast of ``test_incast`` at 1 m, 100 m, 1 km and 10 km with the buffer partitioned in the ingress view: the largest ingress pool the rule allows, the egress pool at ``NUM_CELLS``, lossy background filling the pool to the cell. No lossless drop, every lossless packet out, ``alloc_valid`` never low.
+   * - ``test_partition_fill``
+     - The buffer filled to the partition by lossy and lossless traffic in 2x100G with every class held: every decision against the model, both drop kinds seen, ``alloc_valid`` never low; a pool committed above the partition must run the allocation port dry; queue minimums kept full while their queues drain, with the term T at its largest.
+   * - ``test_multicast_admission``
+     - Replicas marked and dropped on their own queues' ramps against a 4-sigma bound per queue and per quarter of the ramp, joint marks of replica pairs, every outcome against the per-port LFSR lanes; the kept set, R = 1 and R = 0 after the ramps, per-queue counters; lossy multicast never taking ``EGRESS_USED`` past ``EGRESS_POOL`` and keeping replicas lowest port first, lossless multicast keeping every replica.
+   * - ``test_admission_rules``
+     - ECN ramps with ``ECN_KMAX`` at or below ``ECN_KMIN`` (a step), and packets in every cycle around ``PORT_ENABLE`` writes that enable and disable ports, unicast and multicast.
+   * - ``test_ecn_step``
+     - The ECN step at ``ECN_KMIN`` when ``ECN_KMAX`` is not above it, directed.
+   * - ``test_sched_full_port``
+     - The 2% target with all eight queues of a port overloaded: a strict queue shaped to a tenth of the port, two guaranteed queues and five DWRR queues, over 50 guarantee periods of one round each. CI runs 2x100G at weights 1 to 4; 4x50G, 8x25G and weights up to 128 run only with ``LTM_LONG=1``.
+   * - ``test_aging_port_down``
+     - Aging on a port taken down while its paused queues hold packets, in 8x25G and 2x100G, with aging off, never reached, reached during the drain and passed before the port down: each packet counted once, aging pops before the write as aged and the drain's removals as port down, ``CNT_AGED``, drained status, pointer conservation and the port back up.
+   * - ``test_pfc_commit``
+     - ``PFC_QUANTA`` and ``PFC_REFRESH`` changed by commits while three 8x25G ports have a priority in XOFF, in both write orders, one port alone, values written back and ports without XOFF: the frame exactly two cycles after the commit with the new quanta, the refresh from it, and a link partner that stays paused throughout.
 
 The cases of the cell ownership model that the built design can show are tests of their own in ``test_ownership_cases``: a second failure while the walker is busy with a partial chain (``enq_ready`` holds the beat), and cells returned the cycle after they leave with only a few cells in circulation, which needs every link read before the cell is freed. The pipeline model's three counterexamples are directed cases of ``unit.queue_link``.
 
