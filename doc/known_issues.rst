@@ -6,15 +6,14 @@ Each entry gives one line and its reason. An entry that starts with a test name 
 Failing tests
 -------------
 
-None at present.
+- ``formal.pool.maint_wait``: a multicast cell that the maintenance walker frees with its count waits while the egress side returns multicast cells in every cycle, so the walker's one-in-eight share of the internal release port does not hold then. The release counts take one counted update per cycle and the egress release port is never stalled; a second count lane would need a second read port on the count RAM, so the RTL is left as it is and the specification states the limit (``formal.pool.maint_share`` proves the share in the cycles the egress side leaves).
 
 Checks not in CI yet
 --------------------
 
 - Coverage is measured by ``make coverage`` and reported, not gated. The 90% line and branch gate is not applied.
-- No SymbiYosys proofs exist yet.
 - ``make pnr`` (layout of the reduced build) and the equivalence check of its netlist are not built yet.
-- The equivalence proofs of mutants M26 and M29 take about 24 and 14 minutes, so ``make mutant-proofs`` runs them outside CI (both proved equivalent at their last run), and CI reports the two rows as skipped.
+- The equivalence proofs of mutants M26, M29, M37, M40 and M41 take about 24, 14, 5, 4 and 4 minutes, so ``make mutant-proofs`` runs them outside CI (each proved equivalent at its last run), and CI reports the five rows as skipped.
 - Mutants M20 and M31 survive their unit tests and are waived, the two waivers the mutant rules allow, each with its reason in ``dv/mutants/<id>.waiver``. Neither can be seen from outside the block: M20 changes the reset value of a storm flag that the counters never use while every port is down after reset, and M31 leaves the token buckets empty until the first commit, which every shaped rate needs and which fills them. A proof of M20 at depth 5 did not finish in 15 minutes, and M31 is not equivalent at the scheduler's own boundary, where the live rates are free inputs. CI reports the two rows as skipped.
 - ``make check`` takes about 16 minutes on 8 cores (``.ci/run`` runs it with one job per core), over the ten minutes aimed at. The multicast, counter and id tests added about three minutes.
 - The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1 make top-test_sched_share`` (about 19 minutes of simulation), not in CI. CI reports it as skipped.
@@ -22,17 +21,14 @@ Checks not in CI yet
 Weaknesses
 ----------
 
-- A multicast packet with two or more ports left takes no ECN ramp, and each of its replicas is checked against the same egress free count, so the egress pool's use can exceed its size by up to (R - 1) x n cells through one packet. The interface document states both.
 - The synthesized netlist meets 384 MHz with 98 ps, but the layout estimate of the same run leaves only 62 ps, and the worst path runs from admission's ingress pool use through the second stage's checks into its register (``make synth``).
-- Admission has no unit testbench of its own.
 - The 48-bit counter wrap and a latched high half that is not zero are tested only in the register block's unit testbench, which presets a counter row through the RAM model.
 - While ``WD_TIMEOUT`` is 0 a watchdog timer holds its count, so raising the timeout from 0 under a long pause fires a storm after the new timeout, measured from the commit.
 - The dynamic limits use the pool use after a decision's own-cycle charge but before its own-cycle departures, so a limit can be lower than exact by the alpha-scaled cells that leave in that cycle. It can only drop a packet that an exact limit would admit. The interface document states it.
-- The ECN ramp is checked only statistically, and the LFSR sequence itself is not checked. The interface leaves open which rule applies when ``ECN_KMAX`` is below ``ECN_KMIN``, and no test sets that.
+- At the top level the unicast ECN ramp (``test_ecn``) is checked only statistically. The LFSR lanes are checked draw by draw in the admission testbench and through the replicas of ``test_multicast_admission``.
 - Under load the threshold tests resolve decisions within 360 cells of a ramp edge or the headroom limit at the ports instead of predicting them, so those runs check consistency rather than each decision. The directed cases hold egress and check every decision.
 - The incast link partner delivers each frame's beats back to back instead of spread at line rate, and ``test_incast`` runs jumbo frames only. Small frames need far more headroom per group (see the specification's table).
 - The 512-cycle aging bound holds for one aged queue of a port at a time. A port takes one maintenance pop in eight of its slots, so in 8x25G eight aged classes of one port leave 64 cycles apart.
-- Aging is not tested on a port that is down, where the port's drain removes the same packets.
 - A 16-bit timestamp means a head that waited more than 32,768 ticks while its class had aging off looks young once aging is turned on. When ``AGE_TICK`` changes at a commit, packets already queued are judged in ticks of mixed length.
 - Under a slow port shaper, a DWRR queue that was not yet backlogged when its port stepped to a new sub-round waits for the next round. At a port rate of 200 Mb/s one queue got nothing for 300,000 cycles in the unit test.
 - A guaranteed queue can overrun its credit by about three picks, which is carried as overdraft into the next period.
@@ -43,13 +39,11 @@ Weaknesses
 - With traffic flowing, the top-level model cannot see a pop before the replica starts to leave, so id decisions near a limit are settled from the ports: about 400 of 550 decisions of ``test_multicast_ids.ids_near_limits_under_traffic`` were left open, and that run checks consistency rather than each decision. The directed cases with paused ports check every decision. Where the model leaves a group's split between shared ids and id headroom open, the next quiet point checks only the group's total and then takes the split it reads.
 - Each macro of the per-queue counter RAM (64 rows of 528 bits over nine 128 x 64 register files) has half of its rows unused.
 - ``test_counters``, ``test_multicast_ids`` and ``test_multicast_fifo`` take about 1.5 to 2 minutes each on the simulator, over the minute aimed at for a test module, mostly in the 16,384-cycle start-up sweep of each case.
-- Raising ``PFC_QUANTA`` and ``PFC_REFRESH`` in one commit can let the partner's pause expire, because the partner keeps the last frame's quanta. The specification gives the order that avoids it.
 - Watchdog removals are counted as maintenance pops whose queue was in a storm two cycles earlier, the scheduler's gap between drain sample and pop. The checker uses the same rule, so it would not see a change of that gap.
 - About 26,000 flops hold the shadow and live register sets, a large share of the block's area.
 - The top-level model sees pops only through the per-queue packet counts read at quiet points, because pops are not visible at the ports.
 - The same-queue test cannot prove at the ports that the enqueue and the pop met in one cycle. It sweeps the last beat over a window around the credit return, which covers the collision by the stated latencies.
 - The DWRR shares are checked in CI over 50 round periods with weights up to 2; the weights 128 and 64 case over 50 rounds runs outside CI (see above).
-- Admission decisions in the cycles right after a ``PORT_ENABLE`` write are not tested.
 - With lengths charged on return, a queue can overrun its deficit by up to two packets in 2x100G.
 - The maintenance walker frees a multi-cell item at one cell every two cycles, because it reads each cell's link before freeing it.
 - ``egr_cell``, ``egr_len``, ``egr_tc``, ``egr_ce``, ``egr_tag`` and the maintenance release data are unknown while their valid is low, until the first descriptor has been loaded. The valids, ``egr_sop`` and ``egr_eop`` are known from reset.
@@ -57,3 +51,16 @@ Weaknesses
 - The queue link manager's refill path goes from the packet link RAM output into all 64 queue table entries in one stage. It meets the clock in synthesis, which is not the layout.
 - One planted fault in the queue link manager (deciding a link write on the count before a same-cycle pop) only adds a write to a word that is never read again, so no test can catch it.
 - The ownership model has no clock, so DR-2, RAM latency, forwarding and the one-in-eight shares are checked only by simulation. Credits are fixed at one per port in it, so DR-9 is not model-checked.
+- Formal proofs of conservation, ordering and the dequeue engine are bounded at 25, 8 and 7 cycles (solver time rises steeply past them). Only occupancy and the pool's progress and share proofs are unbounded. No single proof follows a cell from allocation through a queue and back to the free list.
+- At 7 cycles the dequeue proof does not reach a packet's later cells, so the order of a chain's later cells is checked only in simulation.
+- The multicast replicator is in no proof, because it does not elaborate at 16 cells (a replica node holds its id in ``CELL_W`` bits).
+- Multicast egress free checks use the egress free count one cycle of departures behind the exact count, so near the limit a packet can keep fewer replicas than an exact count would.
+- While admission stalls, the ECN ramp's count stays at its value from the first stage, and only the draw is taken in the decision cycle. The interface states it.
+- The partition tests never exercise the in-flight term's part F (packets that fail after their decision), and T only through four queues held at their minimum, far below its largest value.
+- The egress pool test keeps 2 to 6 replicas per packet. Seven and eight are not reached.
+- A multi-cell packet whose first beat comes before a ``PORT_ENABLE`` clear and whose last beat comes after it is not tested, and neither is a mask that a pause storm leaves with one port at the top level (the admission testbench has the second).
+- ``test_incast_partition`` (3 to 5 minutes), ``test_multicast_admission`` (2 to 3.5), ``test_partition_fill`` (2 to 3) and ``test_sched_full_port`` (2.5 to 6) take longer than the minute or two aimed at for a test module.
+- The forms of ``test_sched_full_port`` with weights up to 128, and its 4x50G and 8x25G forms, run only with ``LTM_LONG=1`` (0.2 to 6.1 million cycles, up to about 90 minutes), and CI reports them as skipped. The 4x50G form with weights up to 128 has not been run.
+- A weight-1 queue gets one quantum per round, so where a 50-round window starts is worth up to 2% of its share. With weights up to 128 the model's own error for that queue reaches 1.69% in 2x100G and 1.31% in 8x25G, which leaves the lightest queue little margin against the target.
+- ``test_pfc_commit`` runs 8x25G only, with one partner delay (40 cycles).
+- The watchdog and the guaranteed tier have no mutant row, because their shares of the 30 round to zero.
