@@ -40,3 +40,6 @@ dv/check/ltm_csr_counters_check.sv
 dv/check/ltm_csr_counters_bind.sv
 dv/check/ltm_watchdog_check.sv
 dv/check/ltm_watchdog_bind.sv
+dv/check/ltm_top_cover.sv
+dv/check/ltm_adm_cover.sv
+dv/check/ltm_cover_bind.sv
