@@ -86,11 +86,10 @@ top-%: venv
 	  $(call cocotb_sim,-f $(FULL_F) -f $(SIM_F) -f dv/top/tb.f $(TOP_SIM_OPTS_$*),$(TOP),$(BUILD)/top/$*.log) || true
 	$(PYTHON) dv/top/sim_errors.py $(BUILD)/top/$*.log $(RESULTS)/top.$*.xml
 
-# The same tests under Verilator, which measures line and branch coverage when VL_COVERAGE
-# is set (for example VL_COVERAGE="--coverage-line --coverage-underscore"), one data file
-# per test module in the build folder
+# The same tests under Verilator, built with line, branch and user coverage, one data file
+# per test module in the build folder. VL_COVERAGE= builds a model without it.
 VL_BUILD    ?= $(BUILD)/top-verilator
-VL_COVERAGE ?=
+VL_COVERAGE ?= --coverage-line --coverage-user
 VL_FLAGS    := --vpi --public-flat-rw --prefix Vtop -o Vtop --assert --timescale 1ns/1ps \
   -Wno-fatal -Wno-lint -Wno-style $(VL_COVERAGE)
 
@@ -108,26 +107,32 @@ $(VL_BUILD)/Vtop: $(VENV)/.done $(FULL_F) $(SIM_F) dv/top/tb.f $(VL_SOURCES)
 top-verilator: $(addprefix top-vl-,$(TOP_TESTS))
 top-vl-%: $(VL_BUILD)/Vtop
 	mkdir -p $(RESULTS)
-	rm -f $(RESULTS)/top-vl.$*.xml
+	rm -f $(RESULTS)/top-vl.$*.xml $(VL_BUILD)/$*.dat
 	cd $(VL_BUILD) && COCOTB_TEST_MODULES=$* COCOTB_RESULTS_FILE=$(abspath $(RESULTS))/top-vl.$*.xml \
 	  PYTHONPATH=$(abspath dv/top) $(COCOTB_ENV) ./Vtop +verilator+coverage+file+$*.dat > $*.log 2>&1 || true
 	$(PYTHON) dv/top/sim_errors.py $(VL_BUILD)/$*.log $(RESULTS)/top-vl.$*.xml
 
-# Line and branch coverage of the RTL from the top-level tests under Verilator, reported
-# and not gated
+# Coverage gate on the data of the Verilator runs: 90% of the RTL's lines and of its branches
+# after the exclusions, each with its reason, and every cover point hit
 COVERAGE := $(BUILD)/coverage
-coverage: venv
-	-$(MAKE) -k top-verilator VL_BUILD=$(COVERAGE) RESULTS=$(COVERAGE)/results \
-	  VL_COVERAGE="--coverage-line --coverage-underscore"
-	verilator_coverage --write-info $(COVERAGE)/ltm.info $(addprefix $(COVERAGE)/,$(addsuffix .dat,$(TOP_TESTS)))
-	python3 dv/coverage.py $(COVERAGE)/ltm.info | tee $(COVERAGE)/summary.txt
+VL_DATA  := $(addprefix $(VL_BUILD)/,$(addsuffix .dat,$(TOP_TESTS)))
+
+coverage: top-verilator
+	mkdir -p $(RESULTS) $(COVERAGE)
+	rm -f $(RESULTS)/coverage.status $(COVERAGE)/*
+	verilator_coverage --write $(COVERAGE)/ltm.dat $(VL_DATA) \
+	  && verilator_coverage --write-info $(COVERAGE)/ltm.info $(COVERAGE)/ltm.dat \
+	  && python3 dv/coverage.py $(COVERAGE)/ltm.info $(COVERAGE)/ltm.dat dv/coverage_exclusions.txt \
+	  > $(COVERAGE)/summary.txt; status=$$?; cat $(COVERAGE)/summary.txt 2>/dev/null; \
+	  if [ $$status = 0 ]; then echo pass; else echo fail; fi > $(RESULTS)/coverage.status; \
+	  test $$status = 0
 
 include dv/mutants/mutants.mk
 
 TESTS  := $(addprefix unit.,$(UNITS)) $(addprefix unit-reduced.,$(UNITS)) \
   $(addprefix top.,$(TOP_TESTS)) $(addprefix top-vl.,$(TOP_TESTS))
 CHECKS := lint.verilator.full lint.verilator.reduced lint.slang.full lint.slang.reduced \
-  elab.full elab.reduced $(TESTS) $(addprefix mutant.,$(MUTANT_IDS))
+  elab.full elab.reduced $(TESTS) coverage $(addprefix mutant.,$(MUTANT_IDS))
 
 test:
 	rm -rf $(RESULTS)/unit.* $(RESULTS)/unit-reduced.* $(RESULTS)/top.* $(RESULTS)/top-vl.*
@@ -137,7 +142,7 @@ test:
 # Everything CI runs, one summary line at the end
 check:
 	rm -rf $(RESULTS)
-	-$(MAKE) -k lint elab unit unit-reduced top-tests top-verilator mutants
+	-$(MAKE) -k lint elab unit unit-reduced top-tests top-verilator coverage mutants
 	python3 dv/summary.py $(RESULTS) doc/known_issues.rst $(CHECKS)
 
 model:
