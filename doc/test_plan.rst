@@ -116,3 +116,81 @@ Planned tests
      - The 7:1 incast with 64-byte frames at the cable lengths the headroom table says fit; ``test_incast`` runs jumbo frames only.
    * - Ownership model cases
      - The tag of a multicast packet's partial chain, a replica appended to a port that is down, and a port taken down mid-packet with reserved cells (the hand-over must carry the cell's index so ``resv`` stays right).
+
+Cover points
+------------
+
+The cover points sit in two bound modules beside the checkers. ``ltm_top_cover`` is bound to the top and watches the ports, the interfaces between the units and a few unit signals that the checkers also use. ``ltm_adm_cover`` is bound into admission and watches the decision stage. A case with one bin per mode, priority, tier or cause is a covergroup, and every other case is a cover property. Only the Verilator runs of the top-level tests count them, since the team simulator counts no coverage, so a case that only a unit testbench reaches is counted only where a top-level test reaches it too.
+
+``make coverage`` merges the data files that the ``top-vl-<module>`` runs of ``make check`` write, and passes when at least 90% of the RTL's lines and 90% of its branches are hit and every cover point is hit at least once. Lines and branches left out of the figures are listed in ``dv/coverage_exclusions.txt``, each with the text of its line and its reason, and an exclusion whose line no longer reads that way fails the gate. The report lists every cover point with its hit count.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 38 40
+
+   * - Row
+     - Cover points
+     - Case
+   * - ``unit.queue_link``, ``test_same_queue``
+     - ``cg_same_queue`` (bins ``zero``, ``one``, ``two``, ``three_or_more``), ``c_pop_meets_refill``
+     - An append and a pop of one queue in one cycle, by the packets the queue holds; a pop in the cycle its queue's refill lands.
+   * - ``unit.scheduler``, ``test_sched_tiers``, ``test_sched_share``
+     - ``cg_pick_tier`` (mode by tier of a pick: strict, guaranteed, DWRR; maintenance pops: flush or drain, aged), ``cg_commit_limit`` (per mode), ``c_queue_shaper_holds``, ``c_port_shaper_holds``
+     - Each tier picked in each breakout mode; a slot of a port with packets at its committed-cell limit; a queue held back by its own shaper and by its port's shaper.
+   * - ``test_throughput``
+     - ``cg_line_rate`` (mode by side)
+     - A cell leaving, and a beat accepted, in every cycle of a 1,000-cycle run, in each mode.
+   * - ``test_random_traffic``, ``test_interface_rules``
+     - ``c_jumbo_sent``, ``c_credit_starved``, ``c_credit_meets_emission``, ``c_credit_over``, ``c_alloc_held``
+     - A 36-cell packet sent; a slot lost for credit with packets waiting; a credit pulse and an emission of one port in one cycle; a credit pulse with nothing outstanding; an offered address held under backpressure.
+   * - ``unit.cell_pool``, ``test_multicast_pointers``, ``test_registers``
+     - ``c_three_frees``, ``c_release_before_init``, ``c_credit_before_init``
+     - DR-2: a multicast cell freed at its R-th release, an internal free and a unicast release entering, in one cycle; a release and a credit pulse before ``init_done``.
+   * - ``test_reset``, ``test_multicast_fifo``
+     - ``c_reset_in_traffic``, ``c_reset_fifo_deep``
+     - Reset while cells leave; reset with packets in the replica FIFO's RAM.
+   * - ``test_admission_corners``
+     - ``c_headroom_at_exhaustion``, ``c_commit_meets_decision``, ``c_xoff_after_commit``
+     - No free address while a group has headroom in use; a ``COMMIT`` in the cycle of a decision; a group going to XOFF within 72 cycles of a commit with no arrival for 8 cycles.
+   * - Decision table (``test_stream_errors``, ``test_thresholds``, ``test_ecn``, ``test_counters``, ``test_multicast_cases``, ``test_multicast_ids``, ``test_watchdog``)
+     - ``c_row_bad_length``, ``c_row_empty_mask``, ``c_row_port_down``, ``c_row_discard``, ``c_row_storm``, ``c_row_threshold_unicast``, ``c_row_threshold_group_mcast``, ``c_row_lossless_unicast``, ``c_row_lossless_group_mcast``, ``c_row_ecn_drop``, ``c_row_no_replica``, ``c_row_group_ids_lossy``, ``c_row_group_ids_lossless``, ``c_row_block_ids``, ``c_row_admitted``, ``c_row_admitted_marked``
+     - Every row of the interface document's decision table, in its order, a row that applies to unicast and multicast packets once for each.
+   * - ``test_thresholds``, ``test_incast``, ``test_multicast_cases``
+     - ``c_lossless_to_headroom``, ``c_reserved_and_shared``, ``c_mcast_one_port_left``, ``c_mcast_port_down_taken_out``, ``c_mcast_storm_taken_out``
+     - A lossless packet charged to headroom; a packet split between the queue minimum and shared; a multicast packet left with one port; a multicast packet admitted after a port that is down or in a storm was taken out of its mask.
+   * - ``test_ecn``
+     - ``c_mark_on_ramp``, ``c_mark_above_ramp``, ``c_no_mark_below_ramp``, ``c_ecn_drop_on_ramp``
+     - Marks on the ramp and at or above ``ECN_KMAX``, an ECN-capable packet below ``ECN_KMIN`` left unmarked, an ECN drop on the ramp.
+   * - ``test_stream_errors``, ``test_review_cases``, ``test_multicast_cases``
+     - ``c_reversal_meets_departure``, ``c_reversal_with_headroom``, ``c_reversal_gives_ids``, ``c_two_failures_one_cycle``
+     - SR-2: a failed packet reversed in the cycle a cell of its group departs, and while its group holds headroom; a failed multicast packet giving its ids back; a first beat that fails its cell count while it ends a failed open packet.
+   * - ``test_pfc``, ``unit.pfc_gen``
+     - ``cg_pfc_priority`` (``xoff``, ``xon`` and ``refresh`` of each priority), ``cg_pfc_port`` (XOFF on each port), ``c_xoff_headroom_below_limit``
+     - XOFF, XON and a refresh frame on each lossless priority, XOFF on each port; DR-10, an arrival to headroom with shared below its limit.
+   * - ``test_multicast_ids``, ``test_multicast_sr``
+     - ``cg_replicas`` (2 to 8), ``c_ids_to_headroom``, ``c_xoff_id_room``, ``c_xoff_id_headroom``, ``c_replica_ids_out``
+     - Every replica count; ids charged to id headroom; XOFF held by a shared id room below 8 alone, and by id headroom in use; no replica id free.
+   * - ``test_multicast_fifo``, ``unit.mc_replicator``
+     - ``c_side_fifo_deep``, ``c_side_ram_read_write``, ``c_side_bypass``, ``c_unicast_beside_replicas``
+     - 256 or more packets in the replica FIFO's RAM; its RAM read and written in one cycle; a packet past the RAM into an empty stage; a unicast append while replicas wait.
+   * - ``test_flush``, ``test_multicast_cases``
+     - ``c_flush_meets_pick``, ``c_flush_meets_append``, ``c_replica_flushed``, ``c_flush_completes``
+     - A flush in the cycle of a pick of its queue; an append to a queue with a flush pending; a replica removed by a flush before it is sent; ``FLUSH_DONE`` returning to 1.
+   * - ``test_port_down``, ``test_multicast_cases``, ``test_multicast_fifo``
+     - ``c_down_mid_packet``, ``c_down_last_replica``, ``c_down_replica_waiting``
+     - A port going down with a packet half sent; the last replica of a packet appended to a port that went down mid-replication; a port going down with replicas for it still in the replicator.
+   * - ``test_pause``
+     - ``cg_pause`` (per mode)
+     - ``rx_pause`` raised on a class with packets queued, in each mode.
+   * - ``test_aging``, ``test_multicast_cases``
+     - ``c_pick_meets_aged_head``, ``c_aged_replica``, ``c_aged_counted``
+     - A pick of an aged head, which wins over aging; a replica aged; an aged packet counted.
+   * - ``test_watchdog``
+     - ``c_storm_entry``, ``c_storm_restore``, ``c_storm_drain``
+     - A class entering a pause storm and restored; a storm queue drained by maintenance pops.
+   * - ``test_counters``
+     - ``cg_queue_event`` (admitted, threshold, lossless, stream, port down, storm, failed, aged), ``cg_adm_event`` (every admission event), ``c_eight_queues_one_decision``
+     - Every drop cause counted per queue and every admission event; DR-5, one decision updating eight queues.
+   * - ``test_registers``
+     - ``c_slave_error``, ``c_irq_raised``
+     - A refused access with ``pslverr``; ``irq`` rising.
