@@ -165,8 +165,8 @@ The cover points sit in two bound modules beside the checkers. ``ltm_top_cover``
      - ``c_reversal_meets_departure``, ``c_reversal_with_headroom``, ``c_reversal_gives_ids``, ``c_two_failures_one_cycle``
      - SR-2: a failed packet reversed in the cycle a cell of its group departs, and while its group holds headroom; a failed multicast packet giving its ids back; a first beat that fails its cell count while it ends a failed open packet.
    * - ``test_pfc``, ``unit.pfc_gen``
-     - ``cg_pfc_priority`` (``xoff``, ``xon`` and ``refresh`` of each priority), ``cg_pfc_port`` (XOFF on each port), ``c_xoff_headroom_below_limit``
-     - XOFF, XON and a refresh frame on each lossless priority, XOFF on each port; DR-10, an arrival to headroom with shared below its limit.
+     - ``cg_pfc_priority`` (``xoff``, ``xon`` and ``refresh`` of each priority), ``cg_pfc_port`` (XOFF on each port), ``c_commit_frame``, ``c_xoff_headroom_below_limit``
+     - XOFF, XON and a refresh frame on each lossless priority, XOFF on each port; a frame with an unchanged vector right after a commit of new quanta or refresh period; DR-10, an arrival to headroom with shared below its limit.
    * - ``test_multicast_ids``, ``test_multicast_sr``
      - ``cg_replicas`` (2 to 8), ``c_ids_to_headroom``, ``c_xoff_id_room``, ``c_xoff_id_headroom``, ``c_replica_ids_out``
      - Every replica count; ids charged to id headroom; XOFF held by a shared id room below 8 alone, and by id headroom in use; no replica id free.

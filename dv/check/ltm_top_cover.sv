@@ -233,7 +233,6 @@ module ltm_top_cover
   endfunction
 
   // Queue link: an append and a pop of one queue in one cycle, by packets held
-
   cg_same_queue u_same_queue = new();
 
   always_ff @(posedge clk) begin
@@ -246,7 +245,6 @@ module ltm_top_cover
   cover property (pop_valid && fill_valid && fill_queue == pop_queue);
 
   // Scheduler tiers in each breakout mode, and the maintenance pops
-
   cg_pick_tier u_pick_tier = new();
 
   always_ff @(posedge clk) begin
@@ -254,7 +252,6 @@ module ltm_top_cover
   end
 
   // Committed-cell limit reached on a slot of its port, per mode
-
   cg_commit_limit u_commit_limit = new();
 
   logic [NUM_CLASSES-1:0] slot_has_packet;
@@ -292,7 +289,6 @@ module ltm_top_cover
   cover property (port_shaped);
 
   // Line rate: a cell out and a beat in every cycle for a long run, per mode
-
   cg_line_rate u_line_rate = new();
 
   int unsigned egress_run;
@@ -370,7 +366,6 @@ module ltm_top_cover
   cover property (side_pop && link_app_valid && !port_up[port_of_queue(link_app_queue)]);
 
   // Pause raised on a class with packets queued, per mode
-
   cg_pause u_pause = new();
 
   logic [NUM_QUEUES-1:0] pause_last;
@@ -380,13 +375,37 @@ module ltm_top_cover
     if (rst_n && (rx_pause & ~pause_last & ~empty) != '0) u_pause.sample(mode);
   end
 
-  // PFC frames: XOFF, XON and refresh of each priority, and XOFF on each port
+  // Cycles since the last group arrival and the last commit
+  int unsigned since_arrival;
+  int unsigned since_commit;
 
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      since_arrival <= 1000;
+      since_commit  <= 1000;
+    end else begin
+      since_arrival <= arr_valid ? 0 : (since_arrival < 1000 ? since_arrival + 1 : since_arrival);
+      since_commit  <= thresh_commit ? 0 : (since_commit < 1000 ? since_commit + 1 : since_commit);
+    end
+  end
 
+  // PFC frames: XOFF, XON and refresh of each priority, XOFF on each port, and a frame
+  // with an unchanged vector sent right after a commit of new quanta or refresh period
   cg_pfc_priority u_pfc_priority = new();
   cg_pfc_port     u_pfc_port = new();
 
-  logic [NUM_PRIS-1:0] sent[NUM_PORTS];
+  logic [NUM_PRIS-1:0] sent        [NUM_PORTS];
+  logic                commit_frame;
+
+  always_comb begin
+    commit_frame = 1'b0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (pfc_send[p] && pfc_xoff[p*NUM_PRIS+:NUM_PRIS] == sent[p] && sent[p] != '0 &&
+          since_commit <= 1) begin
+        commit_frame = 1'b1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -401,27 +420,17 @@ module ltm_top_cover
           for (int unsigned i = 0; i < NUM_PRIS; i++) begin
             if (vector[i] && !sent[p][i]) u_pfc_priority.sample(i);
             if (!vector[i] && sent[p][i]) u_pfc_priority.sample(8 + i);
-            if (vector == sent[p] && vector[i]) u_pfc_priority.sample(16 + i);
+            if (vector == sent[p] && vector[i] && since_commit > 1) u_pfc_priority.sample(16 + i);
           end
         end
       end
     end
   end
 
+  c_commit_frame :
+  cover property (commit_frame);
+
   // XOFF of a group without an arrival, within 72 cycles of a commit
-  int unsigned since_arrival;
-  int unsigned since_commit;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      since_arrival <= 1000;
-      since_commit  <= 1000;
-    end else begin
-      since_arrival <= arr_valid ? 0 : (since_arrival < 1000 ? since_arrival + 1 : since_arrival);
-      since_commit  <= thresh_commit ? 0 : (since_commit < 1000 ? since_commit + 1 : since_commit);
-    end
-  end
-
   c_xoff_after_commit :
   cover property ((pfc_xoff & ~$past(pfc_xoff)) != '0 && since_arrival > 8 && since_commit <= 72);
 
@@ -504,8 +513,6 @@ module ltm_top_cover
   cover property (irq && !$past(irq));
 
   // Drop causes in the per-queue counters and the admission events
-
-
   cg_queue_event u_queue_event = new();
   cg_adm_event   u_adm_event = new();
 
