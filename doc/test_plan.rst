@@ -132,8 +132,8 @@ The cover points sit in two bound modules beside the checkers. ``ltm_top_cover``
      - Cover points
      - Case
    * - ``unit.queue_link``, ``test_same_queue``
-     - ``cg_same_queue`` (bins ``zero``, ``one``, ``two``, ``three_or_more``), ``c_pop_meets_refill``
-     - An append and a pop of one queue in one cycle, by the packets the queue holds; a pop in the cycle its queue's refill lands.
+     - ``cg_same_queue`` (bins ``one``, ``two``, ``three_or_more``), ``c_pop_meets_refill``
+     - An append and a pop of one queue in one cycle, by the packets the queue holds; a pop in the cycle its queue's refill lands. At the top the scheduler counts an append before it picks the queue, so an append meeting a pop of an empty queue is reached only by ``unit.queue_link``.
    * - ``unit.scheduler``, ``test_sched_tiers``, ``test_sched_share``
      - ``cg_pick_tier`` (mode by tier of a pick: strict, guaranteed, DWRR; maintenance pops: flush or drain, aged), ``cg_commit_limit`` (per mode), ``c_queue_shaper_holds``, ``c_port_shaper_holds``
      - Each tier picked in each breakout mode; a slot of a port with packets at its committed-cell limit; a queue held back by its own shaper and by its port's shaper.

@@ -123,7 +123,6 @@ module ltm_top_cover
   /* verilator lint_off VARHIDDEN */
   covergroup cg_same_queue with function sample (int unsigned packets);
     cp_packets: coverpoint packets {
-      bins zero = {0};
       bins one = {1};
       bins two = {2};
       bins three_or_more = {[3 : 32'hffff]};
@@ -232,7 +231,8 @@ module ltm_top_cover
     endcase
   endfunction
 
-  // Queue link: an append and a pop of one queue in one cycle, by packets held
+  // Queue link: an append and a pop of one queue in one cycle, by packets held. An empty
+  // queue has no bin, because the scheduler counts an append before it picks the queue.
   cg_same_queue u_same_queue = new();
 
   always_ff @(posedge clk) begin
@@ -318,9 +318,16 @@ module ltm_top_cover
   c_credit_over :
   cover property (credit_over != '0);
 
-  // Aging
+  // Aging. A pop request clears due at once, so a pick of an aged head shows as a pick
+  // of a queue that was due in the cycle before.
+  logic [NUM_QUEUES-1:0] due_last;
+
+  always_ff @(posedge clk) begin
+    due_last <= due;
+  end
+
   c_pick_meets_aged_head :
-  cover property (pop_valid && !maint_tier(pop_tier) && due[pop_queue]);
+  cover property (pop_valid && !maint_tier(pop_tier) && due_last[pop_queue]);
 
   c_aged_replica :
   cover property (done_valid && done_tier == TIER_AGE && done_mcast);
