@@ -1,6 +1,7 @@
 // Cover points of admission: every row of the decision table, thresholds, ECN and ids
 module ltm_adm_cover
   import ltm_pkg::*;
+  import ltm_adm_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -18,13 +19,12 @@ module ltm_adm_cover
     input logic                   fits,
     input logic                   group_fits,
     input logic [NUM_PORTS-1:0]   queue_ok,
+    input logic [NUM_PORTS-1:0]   replica_fits,
     input logic                   ect,
-    input logic                   ecn_enable,
-    input logic                   ecn_drop_enable,
-    input logic                   ecn_mark,
-    input logic                   ecn_drop,
-    input logic                   ramp_below,
-    input logic                   ramp_above,
+    input ecn_setting_t [NUM_PORTS-1:0] ecn,
+    input chances_t               chances,
+    input logic [NUM_PORTS-1:0]   ecn_mark,
+    input logic [NUM_PORTS-1:0]   ecn_drop,
     input logic [            3:0] id_room,
     input logic [            3:0] id_headroom_room,
     input logic [            3:0] available,
@@ -51,21 +51,50 @@ module ltm_adm_cover
   endclocking
   default disable iff (!rst_n);
 
+  localparam chance_t ALWAYS = chance_t'(1) << PROB_W;
+
   logic                 decide;
   logic                 checked;
   logic                 reached;
   logic [NUM_PORTS-1:0] open_ports;
-  logic [NUM_PORTS-1:0] kept;
+  logic [NUM_PORTS-1:0] passed;
+  logic [NUM_PORTS-1:0] drawn;
+  int                   drawn_count;
+  int                   fit_count;
   int                   kept_count;
   logic                 ids_needed;
 
+  // Replicas that passed their queue checks, then their ECN draws, then as many as the
+  // egress pool takes
   assign decide = commit && beat_valid && beat_sop;
   assign checked = decide && drop_event == '0;
   assign open_ports = ports & ~storm_ports;
   assign reached = checked && open_ports != '0;
-  assign kept = open_ports & (lossless ? '1 : queue_ok);
-  assign kept_count = $countones(kept);
+  assign passed = open_ports & (lossless ? '1 : queue_ok);
+  assign drawn = passed & ~ecn_drop;
+  assign drawn_count = $countones(drawn);
+  assign fit_count = lossless ? int'(NUM_PORTS) : $countones(replica_fits);
+  assign kept_count = (drawn_count < fit_count) ? drawn_count : fit_count;
   assign ids_needed = mcast && group_fits && kept_count >= 2;
+
+  // ECN ramp of each port: a chance of zero, on the ramp, or always
+  logic [NUM_PORTS-1:0] zero_chance;
+  logic [NUM_PORTS-1:0] on_ramp;
+  logic [NUM_PORTS-1:0] always_marked;
+  logic [NUM_PORTS-1:0] enabled;
+  logic [NUM_PORTS-1:0] drop_enabled;
+  logic [NUM_PORTS-1:0] step;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      zero_chance[p]   = chances[p] == '0;
+      always_marked[p] = chances[p] == ALWAYS;
+      on_ramp[p]       = !zero_chance[p] && !always_marked[p];
+      enabled[p]       = ecn[p].enable;
+      drop_enabled[p]  = ecn[p].drop;
+      step[p]          = ecn[p].kmax <= ecn[p].kmin;
+    end
+  end
 
   // Decision table, one point per row in order, both packet kinds where a row has both
   c_row_bad_length :
@@ -96,17 +125,20 @@ module ltm_adm_cover
   cover property (reached && mcast && lossless && !group_fits);
 
   c_row_ecn_drop :
-  cover property (reached && !mcast && fits && ecn_drop);
+  cover property (reached && !mcast && fits && (ecn_drop & ports) != '0);
 
   c_row_no_replica :
-  cover property (reached && mcast && group_fits && kept == '0);
+  cover property (reached && mcast && !lossless && group_fits && passed == '0);
+
+  c_row_ecn_drop_mcast :
+  cover property (reached && mcast && !lossless && group_fits && passed != '0 && drawn == '0);
 
   c_row_group_ids_lossy :
   cover property (reached && ids_needed && !lossless && kept_count > int'(id_room));
 
   c_row_group_ids_lossless :
   cover property (reached && ids_needed && lossless && kept_count > int'(id_room) &&
-                  kept_count > int'(id_headroom_room));
+                  drawn_count > int'(id_headroom_room));
 
   c_row_block_ids :
   cover property (reached && ids_needed && kept_count > int'(available) &&
@@ -117,7 +149,7 @@ module ltm_adm_cover
   cover property (commit && charge_valid);
 
   c_row_admitted_marked :
-  cover property (commit && charge_valid && ecn_mark);
+  cover property (commit && charge_valid && (ecn_mark & charge_ports) != '0);
 
   // Thresholds: headroom, the reserved split, ports taken out of a multicast mask
   c_lossless_to_headroom :
@@ -157,18 +189,37 @@ module ltm_adm_cover
   c_ids_to_headroom :
   cover property (commit && charge_valid && charge_id_headroom);
 
-  // ECN: marks on the ramp and above it, a capable packet left unmarked below it
+  // ECN: marks on the ramp and at its end, a capable packet with no chance left unmarked,
+  // and the step that a KMAX at or below KMIN makes
   c_mark_on_ramp :
-  cover property (commit && charge_valid && ecn_mark && !ramp_below && !ramp_above);
+  cover property (commit && charge_valid && (ecn_mark & charge_ports & on_ramp) != '0);
 
   c_mark_above_ramp :
-  cover property (commit && charge_valid && ecn_mark && ramp_above);
+  cover property (commit && charge_valid && (ecn_mark & charge_ports & always_marked) != '0);
 
   c_no_mark_below_ramp :
-  cover property (commit && charge_valid && !mcast && ect && ecn_enable && ramp_below);
+  cover property (commit && charge_valid && !mcast && ect &&
+                  (charge_ports & enabled & zero_chance) != '0);
 
   c_ecn_drop_on_ramp :
-  cover property (reached && ecn_drop && ecn_drop_enable && !ramp_below && !ramp_above);
+  cover property (reached && (ecn_drop & ports & drop_enabled & on_ramp) != '0);
+
+  c_ecn_step_marked :
+  cover property (commit && charge_valid && (ecn_mark & charge_ports & step) != '0);
+
+  c_ecn_step_below :
+  cover property (commit && charge_valid && ect &&
+                  (charge_ports & enabled & step & zero_chance) != '0);
+
+  // Multicast replicas on their own ECN ramps, and the egress pool check over kept replicas
+  c_mcast_replica_marked :
+  cover property (commit && charge_valid && charge_ids != '0 && (ecn_mark & charge_ports) != '0);
+
+  c_mcast_replica_ecn_dropped :
+  cover property (commit && charge_valid && mcast && (passed & ecn_drop) != '0);
+
+  c_mcast_egress_short :
+  cover property (commit && charge_valid && mcast && !lossless && drawn_count > fit_count);
 
   // Failures after admission
   logic departure_of_group;
