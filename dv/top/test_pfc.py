@@ -354,3 +354,74 @@ async def pfc_and_ecn_under_load(dut):
     if not paused or not events[ECN_MARK] or not events[ECN_DROP]:
         problems.append(f"load too light: {paused} paused cycles, {events[ECN_MARK]} marks, {events[ECN_DROP]} drops")
     fail_if(problems, "PFC and ECN under load")
+
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def refresh_every_priority(dut):
+    """Two ingress ports with four lossless priorities each, together all eight, every
+    group in XOFF through headroom: while the vectors hold, each port sends a frame every
+    PFC_REFRESH cycles with all its four bits and its committed quanta, and clears its
+    vector with one frame once the groups drain."""
+    env = LtmEnv(dut, seed=306, max_cycles=200_000)
+    admission = await bring_up(env, Mode.M2X100G, hold=range(2))
+    monitor = PfcMonitor(env)
+    factory = PacketFactory()
+    problems = []
+    # LOSSLESS takes at most four priorities per port
+    lossless = {6: 0x33, 7: 0xCC}
+    refresh = {6: 240, 7: 333}
+    quanta = {6: 0x0ABC, 7: 0x7001}
+    settings = [(regs.INGRESS_POOL, 2048)]
+    for src_port, mask in lossless.items():
+        settings += [(regs.lossless(src_port), mask), (regs.pfc_quanta(src_port), quanta[src_port]),
+                     (regs.pfc_refresh(src_port), refresh[src_port])]
+        for pri in range(8):
+            if (mask >> pri) & 1:
+                group = group_of(src_port, pri)
+                settings += [(regs.g_alpha(group), 0), (regs.g_headroom(group), 200)]
+    await admission.apply(settings)
+
+    # Limit 16 of 2,048 free, so each jumbo goes to headroom and holds its group in XOFF
+    groups = []
+    for src_port, mask in lossless.items():
+        for pri in range(8):
+            if (mask >> pri) & 1:
+                groups.append(group_of(src_port, pri))
+                env.ingress.send(factory.packet(MAX_PKT_BYTES, port=pri % 2, tc=pri, src_port=src_port, pri=pri))
+    await env.wait_until(env.ingress.idle, 2_000, "packets sent")
+    await env.wait_until(lambda: all(env.model.xoff[group] == {True} for group in groups), 200,
+                         "every group in XOFF in the model")
+    await env.cycles(XOFF_RAISE_CYCLES + 4)
+    start = env.cycle
+    window = 8 * max(refresh.values()) + 40
+    await env.cycles(window)
+    for src_port, period in refresh.items():
+        pulses = monitor.pulses_of(src_port, start)
+        gaps = sorted({b[0] - a[0] for a, b in zip(pulses, pulses[1:])})
+        vectors = sorted({pulse[2] for pulse in pulses})
+        env.log.info("port %d with priorities 0x%02x in XOFF: %d frames, gaps %s, vectors %s, PFC_REFRESH %d",
+                     src_port, lossless[src_port], len(pulses), gaps, [f"0x{vector:02x}" for vector in vectors],
+                     period)
+        if gaps != [period]:
+            problems.append(f"port {src_port}: frames {gaps} cycles apart while XOFF holds, PFC_REFRESH {period}")
+        if len(pulses) < window // period:
+            problems.append(f"port {src_port}: {len(pulses)} frames in {window} cycles, PFC_REFRESH {period}")
+        if vectors != [lossless[src_port]]:
+            problems.append(f"port {src_port}: refresh frames carry {vectors}, priorities "
+                            f"0x{lossless[src_port]:02x} are in XOFF")
+        if any(pulse[3] != quanta[src_port] for pulse in pulses):
+            problems.append(f"port {src_port}: frame quanta {sorted({pulse[3] for pulse in pulses})}, "
+                            f"committed 0x{quanta[src_port]:04x}")
+
+    hold_classes(env, range(2), on=False)
+    await admission.quiet(queues="all", groups="all")
+    end = env.cycle
+    await env.cycles(2 * max(refresh.values()))
+    for src_port in refresh:
+        last = monitor.pulses_of(src_port)
+        if not last or last[-1][2] != 0:
+            problems.append(f"port {src_port}: last frame {last[-1] if last else None} does not clear the vector")
+        if monitor.pulses_of(src_port, end):
+            problems.append(f"port {src_port}: frames {monitor.pulses_of(src_port, end)} after the vector cleared")
+    fail_if(problems + monitor.problems, "refresh of every priority")
