@@ -7,6 +7,7 @@ from ltm_env.counters import Q_DROP_BYTES, Q_DROP_STORM, Q_ENQ_PKTS, DirectReads
 from ltm_env.egress import FRAME_OVERHEAD_BYTES
 from ltm_env.env import LtmEnv
 from ltm_env.maintenance import FreedEarly, free_queue, poll
+from ltm_env.multicast import Multicast
 from ltm_env.params import Mode, cells_of_len, group_of, line_rate_bytes_per_cycle, queue_of
 from ltm_env.pins import read
 from ltm_env.regs import (CNT_WD_DROP, INT_STORM, WD_MAX, WD_RESTORE, WD_STATUS_HI, WD_STATUS_LO,
@@ -531,3 +532,80 @@ async def storm_timing_and_ends(dut):
     env.egress.set_mode("fast", [port])
     await closing_checks(env, admission, counters, problems)
     fail_if(problems, "storm timing")
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def storm_port_leaves_multicast_mask(dut):
+    """Multicast packets to a class of 4x50G whose queue on port 0 is in a pause storm: port
+    0 leaves each mask before the threshold rules, the packet keeps its other replicas (one
+    replica left stays a packet of its own), the storm queue counts a storm drop for each
+    and CNT_WD_DROP counts each packet. A mask of the storm port alone is a watchdog drop."""
+    env = LtmEnv(dut, seed=355, max_cycles=150_000)
+    Multicast(env)
+    admission = await bring_up(env, Mode.M4X50G)
+    reads = DirectReads(env)
+    pins = PinLog(env, reads.hooks)
+    counters = QueueCounters(env)
+    freed = FreedEarly(env)
+    factory = PacketFactory()
+    port, tc = 0, 3
+    storm_queue = queue_of(port, tc)
+    timeout, restore = 1_000, 200
+    await admission.apply([(regs.lossless(port), 1 << tc)])
+    await set_watchdog(env, admission, counters, timeout, restore)
+    await enable_storm_irq(env)
+    env.egress.set_mode("fast")
+    problems = []
+
+    # Storm on queue 3 of port 0
+    env.link.pause(port, tc, True, env.cycle)
+    await env.cycles(8)
+    freed.queues.add(storm_queue)
+    raised = env.cycle
+    for _ in range(4):
+        env.ingress.send(factory.packet(600, port=port, tc=tc, src_port=6, pri=1))
+    await env.wait_until(lambda: pins.rises_after(raised), timeout + 400, "irq from the storm")
+    counters.storm_begins(storm_queue)
+    await poll(env, lambda: env.apb.read_ok(regs.queue_stats(storm_queue)[0]), lambda packets: packets == 0,
+               5_000, f"queue {storm_queue} flushed by the watchdog")
+    await env.cycles(200)
+    free_queue(env.model, storm_queue)
+    freed.queues.discard(storm_queue)
+
+    # Masks with the storm port, and the replicas each leaves by our own count
+    masks = [0b0111, 0b1111, 0b1101, 0b0011, 0b0001, 0b1110, 0b0111, 0b1011]
+    kept = {queue_of(p, tc): 0 for p in range(4)}
+    watchdog_drops = 0
+    for index, mask in enumerate(masks):
+        env.ingress.send(factory.packet(300 + 500 * index, port_mask=mask, tc=tc, src_port=4, pri=0))
+        await env.wait_until(env.ingress.idle, 2_000, "packet sent")
+        await env.cycles(40)
+        if mask & 1:
+            watchdog_drops += 1
+        for p in range(1, 4):
+            if (mask >> p) & 1:
+                kept[queue_of(p, tc)] += 1
+    await env.cycles(500)
+    if counters.wd_drops != watchdog_drops:
+        problems.append(f"model: {counters.wd_drops} watchdog drops, the masks give {watchdog_drops}")
+    for queue, count in kept.items():
+        if queue == storm_queue:
+            continue
+        seen = await counters.read(queue, Q_ENQ_PKTS)
+        if seen != count:
+            problems.append(f"Q_ENQ_PKTS{queue} is {seen}, the masks give {count} replicas")
+    seen = await counters.read(storm_queue, Q_DROP_STORM)
+    if seen != 4 + watchdog_drops:
+        problems.append(f"Q_DROP_STORM{storm_queue} is {seen}, the case gives {4 + watchdog_drops}")
+
+    await clear_pause(env, pins, port, tc)
+    await env.cycles(restore + 16)
+    counters.storm_ends(storm_queue)
+
+    # The sums over the queues count replicas, so the unicast cross-check is left out
+    try:
+        await admission.quiet(queues="all", groups="all")
+    except ScoreboardError as error:
+        problems.append(str(error))
+    await counters.check(problems)
+    fail_if(problems, "storm port in a multicast mask")
