@@ -7,7 +7,7 @@ import cocotb
 from ltm_env import regs
 from ltm_env.egress import FRAME_OVERHEAD_BYTES
 from ltm_env.env import LtmEnv
-from ltm_env.hooks import EmitLog
+from ltm_env.hooks import CycleHooks, DirectApb, EmitLog
 from ltm_env.maintenance import (FreedEarly, free_queue, read_flush_done, start_flush,
                                  wait_flush_done)
 from ltm_env.params import Mode, line_rate_bytes_per_cycle, ports_of_mode, queue_of
@@ -218,3 +218,82 @@ async def flush_in_live_traffic(dut):
     free = await env.apb.read_ok(regs.FREE_CELLS)
     env.log.info("after the flushes: %d cells free, %d held by the ingress side", free,
                  len(env.ingress.held))
+
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def flush_meets_picks_and_appends(dut):
+    """A queue of 2x100G picked in every slot of its port, with packets still arriving, is
+    flushed eight times, each write one cycle later in the slot pattern than the one before.
+    Only packets picked by the write's access cycle leave, at most the port's committed-cell
+    limit of one-cell packets; packets appended while the flush is pending are removed too,
+    and FLUSH_DONE returns to 1 once the arrivals stop."""
+    env = LtmEnv(dut, seed=74, max_cycles=150_000)
+    emits = EmitLog(env)
+    freed_early = FreedEarly(env)
+    await env.start_and_init()
+    mode = Mode.M2X100G
+    await env.bring_up(mode)
+    hooks = CycleHooks(env)
+    direct = DirectApb(env, hooks)
+    env.egress.set_mode("fast")
+    env.egress.release_delay = (1, 16)
+    flushed = queue_of(0, 2)
+    commit_limit = 4
+    source = PacedSource(env, seed=74)
+    flow = source.add(0, 2, rate=0.7, cap=48, lengths=(1, 256), src_port=3, pri=2)
+    source.add(1, 6, rate=0.2, cap=64, lengths=(64, 3000), src_port=5, pri=0)
+    env.ingress.source = source
+    await env.cycles(1_500)
+    problems = []
+    figures = []
+
+    for offset in range(8):
+        await env.wait_until(lambda: env.model.unpopped(flushed) > 8, 2_000, f"queue {flushed} backlogged")
+        await env.cycles(offset)
+        freed_early.queues.add(flushed)
+        direct.start(regs.QUEUE_FLUSH, flushed)
+        await env.wait_until(lambda: direct.result is not None, 32, "flush write")
+        access = direct.result["end"] - 1
+        waiting = len(env.model.pending[flushed])
+        known = {id(packet) for packet in env.model.pending[flushed]}
+        admitted = set()
+        await env.cycles(4)
+        pending_read = await read_flush_done(env, flushed)
+
+        # Arrivals go on while the flush is pending
+        for _ in range(300):
+            await env.cycles(1)
+            admitted |= {id(packet) for packet in env.model.pending[flushed]} - known
+        flow.enabled = False
+        model = env.model
+        await env.wait_until(lambda: not (model.open is not None and model.open.packet is not None
+                                          and model.open.packet.queue == flushed),
+                             2_000, f"last packet of queue {flushed} received")
+        appended = len(admitted)
+        await wait_flush_done(env, flushed, 20_000)
+        await settle_queue(env, emits, flushed, quiet_cycles=400)
+        late = emits.starts_after(flushed, access)
+        free_queue(env.model, flushed)
+        freed_early.queues.discard(flushed)
+        figures.append(f"offset {offset}: {waiting} waiting, {appended} appended while pending, "
+                       f"{len(late)} left after the write "
+                       f"({[int(start - access) for start in late]} cycles after it)")
+        if pending_read:
+            problems.append(f"offset {offset}: FLUSH_DONE of queue {flushed} read 1 while the flush was pending")
+        if len(late) > min(commit_limit, waiting):
+            problems.append(f"offset {offset}: {len(late)} packets of queue {flushed} started after the flush "
+                            f"write, {[int(start - access) for start in late]} cycles after its access cycle; "
+                            f"at most the {commit_limit} one-cell packets picked by then may leave")
+        if not appended:
+            problems.append(f"offset {offset}: no packet arrived while the flush was pending")
+        flow.enabled = True
+        await env.cycles(600)
+        if not emits.starts_after(flushed, env.cycle - 600):
+            problems.append(f"offset {offset}: queue {flushed} sent nothing in 600 cycles after its flush")
+
+    source.stopped = True
+    await env.quiet(queues="all", groups="all")
+    env.log.info("flushes of queue %d against its picks: %s", flushed, "; ".join(figures))
+    if problems:
+        raise ScoreboardError("\n  ".join(problems))
