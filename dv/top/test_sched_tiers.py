@@ -290,6 +290,50 @@ async def dr11_guarantee_and_equal_weights_8x25g(dut):
 
 
 
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def strict_tiers_8x25g(dut):
+    """Port 6 of 8x25G holds a strict class 5, a guaranteed class 1 and DWRR classes 0 and
+    7, all backlogged. Class 5 alone is served, and the other three share the port once it
+    is drained."""
+    env = LtmEnv(dut, seed=314, max_cycles=80_000)
+    counted = QueueBytes(env)
+    settings = SchedSettings(env)
+    mode = Mode.M8X25G
+    port = 6
+    await env.start_and_init()
+    await env.bring_up(mode)
+    await settings.strict(port, 1 << 5)
+    await settings.guarantee(queue_of(port, 1), GUARANTEE // 4)
+    await settings.period(port, GUAR_PERIOD)
+    await settings.commit()
+    env.egress.set_mode("fast")
+    env.egress.release_delay = (1, 16)
+
+    source = PacedSource(env, seed=314)
+    rate = 1.2 / ports_of_mode(mode)
+    flows = {tc: source.add(port, tc, rate=rate, cap=120, lengths=(64, 4000), src_port=tc, pri=tc)
+             for tc in (5, 1, 0, 7)}
+    source.add(2, 3, rate=0.05, cap=64, lengths=(64, 1500), src_port=3, pri=3)
+    env.ingress.source = source
+    window = PortWindow(env, counted, port)
+    problems = []
+    figures = []
+
+    await env.cycles(2_000)
+    check_only(problems, "strict class 5 backlogged", await window.measure(4_000), [5])
+    figures.append(f"5 backlogged: starts {window.starts}")
+
+    await drain_class(env, source, flows[5])
+    check_only(problems, "no strict class backlogged", await window.measure(4_000), [0, 1, 7])
+    figures.append(f"no strict class: starts {window.starts}")
+
+    source.stopped = True
+    await env.quiet(queues="all", groups="all")
+    env.log.info("strict tiers on port %d of %s: %s", port, mode.name, "; ".join(figures))
+    if problems:
+        raise ScoreboardError("\n  ".join(problems))
+
+
 @cocotb.test()
 async def reference_scheduler_alone(dut):
     """The reference scheduler by itself, without the block: strict classes starve the other
