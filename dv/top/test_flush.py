@@ -224,7 +224,8 @@ async def flush_in_live_traffic(dut):
 @cocotb.test(timeout_time=2, timeout_unit="ms")
 async def flush_meets_picks_and_appends(dut):
     """A queue of 2x100G picked in every slot of its port, with packets still arriving, is
-    flushed eight times, each write one cycle later in the slot pattern than the one before.
+    flushed eight times, each write 0 to 7 cycles after the queue is seen backlogged, so the
+    writes fall on both phases of the port's two-cycle slot pattern.
     Only packets picked by the write's access cycle leave, at most the port's committed-cell
     limit of one-cell packets; packets appended while the flush is pending are removed too,
     and FLUSH_DONE returns to 1 once the arrivals stop."""
