@@ -11,7 +11,7 @@ import xml.etree.ElementTree as ElementTree
 from pathlib import Path
 
 ROOT = Path(__file__).resolve().parents[2]
-COPIED = ["rtl", "dv", "tools", "Makefile"]
+COPIED = ["rtl", "dv", "formal", "tools", "Makefile"]
 MAX_WAIVERS = 2
 
 
