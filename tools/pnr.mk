@@ -1,0 +1,26 @@
+# Layout of the reduced build: gatesyn and laypnr under the stock flow, eqcheck on the routed
+# netlist and Poppy on the synthesized one, included by the Makefile
+
+LAYPNR  ?= laypnr
+EQCHECK ?= eqcheck
+PNR_CORES ?= 4
+
+# The flow's make with laypnr in place of openroad: $(call pnr_flow,WORKDIR,WORDS)
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath pnr/config.mk) \
+  WORK_HOME=$(abspath $(1)) NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(shell command -v $(LAYPNR)) \
+  PNR_TOOL=laypnr $(2)
+
+# Netlist, equivalence reference and inner stages from the flow's variables, in DIR:
+# $(call pnr_synth,WORKDIR,DIR)
+pnr_synth = $(call pnr_flow,$(1),-f $(abspath tools/pnr_synth.mk) LTM_SYNTH_DIR=$(abspath $(2)) ltm-netlist)
+
+# Place and route of that netlist: $(call pnr_layout,WORKDIR,NETLIST)
+pnr_layout = $(call pnr_flow,$(1),SYNTH_NETLIST_FILES=$(abspath $(2)))
+
+# Routed netlist against the reference: $(call pnr_eqcheck,DIR,REFERENCE,NETLIST,STAGES)
+pnr_eqcheck = EQCHECK=$(EQCHECK) NUM_CORES=$(PNR_CORES) tools/eqcheck.sh $(1) $(2) $(3) $(4)
+
+# Gate-level simulation of a netlist from X, with the platform's cell models and no timing
+ASAP7_VERILOG := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GLS_CELL_MODELS = $(wildcard $(ASAP7_VERILOG)/*RVT*.v) $(ASAP7_VERILOG)/empty.v
+gls_sources = $(1) $(GLS_CELL_MODELS) $(MACRO_MODELS) -nospecify
