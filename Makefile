@@ -2,6 +2,7 @@
 
 include tools/flow.mk
 include tools/synth.mk
+include tools/pnr.mk
 
 BUILD   ?= build
 SEED    ?= 1
@@ -54,6 +55,57 @@ synth:
 	@echo "synth: $(FULL_F) at the slow corner, log in $(SYNTH_DIR)/synth.log"
 	@$(call synth_run,$(FULL_F),$(TOP),syn/ltm_top.sdc,$(SYNTH_DIR))
 	@$(call synth_summary,$(SYNTH_DIR))
+
+# Layout of the reduced build under the stock flow, outside CI, in $(BUILD)/pnr. It fails
+# on an unrouted net, a router DRC violation, negative setup slack at the slow corner or
+# negative hold slack at the fast one.
+PNR_DIR     := $(BUILD)/pnr
+PNR_NETLIST := $(PNR_DIR)/synth/$(TOP).v
+PNR_REPORTS := $(PNR_DIR)/reports/asap7/ltm_reduced/base
+PNR_LOGS    := $(PNR_DIR)/logs/asap7/ltm_reduced/base
+PNR_RESULTS := $(PNR_DIR)/results/asap7/ltm_reduced/base
+
+.PHONY: pnr pnr-synth pnr-layout pnr-summary eqcheck
+pnr: pnr-synth
+	$(MAKE) pnr-layout
+	$(MAKE) pnr-summary
+
+pnr-synth:
+	mkdir -p $(PNR_DIR)
+	@echo "pnr: synthesis of $(REDUCED_F), log in $(PNR_DIR)/synth/synth.log"
+	@start=$$(date +%s) && $(call pnr_synth,$(PNR_DIR),$(PNR_DIR)/synth) && \
+	  echo "synthesis $$(( $$(date +%s) - start )) s" > $(PNR_DIR)/synth/elapsed.txt
+
+pnr-layout:
+	rm -rf $(PNR_DIR)/logs $(PNR_DIR)/reports $(PNR_DIR)/results $(PNR_DIR)/objects
+	@echo "pnr: layout, log in $(PNR_DIR)/flow.log"
+	@$(call pnr_layout,$(PNR_DIR),$(PNR_NETLIST)) > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
+
+pnr-summary:
+	@cat $(PNR_DIR)/synth/elapsed.txt
+	python3 pnr/summary.py $(PNR_REPORTS) $(PNR_LOGS)
+
+# Routed netlist against the RTL of the reduced build
+eqcheck:
+	$(call pnr_eqcheck,$(PNR_DIR)/eqcheck,$(PNR_DIR)/synth/ref.v,$(PNR_RESULTS)/6_final.v,$(PNR_DIR)/synth/stages) $(SYNTH_LIBS)
+
+# Top-level test and reset from X on the synthesized netlist of the reduced build, outside CI
+GLS_TEST    ?= test_random_traffic
+GLS_RESULTS := $(BUILD)/gls/results
+
+.PHONY: gls gls-reset
+
+gls: venv
+	mkdir -p $(GLS_RESULTS)
+	rm -f $(GLS_RESULTS)/gls.$(GLS_TEST).xml
+	COCOTB_TEST_MODULES=$(GLS_TEST) COCOTB_RESULTS_FILE=$(abspath $(GLS_RESULTS))/gls.$(GLS_TEST).xml \
+	  PYTHONPATH=dv/top $(COCOTB_ENV) \
+	  $(call cocotb_sim,$(call gls_sources,$(PNR_NETLIST)),$(TOP),$(BUILD)/gls/$(GLS_TEST).log) || true
+	$(PYTHON) dv/top/sim_errors.py $(BUILD)/gls/$(GLS_TEST).log $(GLS_RESULTS)/gls.$(GLS_TEST).xml
+	python3 dv/summary.py $(GLS_RESULTS) /dev/null gls.$(GLS_TEST)
+
+gls-reset:
+	$(MAKE) gls GLS_TEST=gls_reset
 
 # Unit testbenches: dv/unit/NAME/tb.f with top module tb_NAME
 unit: $(addprefix unit-,$(UNITS))

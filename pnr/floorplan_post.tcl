@@ -1,0 +1,2 @@
+# Reset paths timed again from placement on
+unset_path_exceptions -from [get_ports rst_n]
