@@ -24,3 +24,15 @@ pnr_eqcheck = EQCHECK=$(EQCHECK) NUM_CORES=$(PNR_CORES) tools/eqcheck.sh $(1) $(
 ASAP7_VERILOG := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GLS_CELL_MODELS = $(wildcard $(ASAP7_VERILOG)/*RVT*.v) $(ASAP7_VERILOG)/empty.v
 gls_sources = $(1) $(GLS_CELL_MODELS) $(MACRO_MODELS) -nospecify
+
+# The netlist built for two states with cocotb's harness, for tests too long for four states:
+# $(call gls_build,NETLIST,DIR)
+gls_build = COCOTB_LIB=$$($(PYTHON) -m cocotb_tools.config --lib-dir) && \
+  $(POPPY) verilate -cc --exe -Mdir $(2) --top-module $(TOP) --vpi --public-flat-rw --prefix Vtop -o Vtop \
+  --timescale 1ns/1ps -Wno-fatal -Wno-lint -Wno-style --x-initial unique --x-assign unique \
+  -LDFLAGS "-Wl,-rpath,$$COCOTB_LIB -L$$COCOTB_LIB -lcocotbvpi_verilator" $(1) $(GLS_CELL_MODELS) $(MACRO_MODELS) \
+  $$($(PYTHON) -m cocotb_tools.config --share)/lib/verilator/verilator.cpp && \
+  $(MAKE) -C $(2) -f Vtop.mk
+
+# One run from a random start state of every flop and RAM: $(call gls_run,SEED)
+gls_run = ./Vtop +verilator+rand+reset+2 +verilator+seed+$(1)
