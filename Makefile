@@ -89,23 +89,32 @@ pnr-summary:
 eqcheck:
 	$(call pnr_eqcheck,$(PNR_DIR)/eqcheck,$(PNR_DIR)/synth/ref.v,$(PNR_RESULTS)/6_final.v,$(PNR_DIR)/synth/stages) $(SYNTH_LIBS)
 
-# Top-level test and reset from X on the synthesized netlist of the reduced build, outside CI
+# Top-level test and reset from X on the synthesized netlist of the reduced build, outside CI.
+# The top-level test runs on the netlist built for two states with a random start state,
+# and the reset check in four states from X.
 GLS_TEST    ?= test_random_traffic
-GLS_RESULTS := $(BUILD)/gls/results
+GLS_DIR     := $(BUILD)/gls
+GLS_RESULTS := $(GLS_DIR)/results
 
 .PHONY: gls gls-reset
+$(GLS_DIR)/vl/Vtop: $(VENV)/.done $(PNR_NETLIST)
+	rm -rf $(GLS_DIR)/vl
+	mkdir -p $(GLS_DIR)/vl
+	$(call gls_build,$(PNR_NETLIST),$(GLS_DIR)/vl) > $(GLS_DIR)/build.log 2>&1
 
-gls: venv
+gls: $(GLS_DIR)/vl/Vtop
 	mkdir -p $(GLS_RESULTS)
 	rm -f $(GLS_RESULTS)/gls.$(GLS_TEST).xml
-	COCOTB_TEST_MODULES=$(GLS_TEST) COCOTB_RESULTS_FILE=$(abspath $(GLS_RESULTS))/gls.$(GLS_TEST).xml \
-	  PYTHONPATH=dv/top $(COCOTB_ENV) \
-	  $(call cocotb_sim,$(call gls_sources,$(PNR_NETLIST)),$(TOP),$(BUILD)/gls/$(GLS_TEST).log) || true
-	$(PYTHON) dv/top/sim_errors.py $(BUILD)/gls/$(GLS_TEST).log $(GLS_RESULTS)/gls.$(GLS_TEST).xml
+	cd $(GLS_DIR)/vl && COCOTB_TEST_MODULES=$(GLS_TEST) COCOTB_RESULTS_FILE=$(abspath $(GLS_RESULTS))/gls.$(GLS_TEST).xml \
+	  PYTHONPATH=$(abspath dv/top) $(COCOTB_ENV) $(call gls_run,$(SEED)) > $(GLS_TEST).log 2>&1 || true
+	$(PYTHON) dv/top/sim_errors.py $(GLS_DIR)/vl/$(GLS_TEST).log $(GLS_RESULTS)/gls.$(GLS_TEST).xml
 	python3 dv/summary.py $(GLS_RESULTS) /dev/null gls.$(GLS_TEST)
 
 gls-reset:
-	$(MAKE) gls GLS_TEST=gls_reset
+	mkdir -p $(GLS_DIR)
+	$(call sv_sim,+define+LTM_REDUCED rtl/ltm_pkg.sv dv/gls/tb_gls_reset.sv $(call gls_sources,$(PNR_NETLIST)),tb_gls_reset,$(SEED),$(GLS_DIR)/reset.log) \
+	  || { tail -5 $(GLS_DIR)/reset.log; exit 1; }
+	tail -1 $(GLS_DIR)/reset.log
 
 # Unit testbenches: dv/unit/NAME/tb.f with top module tb_NAME
 unit: $(addprefix unit-,$(UNITS))
