@@ -38,3 +38,8 @@ export HOLD_SLACK_MARGIN = 5
 export PRE_FLOORPLAN_TCL  = $(PROJECT_DIR)/pnr/floorplan_pre.tcl
 export POST_FLOORPLAN_TCL = $(PROJECT_DIR)/pnr/floorplan_post.tcl
 export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/pnr/corner_report.tcl
+
+# Macro columns with their pin edges toward channels, ports on the top and bottom edges
+# clear of the columns
+export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/pnr/macro_place.tcl
+export PLACE_PINS_ARGS     = -exclude left:* -exclude right:*

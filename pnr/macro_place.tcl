@@ -1,0 +1,74 @@
+# RAM macros in columns along the left and right core edges
+#
+# The RAM and register-file macros carry all their signal pins on one short edge (212 on
+# the 33.6 um edge of fakeregfile_128x64). Placed 2 um apart, a pin edge that faces the back
+# of the next macro leaves no room for the pin wires to escape, and the router cannot
+# close. We stand the macros in columns with every pin edge facing a channel or the core.
+
+set channel 14.0
+set halo 2.0
+# Macro origins on the pitch of the pin layer
+set grid 0.048
+
+set block [ord::get_db_block]
+set unit [expr {double([$block getDbUnitsPerMicron])}]
+set core [$block getCoreArea]
+set core_lx [expr {[$core xMin] / $unit}]
+set core_ly [expr {[$core yMin] / $unit}]
+set core_ux [expr {[$core xMax] / $unit}]
+set core_uy [expr {[$core yMax] / $unit}]
+
+# Macros by name, so that the tiles of one array stay together
+set macros {}
+foreach inst [$block getInsts] {
+  if {[[$inst getMaster] isBlock]} {
+    lappend macros [list [$inst getName] $inst]
+  }
+}
+set macros [lsort -index 0 $macros]
+
+# Columns fill from the left edge and the right edge in turn. A left column turns its pin
+# edge to the right (MY) and a right column to the left (R0).
+set left_x $core_lx
+set right_x $core_ux
+set side left
+set column_width 0.0
+set y $core_uy
+foreach entry $macros {
+  set inst [lindex $entry 1]
+  set master [$inst getMaster]
+  set width [expr {[$master getWidth] / $unit}]
+  set height [expr {[$master getHeight] / $unit}]
+
+  # Next column when this macro no longer fits below the last one
+  if {$column_width == 0.0 || $y - $height < $core_ly} {
+    if {$column_width > 0.0} {
+      if {$side eq "left"} {
+        set left_x [expr {$left_x + $column_width + $channel}]
+        set side right
+      } else {
+        set right_x [expr {$right_x - $column_width - $channel}]
+        set side left
+      }
+    }
+    set column_width $width
+    set y $core_uy
+  }
+  set column_width [expr {max($column_width, $width)}]
+
+  if {$side eq "left"} {
+    set x $left_x
+    set orientation MY
+  } else {
+    set x [expr {$right_x - $width}]
+    set orientation R0
+  }
+  set y [expr {floor(($y - $height) / $grid) * $grid}]
+  place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orientation
+  $inst setPlacementStatus FIRM
+  set y [expr {$y - $halo}]
+}
+
+if {$left_x + $column_width + $channel >= $right_x - $column_width - $channel} {
+  error "macro columns leave no room for the core"
+}
