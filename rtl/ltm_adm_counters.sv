@@ -7,6 +7,7 @@
 // every port, and the threshold checks add them up together with their own sums.
 module ltm_adm_counters
   import ltm_pkg::*;
+  import ltm_adm_pkg::*;
 (
     input logic clk,
     input logic rst_n,
@@ -71,7 +72,13 @@ module ltm_adm_counters
     output occ_t                     hold_mc_shared [NUM_PORTS],
     output logic   [  PKT_CELLS_W:0] hold_mc_leave  [NUM_PORTS],
 
-    // Shared pool use, and the terms of the use after this cycle for both read ports
+    // Cell counts of the queue of the parsed beat's class on every port, for its ECN ramps
+    input  logic [NUM_CLASSES-1:0] ramp_class_sel,
+    output occ_t                   ramp_counts    [NUM_PORTS],
+
+    // Shared pool use, and the terms of the use after this cycle for both read ports. The
+    // egress use counts every replica and can pass the cell count's range, so the checks get
+    // a copy saturated at its top, which decides the same while the pool fits in the range.
     output occ_t                   egress_use,
     output occ_t                   ingress_use,
     output logic [PKT_CELLS_W+3:0] ahead_e_add,
@@ -80,10 +87,6 @@ module ltm_adm_counters
     output logic [  PKT_CELLS_W:0] ahead_i_leave,
     output logic [PKT_CELLS_W+3:0] hold_e_leave,
     output logic [  PKT_CELLS_W:0] hold_i_leave,
-
-    // Queue cell count for the ECN ramp of a parsed first beat
-    input  queue_t ramp_queue,
-    output occ_t   ramp_count,
 
     // Group counts for the PFC scan, in the same cycle
     input  logic [GROUP_W-1:0] scan_group,
@@ -108,7 +111,6 @@ module ltm_adm_counters
   localparam int unsigned LANES = 2;
   localparam int unsigned DIFF_W = OCC_W + 1;
 
-  typedef logic [PKT_CELLS_W-1:0] cells_t;
   typedef logic [PKT_CELLS_W:0] leave_t;
   typedef logic [PKT_CELLS_W+3:0] pool_leave_t;
 
@@ -419,6 +421,8 @@ module ltm_adm_counters
                                 class_hit(charge_class, ahead_class_sel)) ? charge_over : '0;
       hold_mc_shared[p] = class_pick(q_shared, port_t'(p), hold_class_sel);
       hold_mc_leave[p] = pop_hold ? leave_t'(pop_cells) : '0;
+      ramp_counts[p] = class_pick(q_resv, port_t'(p), ramp_class_sel) +
+          class_pick(q_shared, port_t'(p), ramp_class_sel);
     end
   end
 
@@ -496,21 +500,29 @@ module ltm_adm_counters
   assign hold_e_leave  = queue_leave[0];
   assign hold_i_leave  = group_leave[0];
 
+  use_t egress_total;
+  use_t egress_next;
+
+  assign egress_next = commit ? egress_total + use_t'(ahead_e_add) - use_t'(ahead_e_leave) :
+      egress_total - use_t'(hold_e_leave);
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      egress_use  <= '0;
-      ingress_use <= '0;
-    end else if (commit) begin
-      egress_use  <= egress_use + occ_t'(ahead_e_add) - occ_t'(ahead_e_leave);
-      ingress_use <= ingress_use + occ_t'(ahead_i_add) - occ_t'(ahead_i_leave);
+      egress_total <= '0;
+      egress_use   <= '0;
+      ingress_use  <= '0;
     end else begin
-      egress_use  <= egress_use - occ_t'(hold_e_leave);
-      ingress_use <= ingress_use - occ_t'(hold_i_leave);
+      egress_total <= egress_next;
+      egress_use   <= (egress_next > use_t'({OCC_W{1'b1}})) ? '1 : occ_t'(egress_next);
+      if (commit) begin
+        ingress_use <= ingress_use + occ_t'(ahead_i_add) - occ_t'(ahead_i_leave);
+      end else begin
+        ingress_use <= ingress_use - occ_t'(hold_i_leave);
+      end
     end
   end
 
-  // ECN ramp and PFC scan reads
-  assign ramp_count = q_resv[ramp_queue] + q_shared[ramp_queue];
+  // PFC scan reads
   assign scan_shared = g_shared[scan_group];
   assign scan_headroom = g_headroom[scan_group];
 
