@@ -5,14 +5,10 @@
 # of the next macro leaves no room for the pin wires to escape, and the router cannot
 # close. We stand the macros in columns with every pin edge facing a channel or the core.
 
-set channel 14.0
+set channel 18.0
 set halo 2.0
-# The pins are 24 nm wide on M4 at the macro edge. They can only be reached from above
-# where an M5 track crosses them, so every pin edge is put on an M5 track (pitch 48 nm,
-# offset 12 nm). The rows of pins already fall on M4 tracks when the origin is on 48 nm.
+# Macro origins on the pitch of the pin layer
 set grid 0.048
-set m5_offset 0.012
-set pin_width 0.024
 
 set block [ord::get_db_block]
 set unit [expr {double([$block getDbUnitsPerMicron])}]
@@ -60,18 +56,15 @@ foreach entry $macros {
   }
   set column_width [expr {max($column_width, $width)}]
 
-  # Pin edges of a column in one line, each pin centred on an M5 track
   if {$side eq "left"} {
-    set pin_x [expr {ceil(($left_x + $column_width) / $grid) * $grid + $m5_offset + $pin_width / 2}]
-    set x [expr {$pin_x - $width}]
+    set x $left_x
     set orientation MY
   } else {
-    set pin_x [expr {floor(($right_x - $column_width) / $grid) * $grid + $m5_offset - $pin_width / 2}]
-    set x $pin_x
+    set x [expr {$right_x - $width}]
     set orientation R0
   }
   set y [expr {floor(($y - $height) / $grid) * $grid}]
-  place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orientation -exact
+  place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orientation
   $inst setPlacementStatus FIRM
   set y [expr {$y - $halo}]
 }
