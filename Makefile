@@ -85,9 +85,12 @@ pnr-summary:
 	@cat $(PNR_DIR)/synth/elapsed.txt
 	python3 pnr/summary.py $(PNR_REPORTS) $(PNR_LOGS)
 
-# Routed netlist against the RTL of the reduced build
+# Routed netlist against the RTL of the reduced build. EQ_NETLIST names another netlist of
+# the same synthesis run, for example one written from an earlier step of the layout.
+EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
+
 eqcheck:
-	$(call pnr_eqcheck,$(PNR_DIR)/eqcheck,$(PNR_DIR)/synth/ref.v,$(PNR_RESULTS)/6_final.v,$(PNR_DIR)/synth/stages) $(SYNTH_LIBS)
+	$(call pnr_eqcheck,$(PNR_DIR)/eqcheck,$(PNR_DIR)/synth/ref.v,$(EQ_NETLIST),$(PNR_DIR)/synth/stages) $(SYNTH_LIBS)
 
 # Top-level test and reset from X on the synthesized netlist of the reduced build, outside CI.
 # The top-level test runs on the netlist built for two states with a random start state,
