@@ -43,7 +43,3 @@ export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/pnr/corner_report.tcl
 # clear of the columns
 export MACRO_PLACEMENT_TCL = $(PROJECT_DIR)/pnr/macro_place.tcl
 export PLACE_PINS_ARGS     = -exclude left:* -exclude right:*
-
-# Rows start 6 um from the macros, so that cells and their supply rails stay clear of the
-# pin edges where the pin wires leave on M4
-export MACRO_ROWS_HALO_X = 6

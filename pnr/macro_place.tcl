@@ -5,7 +5,7 @@
 # of the next macro leaves no room for the pin wires to escape, and the router cannot
 # close. We stand the macros in columns with every pin edge facing a channel or the core.
 
-set channel 18.0
+set channel 14.0
 set halo 2.0
 # Macro origins on the pitch of the pin layer
 set grid 0.048
