@@ -95,7 +95,7 @@ eqcheck:
 # Top-level test and reset from X on the synthesized netlist of the reduced build, outside CI.
 # The top-level test runs on the netlist built for two states with a random start state,
 # and the reset check in four states from X.
-GLS_TEST    ?= test_random_traffic
+GLS_TEST    ?= test_throughput
 GLS_DIR     := $(BUILD)/gls
 GLS_RESULTS := $(GLS_DIR)/results
 

@@ -11,9 +11,12 @@ Failing tests
 Checks not in CI yet
 --------------------
 
-- Coverage is measured by ``make coverage`` and reported, not gated. The 90% line and branch gate is not applied.
-- ``make pnr`` (layout of the reduced build) and the equivalence check of its netlist are not built yet.
-- The equivalence proofs of mutants M26, M29, M37, M40 and M41 take about 24, 14, 5, 4 and 4 minutes, so ``make mutant-proofs`` runs them outside CI (each proved equivalent at its last run), and CI reports the five rows as skipped.
+- ``make pnr`` does not pass: the detailed router does not close on the reduced build. The best of four attempts left 1,095 violations and one open net, nearly all on M4 at the single pin edge (212 pins on 33.6 um) of the ``fakeregfile_128x64`` columns, where pins are hemmed in by the 2 um halo and the supply straps. Timing is met up to global routing (slow corner setup +163.9 ps, fast corner hold +15.4 ps). The committed settings are those of the best attempt, which ran on an earlier RTL.
+- The equivalence proof covers the netlist after global routing, written by hand from that step, because no routed netlist exists. Detailed routing changes no logic, but the proof is not of the final netlist. It takes the reference's unknown values (a RAM read meeting a write of the same entry) as don't-care.
+- The gate-level top-level test (``make gls``) runs the netlist in two-state simulation from a random start state, because four-state simulation with cocotb runs about one cycle a second on 400,000 cells. The four-state check from unknown values is the reset testbench of ``make gls-reset``.
+- The fast corner's extra unconditional XOR and XNOR arcs are skipped by the timer. The conditional arcs of those cells are still timed for hold.
+- ``test_random_traffic`` fails on the reduced build (it runs on the full build in CI): ``POOL_EXHAUSTED`` is set at the end of the 2x100G case, which holds more than 2,048 cells in its first phase, and the 8x25G case reports an allocated cell still held by a queued packet. Whether the second is a limit of the model at this size or a pointer handed out twice at exhaustion is not settled yet. The unit testbenches of the cell pool and queue link manager pass on the reduced build.
+- The equivalence proofs of mutants M26, M29, M37, M40, M41 and M45 take about 24, 14, 5, 4, 4 and 1 minutes, so ``make mutant-proofs`` runs them outside CI (each proved equivalent at its last run), and CI reports the six rows as skipped. The proof of M45 compares the decision stage through a view that passes the append queue only with its valid, as every consumer reads it, and holds for second-stage inputs in which a passing queue check implies that one replica fits the egress pool, which was read from the second stage's RTL and not proved.
 - Mutants M20 and M31 survive their unit tests and are waived, the two waivers the mutant rules allow, each with its reason in ``dv/mutants/<id>.waiver``. Neither can be seen from outside the block: M20 changes the reset value of a storm flag that the counters never use while every port is down after reset, and M31 leaves the token buckets empty until the first commit, which every shaped rate needs and which fills them. A proof of M20 at depth 5 did not finish in 15 minutes, and M31 is not equivalent at the scheduler's own boundary, where the live rates are free inputs. CI reports the two rows as skipped.
 - ``make check`` takes about 16 minutes on 8 cores (``.ci/run`` runs it with one job per core), over the ten minutes aimed at. The multicast, counter and id tests added about three minutes.
 - The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1 make top-test_sched_share`` (about 19 minutes of simulation), not in CI. CI reports it as skipped.
@@ -21,7 +24,7 @@ Checks not in CI yet
 Weaknesses
 ----------
 
-- The synthesized netlist meets 384 MHz with 98 ps, but the layout estimate of the same run leaves only 62 ps, and the worst path runs from admission's ingress pool use through the second stage's checks into its register (``make synth``).
+- The synthesized full build meets 384 MHz with 163 ps, but the layout estimate of the same run leaves only 65 ps, on a path from the decision stage's record through the replica id counts (``make synth``).
 - The 48-bit counter wrap and a latched high half that is not zero are tested only in the register block's unit testbench, which presets a counter row through the RAM model.
 - While ``WD_TIMEOUT`` is 0 a watchdog timer holds its count, so raising the timeout from 0 under a long pause fires a storm after the new timeout, measured from the commit.
 - The dynamic limits use the pool use after a decision's own-cycle charge but before its own-cycle departures, so a limit can be lower than exact by the alpha-scaled cells that leave in that cycle. It can only drop a packet that an exact limit would admit. The interface document states it.
