@@ -173,13 +173,13 @@ The cover points sit in two bound modules beside the checkers. ``ltm_top_cover``
    * - Decision table (``test_stream_errors``, ``test_thresholds``, ``test_ecn``, ``test_counters``, ``test_multicast_cases``, ``test_multicast_ids``, ``test_watchdog``)
      - ``c_row_bad_length``, ``c_row_empty_mask``, ``c_row_port_down``, ``c_row_discard``, ``c_row_storm``, ``c_row_threshold_unicast``, ``c_row_threshold_group_mcast``, ``c_row_lossless_unicast``, ``c_row_lossless_group_mcast``, ``c_row_ecn_drop``, ``c_row_no_replica``, ``c_row_ecn_drop_mcast``, ``c_row_group_ids_lossy``, ``c_row_group_ids_lossless``, ``c_row_block_ids``, ``c_row_admitted``, ``c_row_admitted_marked``
      - Every row of the interface document's decision table, in its order, a row that applies to unicast and multicast packets once for each.
-   * - ``test_thresholds``, ``test_incast``, ``test_multicast_cases``
+   * - ``test_thresholds``, ``test_incast``, ``test_multicast_cases``, ``test_watchdog``
      - ``c_lossless_to_headroom``, ``c_reserved_and_shared``, ``c_mcast_one_port_left``, ``c_mcast_port_down_taken_out``, ``c_mcast_storm_taken_out``
      - A lossless packet charged to headroom; a packet split between the queue minimum and shared; a multicast packet left with one port; a multicast packet admitted after a port that is down or in a storm was taken out of its mask.
    * - ``test_ecn``, ``test_ecn_step``
      - ``c_mark_on_ramp``, ``c_mark_above_ramp``, ``c_no_mark_below_ramp``, ``c_ecn_drop_on_ramp``, ``c_ecn_step_marked``, ``c_ecn_step_below``
      - Marks with a chance between 0 and 1 (on the ramp) and with a chance of 1 (at or above ``ECN_KMAX``), an ECN-capable packet with a chance of 0 left unmarked, an ECN drop on the ramp; with ``ECN_KMAX`` at or below ``ECN_KMIN``, a mark at the step and a packet below it left unmarked.
-   * - ``test_multicast_cases``, ``test_ecn``
+   * - ``test_multicast_admission``
      - ``c_mcast_replica_marked``, ``c_mcast_replica_ecn_dropped``, ``c_mcast_egress_short``
      - A replica marked on its own queue's ramp; a replica dropped by its own ECN draw while the packet is admitted; a lossy multicast packet keeping fewer replicas than passed their checks because the egress pool takes only the lowest ports.
    * - ``test_stream_errors``, ``test_review_cases``, ``test_multicast_cases``
@@ -187,7 +187,7 @@ The cover points sit in two bound modules beside the checkers. ``ltm_top_cover``
      - SR-2: a failed packet reversed in the cycle a cell of its group departs, and while its group holds headroom; a failed multicast packet giving its ids back; a first beat that fails its cell count while it ends a failed open packet.
    * - ``test_pfc``, ``unit.pfc_gen``
      - ``cg_pfc_priority`` (``xoff``, ``xon`` and ``refresh`` of each priority), ``cg_pfc_port`` (XOFF on each port), ``c_commit_frame``, ``c_xoff_headroom_below_limit``
-     - XOFF, XON and a refresh frame on each lossless priority, XOFF on each port; a frame with an unchanged vector right after a commit of new quanta or refresh period; DR-10, an arrival to headroom with shared below its limit.
+     - XOFF, XON and a refresh frame on each priority (at most four are lossless on a port, so the refresh of all eight takes two ingress ports), XOFF on each port; a frame with an unchanged vector right after a commit of new quanta or refresh period; DR-10, an arrival to headroom with shared below its limit.
    * - ``test_multicast_ids``, ``test_multicast_sr``
      - ``cg_replicas`` (bin ``kept[i]`` counts i + 2 replicas), ``c_ids_to_headroom``, ``c_xoff_id_room``, ``c_xoff_id_headroom``, ``c_replica_ids_out``
      - Every replica count; ids charged to id headroom; XOFF held by a shared id room below 8 alone, and by id headroom in use; no replica id free.
