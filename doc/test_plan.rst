@@ -59,7 +59,7 @@ Top-level tests
    * - ``test_reset``
      - Reset in mid-traffic from a random start state, an access on every port in the first cycle after reset and after ``init_done`` (DR-8).
    * - ``test_flush``
-     - Queue flush in mid-traffic, flush done, no leaked cell, and a line-rate queue of the same port keeping its rate (DR-4).
+     - Queue flush in mid-traffic, flush done, no leaked cell, and a line-rate queue of the same port keeping its rate (DR-4). Flush writes timed against picks of the queue, with appends while the flush is pending.
    * - ``test_port_down``
      - Port disabled in mid-traffic and while a packet is half sent, drained status, re-enable and mode change refused before drained (DR-7), credits back at depth (DR-9).
    * - ``test_pause``
@@ -75,13 +75,13 @@ Top-level tests
    * - ``test_ecn``
      - Mark and drop ramps against a 4-sigma binomial bound over the ramp and each quarter of it, the ramp edges, a saturated slope.
    * - ``test_pfc``
-     - XOFF within 8 cycles of the first beat and XON within 72 on every port, refresh period and quanta, XON frames, lossy priorities never shown, mask changes by commit, frame rules under load in 4x50G.
+     - XOFF within 8 cycles of the first beat and XON within 72 on every port, refresh period and quanta, XON frames, lossy priorities never shown, mask changes by commit, frame rules under load in 4x50G. Refresh frames of all eight priorities, four lossless on each of two ingress ports.
    * - ``test_incast``
      - The 7:1 incast target in 8x25G at the cable delays of 1 m, 100 m, 1 km and 10 km with the headroom of the specification's formula: no lossless drop; and a case with headroom below the delay, where drops must be seen.
    * - ``test_sched_share``
      - The 2% target in every breakout mode over 50 round periods, a guaranteed and a DWRR queue with different weights and random lengths. The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1``.
    * - ``test_sched_tiers``
-     - Strict classes starving the lower tiers, highest class first, a paused strict class blocking nothing; guarantees ahead of DWRR and not carried over; DR-11.
+     - Strict classes starving the lower tiers, highest class first, a paused strict class blocking nothing; guarantees ahead of DWRR and not carried over; DR-11. The strict class ahead of the other tiers on a port of 8x25G.
    * - ``test_shapers``
      - Queue and port shapers at 10 Mb/s, 1 Gb/s, 10 Gb/s and line rate against the document's bound, commits that apply a rate and refill, shaped queues holding back nothing else.
    * - ``test_aging``
@@ -101,7 +101,7 @@ Top-level tests
    * - ``test_counters``
      - Every per-queue counter against the model at quiet points in random traffic; a directed case of every drop cause (threshold, ECN drop and mark, lossless, replica ids short in a lossy and a lossless group, bad length, discard, cell count and sop inside after admission, port down and outside the mode on unicast and multicast masks, aged heads, a flush that counts nothing, storm drain and storm drops, the drain of a port taken down); DR-5 with eight queues updated by one packet; reads racing the updates, refused writes, watermarks.
    * - ``test_watchdog``
-     - A pause storm on one class beside line-rate lossy traffic (the requirements' corner case): storm within its timeout, the lossy rate kept, no other lossless drop, recovery; a pop restarting the timer, the watchdog off and shadowed, storm timing and its end.
+     - A pause storm on one class beside line-rate lossy traffic (the requirements' corner case): storm within its timeout, the lossy rate kept, no other lossless drop, recovery; a pop restarting the timer, the watchdog off and shadowed, storm timing and its end. Multicast masks holding a port in a pause storm: replicas kept and storm drops counted.
    * - ``test_incast_partition``
      - The 7:1 incast of ``test_incast`` at 1 m, 100 m, 1 km and 10 km with the buffer partitioned in the ingress view: the largest ingress pool the rule allows, the egress pool at ``NUM_CELLS``, lossy background filling the pool to the cell. No lossless drop, every lossless packet out, ``alloc_valid`` never low.
    * - ``test_partition_fill``
