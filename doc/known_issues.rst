@@ -67,3 +67,5 @@ Weaknesses
 - A weight-1 queue gets one quantum per round, so where a 50-round window starts is worth up to 2% of its share. With weights up to 128 the model's own error for that queue reaches 1.69% in 2x100G and 1.31% in 8x25G, which leaves the lightest queue little margin against the target.
 - ``test_pfc_commit`` runs 8x25G only, with one partner delay (40 cycles).
 - The watchdog and the guaranteed tier have no mutant row, because their shares of the 30 round to zero.
+- The top-level model decides a multicast packet that a pause storm leaves with one port as a unicast packet, while the interface keeps it multicast with one replica and all its cells shared. The two agree only while that queue's minimum is zero, as in ``test_watchdog``. The admission testbench models the interface's rule.
+- The flush case of ``test_flush`` bounds the packets that start after a flush write by a count (at most four) and checks their order, but does not name the cycle each was picked in, and its write offsets reach both phases of the 2x100G slot pattern only.
