@@ -279,7 +279,7 @@ A packet is lossless when its priority is set in ``LOSSLESS`` of its ingress por
 
 The charge lands in both views at the decision. The queue gets r reserved and s shared cells, also for a packet that goes to headroom. The group gets r reserved cells, and s shared or, for a packet that goes to headroom, s headroom cells. The descriptor records r, and the first r cells of the packet carry ``resv`` in their tags.
 
-The reset values let every packet through: both pools hold ``NUM_CELLS``, every alpha code is 15, and minimums, headroom and the lossless masks are zero.
+The reset values let every packet through: both pools hold ``NUM_CELLS``, every alpha code is 15, and minimums, headroom and the lossless masks are zero. They lie outside the buffer partition below, so with them the allocation port can run dry and set ``POOL_EXHAUSTED``.
 
 Buffer partition
 ~~~~~~~~~~~~~~~~
