@@ -169,49 +169,37 @@ async def random_run(bench, rng, profile, cycles, phases):
     bench.drop_ready_rate = bench.chain_ready_rate = 1.0
 
 
-@cocotb.test()
-async def test_random_unicast(dut):
-    bench = await bring_up(dut, seed=11, name="random_unicast")
-    rng = random.Random(11)
-    await random_run(bench, rng, "unicast", RANDOM_CYCLES, RANDOM_PHASES)
+async def random_profile(dut, profile, seed):
+    bench = await bring_up(dut, seed=seed, name=f"random_{profile}")
+    rng = random.Random(seed)
+    await random_run(bench, rng, profile, RANDOM_CYCLES, RANDOM_PHASES)
     bench.log.info("stats %s", dict(bench.stats))
     bench.check()
+
+
+@cocotb.test()
+async def test_random_unicast(dut):
+    await random_profile(dut, "unicast", 11)
 
 
 @cocotb.test()
 async def test_random_multicast(dut):
-    bench = await bring_up(dut, seed=12, name="random_multicast")
-    rng = random.Random(12)
-    await random_run(bench, rng, "multicast", RANDOM_CYCLES, RANDOM_PHASES)
-    bench.log.info("stats %s", dict(bench.stats))
-    bench.check()
+    await random_profile(dut, "multicast", 12)
 
 
 @cocotb.test()
 async def test_random_lossless(dut):
-    bench = await bring_up(dut, seed=13, name="random_lossless")
-    rng = random.Random(13)
-    await random_run(bench, rng, "lossless", RANDOM_CYCLES, RANDOM_PHASES)
-    bench.log.info("stats %s", dict(bench.stats))
-    bench.check()
+    await random_profile(dut, "lossless", 13)
 
 
 @cocotb.test()
 async def test_random_errors(dut):
-    bench = await bring_up(dut, seed=14, name="random_errors")
-    rng = random.Random(14)
-    await random_run(bench, rng, "errors", RANDOM_CYCLES, RANDOM_PHASES)
-    bench.log.info("stats %s", dict(bench.stats))
-    bench.check()
+    await random_profile(dut, "errors", 14)
 
 
 @cocotb.test()
 async def test_random_ecn(dut):
-    bench = await bring_up(dut, seed=15, name="random_ecn")
-    rng = random.Random(15)
-    await random_run(bench, rng, "ecn", RANDOM_CYCLES, RANDOM_PHASES)
-    bench.log.info("stats %s", dict(bench.stats))
-    bench.check()
+    await random_profile(dut, "ecn", 15)
 
 
 @cocotb.test()
