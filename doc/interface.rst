@@ -279,7 +279,7 @@ A packet is lossless when its priority is set in ``LOSSLESS`` of its ingress por
 
 The charge lands in both views at the decision. The queue gets r reserved and s shared cells, also for a packet that goes to headroom. The group gets r reserved cells, and s shared or, for a packet that goes to headroom, s headroom cells. The descriptor records r, and the first r cells of the packet carry ``resv`` in their tags.
 
-The reset values let every packet through: both pools hold ``NUM_CELLS``, every alpha code is 15, and minimums, headroom and the lossless masks are zero. They lie outside the buffer partition below, so with them the allocation port can run dry and set ``POOL_EXHAUSTED``.
+After reset every alpha code is 15, and minimums, headroom and the lossless masks are zero, so only the pools limit a packet. ``EGRESS_POOL`` holds ``NUM_CELLS``, and ``INGRESS_POOL`` holds the largest size the buffer partition below allows for these settings, so the allocation port cannot run dry with reset settings.
 
 Buffer partition
 ~~~~~~~~~~~~~~~~
@@ -313,6 +313,8 @@ while ``EGRESS_POOL`` may be set anywhere from 0 to ``NUM_CELLS``. It only limit
      - 0 when every ``Q_MIN`` is 0
 
 The allocation prefetch is not part of the term, because the cells in it are free and offered. ``alloc_valid`` falls only when the free count is zero. While the inequality holds with the settings under which the cells in use were charged, at least one address is free whenever the ingress side asks for one, so ``alloc_valid`` never falls and admission drops instead, and a lossless packet within its headroom is never dropped for lack of cells. For example, in 8x25G with no queue minimums, an ingress side that holds at most 32 addresses and a stream without errors, the term is 41 cells, and with 9,072 cells of headroom the ingress pool can take 16,384 - 9,072 - 41 = 7,271 cells.
+
+The reset value of ``INGRESS_POOL`` follows the same rule. With every ``Q_MIN`` and ``G_HEADROOM`` at zero, T is 0, and we take A = 32 as in the example and F at its largest, because the stream after reset is not known. The term is then 32 + 9 + 432 = 473 cells, and ``INGRESS_POOL`` resets to ``NUM_CELLS`` - 473, which is 15,911 cells in the full build and 1,575 in the reduced build. An ingress side that holds more than 32 addresses must lower ``INGRESS_POOL`` by the difference before it sends traffic.
 
 ECN marking
 -----------

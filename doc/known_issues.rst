@@ -25,7 +25,7 @@ Weaknesses
 ----------
 
 - The top-level model takes a release off the ingress view at once, while a decision sees it five cycles later (interface, Admission thresholds), so a lossy decision within about two cells of the ingress pool's edge can differ from the block. The random traffic test stays a jumbo packet away from the edge.
-- The reset values of the pools (both at ``NUM_CELLS``) lie outside the buffer partition, so with reset settings the allocation port can run dry and set ``POOL_EXHAUSTED``.
+- The reset ``INGRESS_POOL`` keeps the buffer partition only for an ingress side that holds at most 32 addresses. One that holds more must lower the pool before it sends traffic.
 - The synthesized full build meets 384 MHz with 163 ps, but the layout estimate of the same run leaves only 65 ps, on a path from the decision stage's record through the replica id counts (``make synth``).
 - The 48-bit counter wrap and a latched high half that is not zero are tested only in the register block's unit testbench, which presets a counter row through the RAM model.
 - While ``WD_TIMEOUT`` is 0 a watchdog timer holds its count, so raising the timeout from 0 under a long pause fires a storm after the new timeout, measured from the commit.

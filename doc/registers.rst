@@ -302,7 +302,7 @@ Offset                       Name          Access  Reset       Description
 ===========================  ============  ======  ==========  ===========================================
 0x2000                       COMMIT        WO      n/a         Write 1 to apply every shadow register
 0x2004                       EGRESS_POOL   RW      NUM_CELLS   Egress shared pool size in cells
-0x2008                       INGRESS_POOL  RW      NUM_CELLS   Ingress shared pool size in cells
+0x2008                       INGRESS_POOL  RW      POOL_RST    Ingress shared pool size in cells
 0x200C                       EGRESS_USED   RO      live        Shared cells of all queues
 0x2010                       INGRESS_USED  RO      live        Shared cells of all groups
 0x2014                       MC_ID_POOL    RW      NUM_REP     Shared replica id pool size in ids
@@ -324,6 +324,9 @@ Offset                       Name          Access  Reset       Description
 
 Group g is ingress port g / 8, priority g mod 8. Writing ``COMMIT`` with bit 0
 clear does nothing, and ``COMMIT`` reads as zero without an error.
+``INGRESS_POOL`` resets to the largest pool that keeps the buffer partition with
+the other reset values, shown as POOL_RST in the table (its value is given under
+Buffer partition).
 ``EGRESS_POOL``, ``INGRESS_POOL``, ``Q_MIN``, ``G_HEADROOM``, ``G_XON_HYST``,
 ``ECN_KMIN`` and ``ECN_KMAX`` take 0 to ``NUM_CELLS``. An alpha code takes 0 to
 10 (alpha 1/128 to 8) or 15 (no limit). ``ECN_PMAX`` and ``ECN_SLOPE`` take 0

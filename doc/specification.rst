@@ -190,7 +190,7 @@ Accounting
 
 The egress view counts cells per queue, reserved and shared, and drops a packet's cells at its pop, shared first. The ingress view counts cells per priority group, reserved, shared and headroom, and drops each cell at its release: a reserved-tagged cell from reserved, any other from headroom first and then shared. The descriptor records how many of the packet's cells were charged as reserved, and the walker tags exactly those cells (DR-1).
 
-The buffer is partitioned by software, and the rule is given in the interface document (Buffer partition). Every admitted shared cell is charged in both views, and lossless packets skip the egress check, so only the ingress view bounds the cells in use and each cell is counted there once (PR-1). Its shared use I never passes ``INGRESS_POOL``, because a packet is charged to shared only when its shared cells fit in the exact free count, and its headroom never passes ``G_HEADROOM``. The reserved counts need more care. A pop takes a queue's cells from shared first and then from reserved, and the reserved cells it carries stay reserved in the ingress view until their release. So a queue refills its minimum as soon as the pop lands, and the reserved cells in use can exceed the sum of the minimums by the tagged cells popped and not yet released. We keep the invariant that the tagged cells of a queue's packets never exceed its reserved count, which the shared-first rule of the pop preserves, and the in-flight term of the rule carries the popped ones.
+The buffer is partitioned by software, and the rule is given in the interface document (Buffer partition). Every admitted shared cell is charged in both views, and lossless packets skip the egress check, so only the ingress view bounds the cells in use and each cell is counted there once (PR-1). Its shared use I never passes ``INGRESS_POOL``, because a packet is charged to shared only when its shared cells fit in the exact free count, and its headroom never passes ``G_HEADROOM``. The reserved counts need more care. A pop takes a queue's cells from shared first and then from reserved, and the reserved cells it carries stay reserved in the ingress view until their release. So a queue refills its minimum as soon as the pop lands, and the reserved cells in use can exceed the sum of the minimums by the tagged cells popped and not yet released. We keep the invariant that the tagged cells of a queue's packets never exceed its reserved count, which the shared-first rule of the pop preserves, and the in-flight term of the rule carries the popped ones. The reset value of ``INGRESS_POOL`` is worked out in the package from ``NUM_CELLS`` and the in-flight term of the reset settings, so every build comes out of reset inside the partition.
 
 Cells that no view holds are few. A first beat is charged at its decision, with the whole packet, so only the four beats between the enqueue port and the decision stage and the dropped cells on their way back to the free list are uncounted, besides the addresses the ingress side holds and the partial chains of failed packets, whose charge was reversed at the failure. A released cell leaves the counts in the cycle its pointer enters the free list, and a decision sees the discharges of the cycle before it, so no cell is counted free by a check while it is still in use. The egress pool's size matters for nothing but the lossy queue checks. Its use E can exceed ``NUM_CELLS`` through lossless multicast, which charges n cells to every kept queue of the packet, so the counter has three more bits than a cell count. The checks and the register read a copy saturated at the top of the cell count's range, registered beside it, which decides the same because the pool is never larger than the buffer, and which keeps the wide sum off the second stage.
 

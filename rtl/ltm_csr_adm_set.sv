@@ -278,7 +278,7 @@ module ltm_csr_adm_set
   ltm_csr_setting #(
       .WIDTH(OCC_W),
       .COUNT(1),
-      .RESET(OCC_W'(NUM_CELLS))
+      .RESET(OCC_W'(RESET_INGRESS_POOL))
   ) u_ingress_pool (
       .clk        (clk),
       .rst_n      (rst_n),

@@ -72,8 +72,9 @@ async def pointer_exhaustion_with_headroom(dut):
     factory = PacketFactory()
     src_port, pri = 3, 3
     group = group_of(src_port, pri)
+    # The reset pool keeps the partition, so we over-commit it to let the buffer run dry
     await admission.apply([(regs.lossless(src_port), 1 << pri), (regs.g_alpha(group), 0),
-                           (regs.g_headroom(group), 400)])
+                           (regs.g_headroom(group), 400), (regs.INGRESS_POOL, env.num_cells)])
     for _ in range(5):
         env.ingress.send(factory.packet(MAX_PKT_BYTES, port=0, tc=3, src_port=src_port, pri=pri))
     await admission.quiet(drain=False, queues="all", groups=[group])

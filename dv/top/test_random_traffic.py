@@ -5,7 +5,7 @@ import cocotb
 
 from ltm_env.env import LtmEnv
 from ltm_env.params import MAX_PKT_BYTES, MAX_PKT_CELLS, Mode, NUM_PORTS, ports_of_mode
-from ltm_env.partition import in_flight_cells, ingress_pool_left
+from ltm_env.partition import in_flight_cells, ingress_pool_left, reset_ingress_pool
 from ltm_env.traffic import PacketFactory
 
 
@@ -27,7 +27,7 @@ def random_packets(rng, ports, count):
 
 class RoomGate:
     """Holds the next packet back while the ingress view has no room for it within the
-    buffer partition, with both pools at their reset size of NUM_CELLS.
+    buffer partition or the reset ingress pool, whichever is smaller.
 
     The full build never comes near this limit, so its run is unchanged. On the reduced
     build the backlog would reach the pool edge, where the model cannot follow the block.
@@ -38,7 +38,9 @@ class RoomGate:
 
     def __init__(self, env):
         self.env = env
-        self.limit = ingress_pool_left(env.num_cells, 0, in_flight_cells(env.ingress)) - MAX_PKT_CELLS
+        partition = ingress_pool_left(env.num_cells, 0, in_flight_cells(env.ingress))
+        room = min(reset_ingress_pool(env.num_cells), partition)
+        self.limit = room - MAX_PKT_CELLS
         self.held_cycles = 0
 
     def packets(self, source):

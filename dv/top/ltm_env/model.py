@@ -8,6 +8,7 @@ from collections import Counter, deque
 from dataclasses import dataclass, field, replace
 
 from . import regs
+from .partition import reset_ingress_pool
 from .params import (MAX_PKT_BYTES, NUM_GROUPS, NUM_PORTS, NUM_PRIS, NUM_QUEUES,
                      RESET_CREDIT_DEPTH, MIN_QUANTUM, Event, Mode, Tag,
                      cells_of_len, group_of, ports_of_mode, queue_of)
@@ -309,7 +310,7 @@ class RefModel:
 
     def reset(self):
         """State after a reset of the block; register values return to reset."""
-        self.config = Config(egress_pool=self.num_cells, ingress_pool=self.num_cells)
+        self.config = Config(egress_pool=self.num_cells, ingress_pool=reset_ingress_pool(self.num_cells))
         self.shadow = ShadowRegisters(self.num_cells)
         self.verdict = None
         self.xoff = [{False} for _ in range(NUM_GROUPS)]

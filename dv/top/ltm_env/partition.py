@@ -11,6 +11,8 @@ RELEASES_NOT_COUNTED = 2 * 3
 MAINTENANCE_PACKETS = 9
 # Picked cells not yet emitted, per enabled port, by breakout mode
 PICKED_NOT_EMITTED = {0: 39, 1: 38, 2: 37}
+# Addresses an ingress side holds in the interface's partition example, used for the reset pool
+RESET_INGRESS_HELD = 32
 
 
 def ingress_held(ingress):
@@ -34,3 +36,10 @@ def in_flight_cells(ingress, errors=False, reserved_ports=0, mode=0, egress_held
 def ingress_pool_left(num_cells, headroom, in_flight, queue_minimums=0):
     """The largest INGRESS_POOL the partition allows."""
     return num_cells - queue_minimums - headroom - in_flight
+
+
+def reset_ingress_pool(num_cells):
+    """INGRESS_POOL after reset: the partition with no minimums or headroom, failing packets
+    allowed and an ingress side holding RESET_INGRESS_HELD addresses."""
+    in_flight = RESET_INGRESS_HELD + UNDECIDED_AND_DROPPED + FAILED_PACKETS * MAX_PKT_CELLS
+    return ingress_pool_left(num_cells, 0, in_flight)

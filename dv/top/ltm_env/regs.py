@@ -2,8 +2,9 @@
 from dataclasses import dataclass
 
 from .params import MIN_QUANTUM, NUM_CLASSES, NUM_GROUPS, NUM_PORTS, NUM_QUEUES, RESET_CREDIT_DEPTH
+from .partition import reset_ingress_pool
 
-# Cells of the full build, the reset of the pool sizes
+# Cells of the full build
 FULL_NUM_CELLS = 16384
 
 MODE = 0x0000
@@ -311,7 +312,7 @@ def register_list(num_cells=FULL_NUM_CELLS):
     # Commit, pools and admission thresholds
     regs.append(Register("COMMIT", COMMIT, "WO", 0))
     shadow("EGRESS_POOL", EGRESS_POOL, num_cells, num_cells)
-    shadow("INGRESS_POOL", INGRESS_POOL, num_cells, num_cells)
+    shadow("INGRESS_POOL", INGRESS_POOL, reset_ingress_pool(num_cells), num_cells)
     regs.append(Register("EGRESS_USED", EGRESS_USED, "RO", 0))
     regs.append(Register("INGRESS_USED", INGRESS_USED, "RO", 0))
     for queue in range(NUM_QUEUES):

@@ -118,6 +118,8 @@ module tb_csr;
   localparam int unsigned Q_COUNTERS_END = 32'h5000;
   localparam int unsigned Q_SLOT = 128;
   localparam int unsigned CELLS = NUM_CELLS;
+  // Partition term at reset: 32 held addresses, 9 cells and twelve failed packets of 36 cells
+  localparam int unsigned RESET_POOL = CELLS - (32 + 9 + 12 * 36);
   localparam int unsigned IDS = NUM_REPLICAS;
   localparam int unsigned ID_FIELD_MASK = 32'h3fff;
   localparam int unsigned HEADROOM_SHIFT = 16;
@@ -153,7 +155,8 @@ module tb_csr;
 
   task automatic build_table();
     table_of[S_EGRESS_POOL] = entry("EGRESS_POOL", 'h2004, 0, 1, RULE_RANGE, 0, CELLS, 0, CELLS);
-    table_of[S_INGRESS_POOL] = entry("INGRESS_POOL", 'h2008, 0, 1, RULE_RANGE, 0, CELLS, 0, CELLS);
+    table_of[S_INGRESS_POOL] =
+        entry("INGRESS_POOL", 'h2008, 0, 1, RULE_RANGE, 0, CELLS, 0, RESET_POOL);
     table_of[S_Q_MIN] = entry("Q_MIN", 'h2100, 4, 64, RULE_RANGE, 0, CELLS, 0, 0);
     table_of[S_Q_ALPHA] = entry("Q_ALPHA", 'h2200, 4, 64, RULE_ALPHA, 0, 15, 0, 15);
     table_of[S_G_ALPHA] = entry("G_ALPHA", 'h2300, 4, 64, RULE_ALPHA, 0, 15, 0, 15);
