@@ -1,9 +1,10 @@
-// Per-queue counters, eleven of 48 bits per queue in one RAM row. Events land in small
-// per-queue delta registers, and a round-robin pass folds one queue per cycle into the RAM
-// by read-modify-write, so a multicast decision that touches eight queues in one cycle
-// loses nothing. A low-word read takes the fold slot of the cycle after its setup phase,
-// returns RAM plus delta from the fold's sum after three wait states, and keeps the high
-// half of that sum for the next high-word read.
+// Per-queue counters, eleven of 48 bits per queue in two RAM rows, the first six in one and
+// the other five in the next. Events land in small per-queue delta registers, and a
+// round-robin pass folds one row per cycle into the RAM by read-modify-write, so a multicast
+// decision that touches eight queues in one cycle loses nothing. A low-word read takes the
+// fold slot of the cycle after its setup phase for the row of its counter, returns RAM plus
+// delta from the fold's sum after three wait states, and keeps the high half of that sum for
+// the next high-word read.
 module ltm_csr_counters
   import ltm_pkg::*;
 (
@@ -30,13 +31,19 @@ module ltm_csr_counters
   localparam int unsigned KIND_W = 4;
   localparam int unsigned COUNT_W = 48;
   localparam int unsigned HIGH_W = COUNT_W - APB_DATA_W;
-  localparam int unsigned ROW_W = NUM_KINDS * COUNT_W;
 
-  // A pass visits every queue in 64 cycles and a counter read holds it for one cycle, at
-  // most once in five, so a delta collects at most 80 cycles of events. We size the deltas
-  // for 128 cycles. A cycle brings a queue one decision, one failure and one removal, so a
-  // cause fed by two of them needs one bit more.
-  localparam int unsigned HOLD_CYCLES = 128;
+  // Two rows per queue fill all 128 words of the register files, where one row of all
+  // eleven counters would leave half of every macro empty
+  localparam int unsigned ROW_KINDS = 6;
+  localparam int unsigned SLOT_W = 3;
+  localparam int unsigned ROW_W = ROW_KINDS * COUNT_W;
+  localparam int unsigned NUM_ROWS = 2 * NUM_QUEUES;
+
+  // A pass visits every row in 128 cycles and a counter read holds it for one cycle, at
+  // most once in five, so a delta collects at most 160 cycles of events. A cycle brings a
+  // queue one decision, one failure and one removal, so a cause fed by two of them needs one
+  // bit more.
+  localparam int unsigned HOLD_CYCLES = 160;
   localparam int unsigned MAX_LEN = 2 ** LEN_W - 1;
   localparam int unsigned PKTS_W = $clog2(HOLD_CYCLES + 1);
   localparam int unsigned PAIR_W = $clog2(2 * HOLD_CYCLES + 1);
@@ -61,7 +68,9 @@ module ltm_csr_counters
   localparam int unsigned K_DROP_STORM = 10;
 
   typedef logic [COUNT_W-1:0] count_t;
-  typedef count_t [NUM_KINDS-1:0] row_t;
+  typedef count_t [NUM_KINDS-1:0] counts_t;
+  typedef count_t [ROW_KINDS-1:0] row_t;
+  typedef logic [QUEUE_W:0] row_addr_t;
 
   typedef struct packed {
     logic [PKTS_W-1:0]       enq_pkts;
@@ -172,19 +181,55 @@ module ltm_csr_counters
     return total;
   endfunction
 
-  function automatic row_t widen(input delta_t d);
+  function automatic counts_t widen(input delta_t d);
+    counts_t counts;
+    counts[K_ENQ_PKTS] = COUNT_W'(d.enq_pkts);
+    counts[K_ENQ_BYTES] = COUNT_W'(d.enq_bytes);
+    counts[K_MARK_PKTS] = COUNT_W'(d.mark_pkts);
+    counts[K_MARK_BYTES] = COUNT_W'(d.mark_bytes);
+    counts[K_DROP_BYTES] = COUNT_W'(d.drop_bytes);
+    counts[K_DROP_THRESHOLD] = COUNT_W'(d.drop_threshold);
+    counts[K_DROP_LOSSLESS] = COUNT_W'(d.drop_lossless);
+    counts[K_DROP_STREAM] = COUNT_W'(d.drop_stream);
+    counts[K_DROP_PORT_DOWN] = COUNT_W'(d.drop_port_down);
+    counts[K_DROP_AGED] = COUNT_W'(d.drop_aged);
+    counts[K_DROP_STORM] = COUNT_W'(d.drop_storm);
+    return counts;
+  endfunction
+
+  // Fields of one row, those of the other row cleared
+  function automatic delta_t row_fields(input delta_t d, input logic second);
+    delta_t kept;
+    kept = '0;
+    if (second) begin
+      kept.drop_lossless  = d.drop_lossless;
+      kept.drop_stream    = d.drop_stream;
+      kept.drop_port_down = d.drop_port_down;
+      kept.drop_aged      = d.drop_aged;
+      kept.drop_storm     = d.drop_storm;
+    end else begin
+      kept.enq_pkts       = d.enq_pkts;
+      kept.enq_bytes      = d.enq_bytes;
+      kept.mark_pkts      = d.mark_pkts;
+      kept.mark_bytes     = d.mark_bytes;
+      kept.drop_bytes     = d.drop_bytes;
+      kept.drop_threshold = d.drop_threshold;
+    end
+    return kept;
+  endfunction
+
+  // A delta reduced to one row's fields has zeros in every kind of the other row, so each
+  // slot can OR its two kinds instead of selecting by row
+  function automatic row_t row_delta(input delta_t d);
+    counts_t counts;
     row_t row;
-    row[K_ENQ_PKTS] = COUNT_W'(d.enq_pkts);
-    row[K_ENQ_BYTES] = COUNT_W'(d.enq_bytes);
-    row[K_MARK_PKTS] = COUNT_W'(d.mark_pkts);
-    row[K_MARK_BYTES] = COUNT_W'(d.mark_bytes);
-    row[K_DROP_BYTES] = COUNT_W'(d.drop_bytes);
-    row[K_DROP_THRESHOLD] = COUNT_W'(d.drop_threshold);
-    row[K_DROP_LOSSLESS] = COUNT_W'(d.drop_lossless);
-    row[K_DROP_STREAM] = COUNT_W'(d.drop_stream);
-    row[K_DROP_PORT_DOWN] = COUNT_W'(d.drop_port_down);
-    row[K_DROP_AGED] = COUNT_W'(d.drop_aged);
-    row[K_DROP_STORM] = COUNT_W'(d.drop_storm);
+    counts = widen(d);
+    for (int unsigned slot = 0; slot < ROW_KINDS; slot++) begin
+      row[slot] = counts[slot];
+      if (slot + ROW_KINDS < NUM_KINDS) begin
+        row[slot] = row[slot] | counts[slot+ROW_KINDS];
+      end
+    end
     return row;
   endfunction
 
@@ -193,12 +238,16 @@ module ltm_csr_counters
   // with its top bit inverted.
   queue_t              addr_queue;
   logic   [KIND_W-1:0] addr_kind;
+  logic                addr_second;
+  logic   [SLOT_W-1:0] addr_slot;
   logic                addr_high;
   logic                in_window;
   logic                read_start;
 
   assign addr_queue = {~paddr[12], paddr[11:7]};
   assign addr_kind = paddr[6:3];
+  assign addr_second = addr_kind >= KIND_W'(ROW_KINDS);
+  assign addr_slot = SLOT_W'(addr_second ? addr_kind - KIND_W'(ROW_KINDS) : addr_kind);
   assign addr_high = paddr[2];
   assign in_window = paddr[15:12] == WINDOW_LOW || paddr[15:12] == WINDOW_HIGH;
   assign hit = in_window && paddr[1:0] == 2'b00 && addr_kind < KIND_W'(NUM_KINDS);
@@ -288,34 +337,38 @@ module ltm_csr_counters
 
   // Fold slot, a counter read takes it in the cycle after its setup phase and the pass
   // waits one cycle
-  logic                read_fold;
-  queue_t              read_queue;
-  logic   [KIND_W-1:0] read_kind;
-  queue_t              pass_queue;
-  queue_t              fold_queue;
+  logic                   read_fold;
+  row_addr_t              read_row;
+  logic      [SLOT_W-1:0] read_slot;
+  row_addr_t              pass_row;
+  row_addr_t              fold_row;
+  queue_t                 fold_queue;
+  logic                   fold_second;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      read_fold  <= 1'b0;
-      read_queue <= '0;
-      read_kind  <= '0;
-      pass_queue <= '0;
+      read_fold <= 1'b0;
+      read_row  <= '0;
+      read_slot <= '0;
+      pass_row  <= '0;
     end else begin
       read_fold <= read_start;
       if (read_start) begin
-        read_queue <= addr_queue;
-        read_kind  <= addr_kind;
+        read_row  <= {addr_queue, addr_second};
+        read_slot <= addr_slot;
       end
       if (!read_fold) begin
-        pass_queue <= pass_queue + 1'b1;
+        pass_row <= pass_row + 1'b1;
       end
     end
   end
 
-  assign fold_queue = read_fold ? read_queue : pass_queue;
+  assign fold_row = read_fold ? read_row : pass_row;
+  assign fold_queue = fold_row[QUEUE_W:1];
+  assign fold_second = fold_row[0];
 
-  // Delta registers, the folded queue restarts from this cycle's events, which go with
-  // its fold
+  // Delta registers, the folded row's fields restart from this cycle's events, which go
+  // with its fold
   delta_t                  delta      [NUM_QUEUES];
   delta_t                  inc        [NUM_QUEUES];
   logic   [NUM_QUEUES-1:0] fold_hit;
@@ -335,7 +388,7 @@ module ltm_csr_counters
       if (!rst_n) begin
         delta[q] <= '0;
       end else if (fold_hit[q]) begin
-        delta[q] <= '0;
+        delta[q] <= row_fields(add_delta(delta[q], inc[q]), !fold_second);
       end else begin
         delta[q] <= add_delta(delta[q], inc[q]);
       end
@@ -343,24 +396,24 @@ module ltm_csr_counters
   end
 
   // Rows not written since reset read as zero
-  logic [NUM_QUEUES-1:0] written;
+  logic [NUM_ROWS-1:0] written;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       written <= '0;
     end else begin
-      written[fold_queue] <= 1'b1;
+      written[fold_row] <= 1'b1;
     end
   end
 
   // Fold stage 1: RAM read issued, delta and this cycle's events taken
-  logic                s1_valid;
-  queue_t              s1_queue;
-  logic                s1_read;
-  logic   [KIND_W-1:0] s1_kind;
-  logic                s1_fresh;
-  delta_t              s1_delta;
-  delta_t              s1_inc;
+  logic                   s1_valid;
+  row_addr_t              s1_row;
+  logic                   s1_read;
+  logic      [SLOT_W-1:0] s1_slot;
+  logic                   s1_fresh;
+  delta_t                 s1_delta;
+  delta_t                 s1_inc;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -373,26 +426,26 @@ module ltm_csr_counters
   end
 
   always_ff @(posedge clk) begin
-    s1_queue <= fold_queue;
-    s1_kind  <= read_kind;
-    s1_fresh <= !written[fold_queue];
-    s1_delta <= fold_delta;
-    s1_inc   <= increment(ev, fold_queue);
+    s1_row   <= fold_row;
+    s1_slot  <= read_slot;
+    s1_fresh <= !written[fold_row];
+    s1_delta <= row_fields(fold_delta, fold_second);
+    s1_inc   <= row_fields(increment(ev, fold_queue), fold_second);
   end
 
-  // Fold stage 2: RAM data back, or the row written in the last cycle when that was this
-  // queue, because the RAM read met its write
-  logic   [ ROW_W-1:0] ram_rd_data;
-  logic                s2_valid;
-  queue_t              s2_queue;
-  logic                s2_read;
-  logic   [KIND_W-1:0] s2_kind;
-  row_t                s2_base;
-  delta_t              s2_delta;
+  // Fold stage 2: RAM data back, or the row written in the last cycle when it is this row,
+  // because the RAM read met its write
+  logic      [ ROW_W-1:0] ram_rd_data;
+  logic                   s2_valid;
+  row_addr_t              s2_row;
+  logic                   s2_read;
+  logic      [SLOT_W-1:0] s2_slot;
+  row_t                   s2_base;
+  delta_t                 s2_delta;
 
-  logic                last_valid;
-  queue_t              last_queue;
-  row_t                last_row;
+  logic                   last_valid;
+  row_addr_t              last_addr;
+  row_t                   last_row;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -405,29 +458,29 @@ module ltm_csr_counters
   end
 
   always_ff @(posedge clk) begin
-    s2_queue <= s1_queue;
-    s2_kind  <= s1_kind;
+    s2_row   <= s1_row;
+    s2_slot  <= s1_slot;
     s2_delta <= add_delta(s1_delta, s1_inc);
     if (s1_fresh) begin
       s2_base <= '0;
-    end else if (last_valid && last_queue == s1_queue) begin
+    end else if (last_valid && last_addr == s1_row) begin
       s2_base <= last_row;
     end else begin
       s2_base <= row_t'(ram_rd_data);
     end
   end
 
-  // Fold stage 3: sum and write back. A fold of the same queue one cycle ahead has just
+  // Fold stage 3: sum and write back. A fold of the same row one cycle ahead has just
   // written, so its row replaces the base read before that write.
   row_t base;
   row_t sum;
   row_t wide_delta;
 
   always_comb begin
-    base = (last_valid && last_queue == s2_queue) ? last_row : s2_base;
-    wide_delta = widen(s2_delta);
-    for (int unsigned k = 0; k < NUM_KINDS; k++) begin
-      sum[k] = base[k] + wide_delta[k];
+    base = (last_valid && last_addr == s2_row) ? last_row : s2_base;
+    wide_delta = row_delta(s2_delta);
+    for (int unsigned slot = 0; slot < ROW_KINDS; slot++) begin
+      sum[slot] = base[slot] + wide_delta[slot];
     end
   end
 
@@ -440,20 +493,20 @@ module ltm_csr_counters
   end
 
   always_ff @(posedge clk) begin
-    last_queue <= s2_queue;
-    last_row   <= sum;
+    last_addr <= s2_row;
+    last_row  <= sum;
   end
 
   ltm_ram_1r1w #(
-      .DEPTH(NUM_QUEUES),
+      .DEPTH(NUM_ROWS),
       .WIDTH(ROW_W)
   ) u_ram (
       .clk    (clk),
       .rd_en  (rst_n),
-      .rd_addr(fold_queue),
+      .rd_addr(fold_row),
       .rd_data(ram_rd_data),
       .wr_en  (s2_valid),
-      .wr_addr(s2_queue),
+      .wr_addr(s2_row),
       .wr_data(ROW_W'(sum))
   );
 
@@ -463,8 +516,8 @@ module ltm_csr_counters
 
   always_comb begin
     read_sum = '0;
-    for (int unsigned k = 0; k < NUM_KINDS; k++) begin
-      read_sum = read_sum | (sum[k] & {COUNT_W{s2_kind == KIND_W'(k)}});
+    for (int unsigned slot = 0; slot < ROW_KINDS; slot++) begin
+      read_sum = read_sum | (sum[slot] & {COUNT_W{s2_slot == SLOT_W'(slot)}});
     end
   end
 

@@ -31,8 +31,8 @@ bind ltm_csr_counters ltm_csr_counters_check #(
     .mode         (mode),
     .port_enable  (port_enable),
     .storm        (storm),
-    .fold_queue   (fold_queue),
+    .fold_row     (fold_row),
     .wr_en        (s2_valid),
-    .wr_addr      (s2_queue),
+    .wr_addr      (s2_row),
     .wr_data      (ROW_W'(sum))
 );

@@ -7,6 +7,7 @@ module ltm_csr_counters_check
     parameter int unsigned BYTES_W = 21,
     parameter int unsigned DROP_BYTES_W = 23,
     localparam int unsigned NUM_KINDS = 11,
+    localparam int unsigned ROW_KINDS = 6,
     localparam int unsigned COUNT_W = 48
 ) (
     input logic clk,
@@ -22,7 +23,7 @@ module ltm_csr_counters_check
     input logic      [ NUM_PORTS-1:0] dec_down,
     input logic      [ NUM_PORTS-1:0] dec_storm,
     input logic      [     LEN_W-1:0] dec_len,
-    input logic   [NUM_PORTS-1:0]     dec_ce,
+    input logic      [ NUM_PORTS-1:0] dec_ce,
     input logic                       fail_valid,
     input logic      [   CLASS_W-1:0] fail_class,
     input logic      [ NUM_PORTS-1:0] fail_ports,
@@ -38,11 +39,11 @@ module ltm_csr_counters_check
     input logic      [ NUM_PORTS-1:0] port_enable,
     input logic      [NUM_QUEUES-1:0] storm,
 
-    // Fold slot and RAM write
-    input queue_t                         fold_queue,
-    input logic                           wr_en,
-    input queue_t                         wr_addr,
-    input logic   [NUM_KINDS*COUNT_W-1:0] wr_data
+    // Fold slot and RAM write, two rows per queue with kinds 0-5 and 6-10
+    input logic [            QUEUE_W:0] fold_row,
+    input logic                         wr_en,
+    input logic [            QUEUE_W:0] wr_addr,
+    input logic [ROW_KINDS*COUNT_W-1:0] wr_data
 );
 
   default clocking cb @(posedge clk);
@@ -131,7 +132,7 @@ module ltm_csr_counters_check
   longint unsigned                         staged         [NUM_QUEUES] [NUM_KINDS];
   longint unsigned                         pending        [NUM_QUEUES] [NUM_KINDS];
   longint unsigned                         total          [NUM_QUEUES] [NUM_KINDS];
-  logic            [NUM_KINDS*COUNT_W-1:0] expected_row   [         2];
+  logic            [ROW_KINDS*COUNT_W-1:0] expected_row   [         2];
   logic            [                  1:0] expected_valid;
   logic                                    overflow;
 
@@ -155,15 +156,18 @@ module ltm_csr_counters_check
       overflow <= 1'b0;
     end else begin
       overflow <= 1'b0;
+      expected_row[0] <= '0;
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
         for (int unsigned k = 0; k < NUM_KINDS; k++) begin
           longint unsigned held;
+          int unsigned slot;
           held = pending[q][k] + staged[q][k];
+          slot = (k < ROW_KINDS) ? k : k - ROW_KINDS;
           if (held > limit_of(k)) overflow <= 1'b1;
-          if (fold_queue == queue_t'(q)) begin
+          if (fold_row == {queue_t'(q), k >= ROW_KINDS}) begin
             pending[q][k] <= 0;
             total[q][k] <= (total[q][k] + held) & ((64'd1 << COUNT_W) - 1);
-            expected_row[0][k*COUNT_W+:COUNT_W] <= COUNT_W'(total[q][k] + held);
+            expected_row[0][slot*COUNT_W+:COUNT_W] <= COUNT_W'(total[q][k] + held);
           end else begin
             pending[q][k] <= held;
           end
@@ -190,7 +194,7 @@ module ltm_csr_counters_check
   a_fold_every_cycle :
   assert property (expected_valid[1] |-> wr_en);
   a_fold_order :
-  assert property (wr_en |-> wr_addr == $past(fold_queue, 2));
+  assert property (wr_en |-> wr_addr == $past(fold_row, 2));
 
   // The decision masks are disjoint, so a port counts a packet once
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port

@@ -1121,22 +1121,20 @@ module tb_csr;
     else write_expect(PORT_ENABLE, $urandom_range(255), 1'b0);
   endtask
 
-  // Loads a counter row straight into the RAM macros, between two folds of its queue and
-  // with no read in flight
+  // Loads a queue's two counter rows straight into the RAM macros, between two folds of its
+  // queue and with no read in flight
   task automatic preset_row(input int unsigned q, input longint unsigned values[NUM_KINDS]);
-    logic [9*64-1:0] row;
-    row = '0;
-    for (int unsigned k = 0; k < NUM_KINDS; k++) row[k*48+:48] = values[k][47:0];
-    while (u_dut.u_counters.pass_queue != queue_t'(q + 8)) @(negedge clk);
-    u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[0].u_macro.mem[q] = row[0+:64];
-    u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[1].u_macro.mem[q] = row[64+:64];
-    u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[2].u_macro.mem[q] = row[128+:64];
-    u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[3].u_macro.mem[q] = row[192+:64];
-    u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[4].u_macro.mem[q] = row[256+:64];
-    u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[5].u_macro.mem[q] = row[320+:64];
-    u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[6].u_macro.mem[q] = row[384+:64];
-    u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[7].u_macro.mem[q] = row[448+:64];
-    u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[8].u_macro.mem[q] = row[512+:64];
+    logic [5*64-1:0] rows[2];
+    rows = '{default: '0};
+    for (int unsigned k = 0; k < NUM_KINDS; k++) rows[k/6][(k%6)*48+:48] = values[k][47:0];
+    while (u_dut.u_counters.pass_row != 7'(2 * (q + 8))) @(negedge clk);
+    for (int unsigned half = 0; half < 2; half++) begin
+      u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[0].u_macro.mem[2*q+half] = rows[half][0+:64];
+      u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[1].u_macro.mem[2*q+half] = rows[half][64+:64];
+      u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[2].u_macro.mem[2*q+half] = rows[half][128+:64];
+      u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[3].u_macro.mem[2*q+half] = rows[half][192+:64];
+      u_dut.u_counters.u_ram.g_macros.g_rows[0].g_cols[4].u_macro.mem[2*q+half] = rows[half][256+:64];
+    end
     // The bound checker keeps its own counters, and takes the preset too
     for (int unsigned k = 0; k < NUM_KINDS; k++) begin
       counter_model[q][k] = values[k] & WRAP;
