@@ -42,7 +42,6 @@ Weaknesses
 - The replica FIFO has no overflow guard of its own. It relies on admission's id rules, under which it cannot fill, and an assertion checks it in simulation.
 - A replica id given back by a pop can reach the id counts up to three cycles late, so a decision near an id limit can send a packet to id headroom, or drop it, where an exact count would not. The interface document states it.
 - With traffic flowing, the top-level model cannot see a pop before the replica starts to leave, so id decisions near a limit are settled from the ports: about 400 of 550 decisions of ``test_multicast_ids.ids_near_limits_under_traffic`` were left open, and that run checks consistency rather than each decision. The directed cases with paused ports check every decision. Where the model leaves a group's split between shared ids and id headroom open, the next quiet point checks only the group's total and then takes the split it reads.
-- Each macro of the per-queue counter RAM (64 rows of 528 bits over nine 128 x 64 register files) has half of its rows unused.
 - ``test_counters``, ``test_multicast_ids`` and ``test_multicast_fifo`` take about 1.5 to 2 minutes each on the simulator, over the minute aimed at for a test module, mostly in the 16,384-cycle start-up sweep of each case.
 - Watchdog removals are counted as maintenance pops whose queue was in a storm two cycles earlier, the scheduler's gap between drain sample and pop. The checker uses the same rule, so it would not see a change of that gap.
 - About 26,000 flops hold the shadow and live register sets, a large share of the block's area.

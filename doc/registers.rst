@@ -453,9 +453,10 @@ A counter read returns every event whose report reached the counters by the
 edge that ends its setup phase. That includes every packet whose first beat was
 accepted in cycle t when the read's setup phase is in cycle t + 4 or later and
 admission does not stall. Events land in small per-queue delta registers, and a
-round-robin pass folds one queue per cycle into the counter RAM, so a multicast
-packet that updates eight queues in one cycle loses nothing (DR-5). A read takes
-its queue's fold slot and adds the pending delta.
+round-robin pass folds one row of a queue's counters per cycle into the counter
+RAM, so a multicast packet that updates eight queues in one cycle loses nothing
+(DR-5). A read takes the fold slot of its counter's row and adds the pending
+delta.
 
 Pause-storm watchdog
 ~~~~~~~~~~~~~~~~~~~~

@@ -104,38 +104,76 @@ RAMs
      - Unit
      - Type
      - Full size
+     - Reduced size
+     - Macros of the reduced build
+     - Rows used
+     - Bits used
    * - Free list
      - cell pool
      - single port
      - 4,096 x 56
+     - 512 x 44
+     - 4 ``fakeram7_128x64``
+     - 512 of 512
+     - 44 of 64
    * - Release counts
      - cell pool
      - one read, one write
      - 16,384 x 3
+     - 2,048 x 3
+     - 1 ``fakeregfile_128x64``
+     - 128 of 128
+     - 48 of 64
    * - Cell link
      - queue link
      - one read, one write
      - 16,384 x 14
+     - 2,048 x 11
+     - 4 ``fakeregfile_128x64``
+     - 512 of 512
+     - 44 of 64
    * - Packet link
      - queue link
      - one read, one write
      - 24,576 x 76
+     - 3,072 x 70
+     - 48 ``fakeregfile_128x64``
+     - 3,072 of 3,072
+     - 70 of 128
    * - Replica ids
      - replicator
      - single port
      - 2,048 x 52
+     - 256 x 40
+     - 2 ``fakeram7_128x64``
+     - 256 of 256
+     - 40 of 64
    * - Replica FIFO
      - replicator
      - one read, one write
      - 4,096 x 61
+     - 512 x 58
+     - 4 ``fakeregfile_128x64``
+     - 512 of 512
+     - 58 of 64
    * - Replica marks
      - replicator
      - one read, one write
      - 4,096 x 8
+     - 512 x 8
+     - flops
+     - n/a
+     - n/a
    * - Per-queue counters
      - configuration
      - one read, one write
-     - 64 x 528
+     - 128 x 288
+     - 128 x 288
+     - 5 ``fakeregfile_128x64``
+     - 128 of 128
+     - 288 of 320
+
+The reduced build thus holds 68 macros, 6 ``fakeram7_128x64`` and 62 ``fakeregfile_128x64``, and its entries fill 339,968 of their 557,056 bits (61%). Rows used counts the words of the stacked macros that hold entries, and bits used the bits of such a word over the macros side by side. A word of the release counts holds 16 entries and one of the cell link 4, so their bits used are those of the packed entries. The second counter row of each queue holds 240 of its 288 bits. The full build holds 48 ``fakeram7_128x64`` and 465 ``fakeregfile_128x64``.
 
 Every RAM sits behind ``ltm_ram_1rw`` or ``ltm_ram_1r1w``. Arrays of up to 4,096 bits are flops. Larger ones are tiled from the platform's macros, the single-port ones from the single-port macros with the fewest wasted bits and the two-port ones from the 128 x 64 register file. Narrow two-port arrays are packed several entries to a macro word and written through the macro's bit mask, so the 14-bit cell link takes 32 macros instead of 128. Reads take one cycle. A read and a write of the same entry in one cycle return undefined data, and the simulation models return X, so every user forwards and a missing forward fails the tests.
 
@@ -224,7 +262,7 @@ The replicator sits between admission and the queue link manager. Unicast append
 Counters and watchdog
 ~~~~~~~~~~~~~~~~~~~~~
 
-Admission reports each decision one cycle after it, with its length, its kept ports, the kept ports whose packet or replica is marked, and one port mask per drop cause, so every port of the packet's mask counts the packet exactly once. The per-queue counters keep eleven 48-bit counts per queue in one 64 x 528-bit RAM tiled from nine register-file macros. A packet removed by a maintenance pop is classed by the state its queue had when the scheduler sampled the drain request, two cycles before the pop: aged, port down (from the register block's own port enables and mode), storm, or a flush that is not counted. Each event is added to a small delta register of its queue, wide enough for 128 cycles of events, and a pass folds one queue per cycle into the RAM by read-modify-write with forwarding of the row written the cycle before, while a counter read takes the pass's slot for its own queue and returns the fold's sum after three wait states (DR-5). Queue and group watermarks are flops beside admission's counters, updated from the counters' next values.
+Admission reports each decision one cycle after it, with its length, its kept ports, the kept ports whose packet or replica is marked, and one port mask per drop cause, so every port of the packet's mask counts the packet exactly once. The per-queue counters keep eleven 48-bit counts per queue in two rows of a 128 x 288-bit RAM tiled from five register-file macros, the first six counts in the queue's even row and the other five in its odd row. One row of 528 bits per queue would take nine macros and leave half of every macro empty. A packet removed by a maintenance pop is classed by the state its queue had when the scheduler sampled the drain request, two cycles before the pop: aged, port down (from the register block's own port enables and mode), storm, or a flush that is not counted. Each event is added to a small delta register of its queue, and a pass folds one row per cycle into the RAM by read-modify-write with forwarding of the row written the cycle before, while a counter read takes the pass's slot for the row of its counter and returns the fold's sum after three wait states (DR-5). A fold clears only the delta fields of its own row. The pass visits every row in 128 cycles, and reads, which come at most once in five cycles, can stretch that to 160, so the deltas are sized for 160 cycles of events. Compared with one row per queue, this costs one more bit in each of the two byte fields of every delta (128 flops) and a written flag per row instead of per queue (64 flops). Queue and group watermarks are flops beside admission's counters, updated from the counters' next values.
 
 The pause-storm watchdog keeps a 24-bit timer per port and lossless class that counts the cycles in which the class is paused, its queue holds a packet and nothing of it is popped. A queue whose timer reaches ``WD_TIMEOUT`` is in a storm: the dequeue engine drains it by maintenance pops like a flushed queue, admission drops its new packets before the threshold rules, and the storm ends once its pause has been clear for ``WD_RESTORE`` cycles.
 
