@@ -21,6 +21,13 @@ module ltm_ram_shape_test #(
 
   initial errors = 0;
 
+  // Random bits over the whole width, so every macro column sees data
+  function automatic logic [WIDTH-1:0] random_data();
+    logic [WIDTH+31:0] bits;
+    for (int unsigned chunk = 0; chunk * 32 < WIDTH; chunk++) bits[chunk*32+:32] = $urandom;
+    return bits[WIDTH-1:0];
+  endfunction
+
   if (TWO_PORT) begin : g_two
     ltm_ram_1r1w #(
         .DEPTH(DEPTH),
@@ -54,7 +61,7 @@ module ltm_ram_shape_test #(
     we <= 1'b0;
     addr <= ADDR_W'($urandom_range(DEPTH - 1));
     wr_addr <= ADDR_W'($urandom_range(DEPTH - 1));
-    wdata <= WIDTH'({$urandom, $urandom, $urandom});
+    wdata <= random_data();
     if (TWO_PORT) begin
       en <= $urandom_range(1);
       we <= $urandom_range(1);

@@ -62,6 +62,14 @@ module tb_ram;
       .errors()
   );
   ltm_ram_shape_test #(
+      .DEPTH(128),
+      .WIDTH(288),
+      .TWO_PORT(1)
+  ) u_counter_rows (
+      .clk(clk),
+      .errors()
+  );
+  ltm_ram_shape_test #(
       .DEPTH(100),
       .WIDTH(3),
       .TWO_PORT(1)
@@ -74,7 +82,7 @@ module tb_ram;
     repeat (20000) @(posedge clk);
     errors = u_free_full.errors + u_free_reduced.errors + u_small_1rw.errors
            + u_cell_link_full.errors + u_cell_link_reduced.errors + u_counts.errors
-           + u_packet_link.errors + u_small_1r1w.errors;
+           + u_packet_link.errors + u_counter_rows.errors + u_small_1r1w.errors;
     if (errors != 0) begin
       $fatal(1, "tb_ram: %0d mismatches", errors);
     end
