@@ -2,7 +2,9 @@
 // prefetch FIFO, one per cycle. The egress release port and an internal port,
 // which admission drops and the maintenance walker share, run side by side
 // through the release-count pipeline, so a multicast cell is freed only by its
-// last replica and each port frees at most one cell per cycle.
+// last replica and each port frees at most one cell per cycle. A counted walker
+// release that keeps losing the count update to the egress port holds back
+// multicast emission in the dequeue engine until it is taken.
 module ltm_cell_pool
   import ltm_pkg::*;
 (
@@ -27,6 +29,11 @@ module ltm_cell_pool
 
   // The maintenance walker's turn comes after seven drops while it waits
   localparam logic [SHARE_W-1:0] SHARE_TURN = '1;
+
+  // Cycles a counted walker release loses to counted egress releases before
+  // multicast emission is held
+  localparam int unsigned HOLD_AFTER = 16;
+  localparam int unsigned HOLD_W = $clog2(HOLD_AFTER + 1);
 
   logic                init_done;
   logic                offer_valid;
@@ -58,6 +65,11 @@ module ltm_cell_pool
   logic                grant_drop;
   logic                grant_maint;
   logic  [SHARE_W-1:0] share_count;
+
+  // Multicast hold
+  logic                maint_blocked;
+  logic  [ HOLD_W-1:0] hold_count;
+  logic                mcast_hold;
 
   // Release-count lanes and freed cells
   logic  [  LANES-1:0] lane_valid;
@@ -135,6 +147,26 @@ module ltm_cell_pool
       end
     end
   end
+
+  // Multicast hold. Once the egress side has no multicast cells left to return,
+  // the count update is free for the walker, and the hold ends with its grant.
+  assign maint_blocked = maint_held && maint_counted && egress_counted;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      hold_count <= '0;
+      mcast_hold <= 1'b0;
+    end else if (!maint_held || grant_maint) begin
+      hold_count <= '0;
+      mcast_hold <= 1'b0;
+    end else if (maint_blocked && hold_count != HOLD_W'(HOLD_AFTER)) begin
+      hold_count <= hold_count + 1'b1;
+      mcast_hold <= (hold_count == HOLD_W'(HOLD_AFTER - 1));
+    end
+  end
+
+  assign maint_rel.mcast_hold = mcast_hold;
+  assign drop_rel.mcast_hold  = 1'b0;
 
   always_ff @(posedge clk) begin
     if (drop_valid && drop_ready) begin

@@ -151,9 +151,12 @@ module ltm_dequeue
         .committed      (walker_committed[p])
     );
 
-    // Emission in the port's slot, against credit
+    // Emission in the port's slot, against credit. A multicast cell waits while
+    // the cell pool holds multicast, also in mid-packet, so that the counted
+    // egress releases run out and the walker's counted release gets through.
     assign emit[p] = slot.slot_valid && (slot.slot_port == port_t'(p)) && slot.credit_ok[p]
-        && port.up[p] && walker_ready[p] && !(walker_more[p] && maint_forced);
+        && port.up[p] && walker_ready[p] && !(walker_more[p] && maint_forced)
+        && !(walker_tag[p].mcast && maint_rel.mcast_hold);
 
     if (COUNT_W > COMMIT_W) begin : g_saturate
       assign egress.committed[p] = (walker_committed[p] > COUNT_W'({COMMIT_W{1'b1}})) ?

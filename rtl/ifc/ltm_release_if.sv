@@ -8,8 +8,11 @@ interface ltm_release_if;
   tag_t  tag;
   // Cleared for cells whose ingress charge is gone or never existed
   logic  charged;
+  // Raised by the sink while a counted release has waited too long, so the
+  // source's unit sends no multicast cell to egress
+  logic  mcast_hold;
 
-  modport src(output valid, input ready, output ptr, output tag, output charged);
+  modport src(output valid, input ready, output ptr, output tag, output charged, input mcast_hold);
 
-  modport sink(input valid, output ready, input ptr, input tag, input charged);
+  modport sink(input valid, output ready, input ptr, input tag, input charged, output mcast_hold);
 endinterface
