@@ -11,6 +11,8 @@ dv/check/ltm_csr_check.sv
 dv/check/ltm_csr_bind.sv
 dv/check/ltm_top_check.sv
 dv/check/ltm_top_bind.sv
+dv/check/ltm_maint_wait_check.sv
+dv/check/ltm_maint_wait_bind.sv
 dv/check/ltm_dequeue_check.sv
 dv/check/ltm_dequeue_bind.sv
 dv/check/ltm_scheduler_check.sv
