@@ -313,25 +313,6 @@ module ltm_formal_pool
   end
 `endif
 
-`ifdef PROVE_MAINT_WAIT
-  // A release held from the maintenance walker is taken within eight cycles
-  logic [3:0] maint_wait;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n || !u_cell_pool.maint_held || u_cell_pool.grant_maint) begin
-      maint_wait <= '0;
-    end else if (maint_wait != '1) begin
-      maint_wait <= maint_wait + 1'b1;
-    end
-  end
-
-  always_comb begin
-    if (rst_n) begin
-      a_maint_wait : assert (maint_wait < 4'd8);
-    end
-  end
-`endif
-
 `ifdef PROVE_MAINT_SHARE
   // A release held from the maintenance walker is taken within eight cycles that have no
   // counted egress release, as the specification now states

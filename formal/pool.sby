@@ -2,7 +2,6 @@
 [tasks]
 conservation
 progress
-maint_wait
 maint_share
 cover
 
@@ -13,9 +12,6 @@ conservation: mode bmc
 conservation: depth 25
 progress: mode prove
 progress: depth 22
-maint_wait: mode bmc
-maint_wait: depth 34
-maint_wait: skip 24
 maint_share: mode prove
 maint_share: depth 22
 
@@ -25,7 +21,6 @@ smtbmc yices
 [script]
 conservation: read_slang -D LTM_FORMAL -D PROVE_CONSERVATION -f formal/pool.f --top ltm_formal_pool
 progress: read_slang -D LTM_FORMAL -D PROVE_PROGRESS -f formal/pool.f --top ltm_formal_pool
-maint_wait: read_slang -D LTM_FORMAL -D PROVE_MAINT_WAIT -f formal/pool.f --top ltm_formal_pool
 maint_share: read_slang -D LTM_FORMAL -D PROVE_MAINT_SHARE -f formal/pool.f --top ltm_formal_pool
 cover: read_slang -D LTM_FORMAL -D COVER -f formal/pool.f --top ltm_formal_pool
 prep -top ltm_formal_pool
