@@ -176,5 +176,5 @@ The landed RTL, documents and known-issues list were read against the requiremen
    * - PR-8
      - The proof of the maintenance walker's share found that a multicast cell freed with its count waits while the egress side returns multicast cells in every cycle, because the release counts take one counted update per cycle and the egress release port is never stalled.
      - medium
-     - None in the RTL. The specification states the limit, ``formal.pool.maint_share`` proves the share in the cycles the egress side leaves, and the failing proof stays in the known issues.
-     - ``formal.pool.maint_wait`` (known failing), ``formal.pool.maint_share``
+     - After the walker's counted release has lost 16 cycles to counted egress releases, the cell pool raises a multicast hold, and the dequeue engine sends no multicast cell until the release is taken. It is taken within 24 + M cycles, M being the multicast cells sent and not yet counted when the hold rose (interface, Queue flush and port down). A second count lane was not taken, because the count RAM's macros have one read port.
+     - ``formal.maint.wait`` (unbounded), ``formal.pool.maint_share``, ``ltm_maint_wait_check`` in every top-level test

@@ -366,7 +366,7 @@ Read address and credits
 
 The breakout mode assigns cycles to egress ports in a fixed sequence: ports 0, 1 in 2x100G, ports 0 to 3 in 4x50G and ports 0 to 7 in 8x25G, one port per cycle, repeating. A cell for port p leaves only in a cycle of p, so ``egr_valid`` is one-hot and at most one address leaves per cycle in all.
 
-Each port has a credit depth (register, reset 16 cells), the size of its egress FIFO. The block counts cells outstanding per port: one more per emitted cell, one less per ``egr_credit`` pulse. A cell leaves only while fewer than the depth are outstanding. A credit pulse with nothing outstanding is ignored and sets the credit-over error status. Credits are never reset by port down (DR-9), only by ``rst_n``.
+Each port has a credit depth (register, reset 16 cells), the size of its egress FIFO. The block counts cells outstanding per port: one more per emitted cell, one less per ``egr_credit`` pulse. A cell leaves only while fewer than the depth are outstanding. A multicast cell also waits while the multicast hold is up (see Queue flush and port down). A credit pulse with nothing outstanding is ignored and sets the credit-over error status. Credits are never reset by port down (DR-9), only by ``rst_n``.
 
 A packet's cells leave in order, one per slot of its port, from ``egr_sop`` to ``egr_eop``. Cells of different packets of one port never interleave. ``egr_len`` is the packet length on every cell, ``egr_ce`` the ECN mark and ``egr_tag`` the tag to return. Packets of one queue leave in the order they were enqueued.
 
@@ -456,6 +456,31 @@ Queue flush and port down
 -------------------------
 
 A queue flush is an APB command with the queue number. The queue's packets are popped by the block itself and their cells freed internally, and the flush done bit of the queue returns to 1 when the queue is empty and all its cells are freed. A packet already scheduled toward the egress side before the flush still leaves normally. Other queues of the same port keep their rate during a flush (DR-4).
+
+A multicast replica removed by a flush, aging, a pause storm or port down releases each cell with its count, and such a release can only go in a cycle in which the egress side returns no multicast address. If it has waited for 16 such returns, the block stops sending multicast cells on every port until the release is taken (the multicast hold). In that time ``egr_valid`` stays low in the slots of every port whose next cell has ``mcast`` set in its tag, also in mid-packet, while unicast cells keep leaving. Each such release is taken within 24 + M cycles after the maintenance walker hands it to the cell pool, which takes one at a time, and the hold lasts at most M + 8 cycles. M counts the multicast addresses sent on ``egr_cell`` before the hold began, less those returned on ``rel_valid`` two or more cycles before it began. The interface does not bound M, because the egress side may keep an address after returning its credit. An egress side that returns every address no later than its credit keeps M within the credit depths of the mode's ports plus one, which gives these bounds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Mode
+     - Ports
+     - Bound, depth 16 (reset)
+     - Bound, depth 255
+   * - 2x100G
+     - 2
+     - 57 cycles
+     - 535 cycles
+   * - 4x50G
+     - 4
+     - 89 cycles
+     - 1,045 cycles
+   * - 8x25G
+     - 8
+     - 153 cycles
+     - 2,065 cycles
+
+A flush of n such cells can therefore take up to n times the bound longer than without multicast returns, and ``FLUSH_DONE`` and the aged removals waiting behind it are delayed by as much. With no flushed, aged, storm or port-down multicast cell to free, the hold never rises.
 
 Clearing a port's enable bit takes the port down. While it is down, its queues are flushed, its scheduled packets and the unsent rest of a half-sent packet are freed internally, new packets to it are dropped at admission, and anything that reaches it later is freed too. The egress side discards what it holds for the port and returns each address and one credit per entry. A port is drained when its queues and scheduled work are empty, no admitted packet for it is still being received and its credits are back at the programmed depth. Setting the enable bit of a port that is not drained, and writing a new breakout mode before every port of the old and the new mode is drained, are refused with ``pslverr`` and change nothing (DR-7).
 

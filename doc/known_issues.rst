@@ -6,8 +6,6 @@ Each entry gives one line and its reason. An entry that starts with a test name 
 Failing tests
 -------------
 
-- ``formal.pool.maint_wait``: a multicast cell that the maintenance walker frees with its count waits while the egress side returns multicast cells in every cycle, so the walker's one-in-eight share of the internal release port does not hold then. The release counts take one counted update per cycle and the egress release port is never stalled; a second count lane would need a second read port on the count RAM, so the RTL is left as it is and the specification states the limit (``formal.pool.maint_share`` proves the share in the cycles the egress side leaves).
-
 Checks not in CI yet
 --------------------
 
@@ -71,3 +69,7 @@ Weaknesses
 - The watchdog and the guaranteed tier have no mutant row, because their shares of the 30 round to zero.
 - The top-level model decides a multicast packet that a pause storm leaves with one port as a unicast packet, while the interface keeps it multicast with one replica and all its cells shared. The two agree only while that queue's minimum is zero, as in ``test_watchdog``. The admission testbench models the interface's rule.
 - The flush case of ``test_flush`` bounds the packets that start after a flush write by a count (at most four) and checks their order, but does not name the cycle each was picked in, and its write offsets reach both phases of the 2x100G slot pattern only.
+- The bound on a flushed, aged, storm or port-down multicast cell (interface, Queue flush and port down) is a number of cycles only for an egress side that returns each address no later than its credit, because the interface lets the egress side keep an address after returning its credit and M then has no limit.
+- While the multicast hold is up no port sends a multicast cell, so a flush of multicast packets under an unbroken stream of multicast returns lowers the multicast rate of every port by up to M + 8 cycles per flushed cell, because the hold is one signal for all ports and waits for every multicast address already sent.
+- The aging bound of 512 cycles (interface, Aging) does not count the multicast hold. An aged head that waits for room in the maintenance walker's work queue behind multicast cells of a flush can wait up to 24 + M cycles longer per such cell. This was found by reasoning and no test measures it.
+- The proof ``formal.maint.wait`` assumes that the dequeue engine sends no multicast cell while the hold is up. That side of the hold is asserted in every top-level simulation by ``ltm_maint_wait_check``, and the dequeue harness leaves the hold free, but no proof shows it.

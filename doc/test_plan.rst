@@ -238,12 +238,15 @@ Harnesses
    * - ``ltm_formal_pool``
      - ``ltm_cell_pool`` (free list, prefetch, release counts, release arbiter)
      - The ingress and egress sides and the two internal sources. Each allocated cell is given a number of releases R (1 to 8) and gets exactly R, on the egress port with its tag, as a drop (R = 1, uncharged) or from the maintenance walker (charged, or uncharged for R = 1). At most one egress release per cycle, and the internal sources hold an offer until it is taken.
+   * - ``ltm_formal_maint``
+     - ``ltm_cell_pool`` (release arbiter and multicast hold)
+     - The egress side and the two internal sources, under these assumptions: a multicast address is returned only after it was sent, and once, so the returns never outnumber the sends; no multicast cell is sent while the hold is up (the dequeue engine's side of the hold, see below); the internal sources hold an offer until it is taken; drops are uncharged, as admission sends them. Tags, cells, allocation and the walker's offers are otherwise free. The count of multicast cells sent and not yet returned is 10 bits wide, and the harness sends none past 1,023.
    * - ``ltm_formal_queue``
      - ``ltm_queue_link``
      - Appends of unique node ids (at most ``NUM_NODES`` packets queued) and pops of a queue that holds a packet, never in two consecutive cycles.
    * - ``ltm_formal_deq``
      - ``ltm_queue_link``, ``ltm_dequeue`` (port walkers, maintenance walker, partial chains)
-     - Admission, the cell pool, the replicator, the scheduler and the calendar. Packets are built from cells that are free, one beat per cycle, with cell-link writes for every non-first cell. A packet is appended unicast, appended as multicast with two replicas (port 0 at its last beat, port 1 later, each under a free replica id), or handed over as a partial chain. Pops follow the rules above, a non-maintenance pop only while the port's committed cells and the pops in flight are fewer than 4, a maintenance pop only with ``maint_room``. Slots, credits, port state, flush commands and the maintenance walker's release handshake are free. The egress side returns each address once per copy with its tag, and a released cell is used again five cycles after its last release at the earliest.
+     - Admission, the cell pool, the replicator, the scheduler and the calendar. Packets are built from cells that are free, one beat per cycle, with cell-link writes for every non-first cell. A packet is appended unicast, appended as multicast with two replicas (port 0 at its last beat, port 1 later, each under a free replica id), or handed over as a partial chain. Pops follow the rules above, a non-maintenance pop only while the port's committed cells and the pops in flight are fewer than 4, a maintenance pop only with ``maint_room``. Slots, credits, port state, flush commands and the maintenance walker's release handshake, the multicast hold included, are free. The egress side returns each address once per copy with its tag, and a released cell is used again five cycles after its last release at the earliest.
 
 Proofs
 ~~~~~~
@@ -266,9 +269,9 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
      - An egress release enters the release-count pipeline in the next cycle, a held drop is taken within one cycle, and a release that is not counted is pushed into the free list two cycles after it enters the pipeline. So a unicast cell released in cycle t is in the free list from t + 3, as the interface document states.
      - k-induction, unbounded (k = 22)
      - 3 s
-   * - ``formal.pool.maint_wait``
-     - A release held from the maintenance walker is taken within eight cycles, the one-in-eight share of the internal release port that the specification gives the walker. This proof fails (see below).
-     - BMC, 34 cycles, checked from cycle 24
+   * - ``formal.maint.wait``
+     - A release held from the maintenance walker is taken within 24 + M cycles, the bound of the interface document (Queue flush and port down), with M the counted egress releases outstanding when the hold rose. The wait is split by cause into cycles lost to a counted egress release before and during the hold and cycles given to drops, which are at most the turn counter. The hold rises exactly when 16 cycles were lost, and during the hold the cycles lost plus the releases still outstanding never exceed M.
+     - k-induction, unbounded (k = 40, so the base case reaches a hold, first at cycle 34)
      - 5 s
    * - ``formal.pool.maint_share``
      - The share as the specification now states it: a release held from the maintenance walker is taken within eight cycles that have no counted egress release.
@@ -300,7 +303,7 @@ What the proofs leave out
 * Admission, the scheduler, the port calendar, registers, aging and the watchdog are replaced by free inputs. Reset is applied once at the start, never in mid-traffic.
 * Conservation across the whole core is split at the cell pool's ports: the pool harness proves the free list and the release counts against any legal release order, and the dequeue harness proves that the cells it sends and walks are the queued ones. No single proof follows a cell from allocation through a queue back to the free list.
 * At 7 cycles the dequeue harness reaches the first cell of a packet on a port, a replica and a maintenance release, but not a later cell of a packet, which goes out in the ninth cycle at the earliest. So the chain-order property is exercised only for first cells (see ``make formal-cover``). Simulation checks the later cells.
-* ``formal.pool.maint_wait`` fails, as the specification now states. A counted maintenance release (a flushed or aged replica) is not eligible while a counted egress release is in the same cycle, because the release counts take one update per cycle, and the turn counter advances only on granted drops. In the counterexample the walker's release of a cell with R = 8 waits eight cycles behind seven egress releases of the same cell and one drop. While the egress side returns multicast addresses in every cycle the wait has no bound. ``formal.pool.maint_share`` proves the bound that remains. The simulation checkers carry neither property.
+* ``formal.maint.wait`` takes the dequeue engine's side of the multicast hold (no multicast cell sent while it is up) as an assumption. ``ltm_maint_wait_check`` asserts it in every top-level simulation, and the dequeue harness leaves the hold free, so its proofs hold whatever the hold does, but no proof shows that the dequeue engine keeps it. An earlier proof of the pool harness asked for a wait of at most eight cycles, which no design with one count update per cycle and an egress port that is never stalled can meet. It was replaced by ``formal.maint.wait``.
 
 Checkers
 ~~~~~~~~
@@ -323,6 +326,9 @@ The same properties run as concurrent SVA in every simulation, bound in ``dv/che
    * - ``ltm_queue_order_check``
      - ``ltm_queue_link``
      - The order, turn and descriptor properties of the queue ordering proof, and the count and empty properties of the occupancy proof for all 64 queues.
+   * - ``ltm_maint_wait_check``
+     - ``ltm_top``, in ``dv/check/ltm_maint_wait_bind.sv``
+     - No multicast cell leaves while the hold is up. The hold rises after the walker's held release has lost 16 cycles to counted egress releases, and lasts until its grant. The held release waits at most 23 cycles before the hold and at most 23 + M cycles in all (the bound of ``formal.maint.wait``), with M counted from the multicast addresses on ``egr_cell`` and ``rel_valid``.
 
 The properties of the dequeue harness are checked in simulation by the existing per-packet cell accounting of the dequeue checker and the top-level tests, not by a checker of their own.
 
@@ -379,5 +385,13 @@ Each fault is a one-line change in ``formal/faults.tsv``, applied by ``make form
      - The maintenance walker never gets its turn while drops wait (``ltm_cell_pool``).
      - ``formal.pool.maint_share``
      - fails (induction step, undecided)
+   * - M1
+     - The multicast hold never rises (``ltm_cell_pool``).
+     - ``formal.maint.wait``
+     - fails (BMC counterexample)
+   * - M2
+     - The hold counts only the lost cycles in which a drop waits too (``ltm_cell_pool``).
+     - ``formal.maint.wait``
+     - fails (BMC counterexample)
 
-``formal/vcd_rows.py`` prints chosen signals of a counterexample trace, one line per cycle, for example ``python3 formal/vcd_rows.py build/formal/pool.maint_wait/engine_0/trace.vcd u_cell_pool.maint_held u_cell_pool.grant_maint``.
+``formal/vcd_rows.py`` prints chosen signals of a counterexample trace, one line per cycle, for example ``python3 formal/vcd_rows.py build/formal/faults/M1/run/engine_0/trace.vcd u_cell_pool.maint_held u_cell_pool.grant_maint``.
