@@ -272,7 +272,7 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
    * - ``formal.maint.wait``
      - A release held from the maintenance walker is taken within 24 + M cycles, the bound of the interface document (Queue flush and port down), with M the counted egress releases outstanding when the hold rose. The wait is split by cause into cycles lost to a counted egress release before and during the hold and cycles given to drops, which are at most the turn counter. The hold rises exactly when 16 cycles were lost, and during the hold the cycles lost plus the releases still outstanding never exceed M.
      - k-induction, unbounded (k = 40, so the base case reaches a hold, first at cycle 34)
-     - 5 s
+     - 2 s
    * - ``formal.pool.maint_share``
      - The share as the specification now states it: a release held from the maintenance walker is taken within eight cycles that have no counted egress release.
      - k-induction, unbounded (k = 22)
