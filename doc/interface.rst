@@ -162,7 +162,7 @@ A packet is one beat per cell, its beats back to back in order, although ``enq_v
 
 ``enq_valid`` and ``enq_ready`` form a valid/ready handshake, and a beat offered with ``enq_ready`` low stays offered, unchanged, until it is taken. Before ``init_done`` no beat is taken and the ingress side may withdraw one.
 
-``enq_ready`` is high in every cycle in steady state. It falls only while the internal frees of dropped cells are held back by the maintenance walker's share of the internal release port (at most one cycle in eight), or while the cells of a failed packet wait to be handed to the maintenance walker.
+``enq_ready`` is high in every cycle in steady state. It falls only while the internal frees of dropped cells are held back by the maintenance walker's share of the internal release port (at most one cycle in eight), or while the cells of a failed packet wait to be handed to the maintenance walker. The walker takes failed packets in turn with the flushed, aged and port-down packets ahead of them, so the second case lasts as long as the walker needs for the cells ahead. With multicast cells among them, each of those can take up to the bound of the multicast hold (see Queue flush and port down).
 
 Each packet gets one decision, made at its first beat. The first rule that applies wins.
 
@@ -445,7 +445,7 @@ While it holds, a lossless multicast packet within its id headroom is never drop
 Aging
 -----
 
-A timestamp counter advances once every ``AGE_TICK`` cycles, and every packet is stamped with it at its decision. A packet at the head of queue q of class c is aged when (now - stamp) mod 65536 > ``AGE_LIMIT[c]`` ticks, with ``AGE_LIMIT`` 0 turning aging off for the class. An aged head is removed by the block: popped, its cells freed internally, and counted by the aged counter. It never leaves on the egress side after that. A packet is never removed before it has been queued for ``AGE_LIMIT[c]`` x ``AGE_TICK`` cycles, and an aged head is removed within 512 cycles unless the scheduler picks it first, in which case it leaves normally. That bound holds for one aged queue of a port at a time, because a port takes one maintenance pop in eight of its slots, shared round robin among its aged and flushed queues, so in 8x25G eight classes of one port aged together are removed 64 cycles apart. A head that the scheduler has just picked is never aged in its place, so aging never removes the packet behind it (DR-3). Aging works the same on paused queues. On a port that is down, or a queue in a pause storm or being flushed, the drain removes the packets, aged or not, and counts them by its own cause (see the register document, Per-queue counters).
+A timestamp counter advances once every ``AGE_TICK`` cycles, and every packet is stamped with it at its decision. A packet at the head of queue q of class c is aged when (now - stamp) mod 65536 > ``AGE_LIMIT[c]`` ticks, with ``AGE_LIMIT`` 0 turning aging off for the class. An aged head is removed by the block: popped, its cells freed internally, and counted by the aged counter. It never leaves on the egress side after that. A packet is never removed before it has been queued for ``AGE_LIMIT[c]`` x ``AGE_TICK`` cycles, and an aged head is removed within 512 cycles unless the scheduler picks it first, in which case it leaves normally. That bound holds for one aged queue of a port at a time, because a port takes one maintenance pop in eight of its slots, shared round robin among its aged and flushed queues, so in 8x25G eight classes of one port aged together are removed 64 cycles apart. While the maintenance walker frees multicast cells under the multicast hold (see Queue flush and port down), an aged head can wait longer for room in its work queue, so the 512-cycle bound does not hold then. A head that the scheduler has just picked is never aged in its place, so aging never removes the packet behind it (DR-3). Aging works the same on paused queues. On a port that is down, or a queue in a pause storm or being flushed, the drain removes the packets, aged or not, and counts them by its own cause (see the register document, Per-queue counters).
 
 Release
 -------
@@ -455,7 +455,7 @@ Every address handed out on ``egr_cell`` must come back once on ``rel_valid``, `
 Queue flush and port down
 -------------------------
 
-A queue flush is an APB command with the queue number. The queue's packets are popped by the block itself and their cells freed internally, and the flush done bit of the queue returns to 1 when the queue is empty and all its cells are freed. A packet already scheduled toward the egress side before the flush still leaves normally. Other queues of the same port keep their rate during a flush (DR-4).
+A queue flush is an APB command with the queue number. The queue's packets are popped by the block itself and their cells released internally, and the flush done bit of the queue returns to 1 when the queue is empty and every cell of the removed packets has been released. A cell that replicas in other queues or on the egress side still hold is freed later, at its last release, and the last cell released by the flush can still be waiting for the release counts (see the bound below). A packet already scheduled toward the egress side before the flush still leaves normally. Other queues of the same port keep their rate during a flush (DR-4).
 
 A multicast replica removed by a flush, aging, a pause storm or port down releases each cell with its count, and such a release can only go in a cycle in which the egress side returns no multicast address. If it has waited for 16 such returns, the block stops sending multicast cells on every port until the release is taken (the multicast hold). In that time ``egr_valid`` stays low in the slots of every port whose next cell has ``mcast`` set in its tag, also in mid-packet, while unicast cells keep leaving. Each such release is taken within 24 + M cycles after the maintenance walker hands it to the cell pool, which takes one at a time, and the hold lasts at most M + 8 cycles. M counts the multicast addresses sent on ``egr_cell`` before the hold began, less those returned on ``rel_valid`` two or more cycles before it began. The interface does not bound M, because the egress side may keep an address after returning its credit. An egress side that returns every address no later than its credit keeps M within the credit depths of the mode's ports plus one, which gives these bounds:
 
