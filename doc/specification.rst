@@ -214,7 +214,7 @@ Queue flush and port down
 
 Flushes, port down and the partial chains of failed packets share one maintenance popper and one maintenance walker in the dequeue engine. The popper is part of the scheduler's pipeline: in a slot of the queue's own port it pops in place of a pick, at most once in eight slots of a port that is up and in every slot of a port that is down, so pop spacing still follows the calendar and a line-rate queue on the same port keeps its rate (DR-4). The walker has its own cell-link read, used in cycles the port walkers leave free, with one cycle in eight guaranteed, and it frees cells on the internal release port in cycles the drops leave free, again with one in eight guaranteed. The release counts take one counted update per cycle, and the egress release port is never stalled, so a multicast cell that the walker frees with its count (a flushed, aged, storm or port-down replica) can only go in a cycle without a multicast release from the egress side. A stream of multicast releases in every cycle, which the interface allows, would hold the walker and every flush and aged removal behind it for as long as the stream lasts. So the cell pool counts the cycles in which the walker's counted release loses the update to the egress port, and after 16 of them it raises a multicast hold to the dequeue engine. While the hold is up no port sends a multicast cell, even in mid-packet, and unicast cells keep leaving. The egress side can then only return the multicast cells it already has, so its counted releases run out and the walker's release is taken. The hold falls in the cycle after that grant, and the walker's next counted release starts its own count from zero.
 
-We chose the hold over a second count lane. A second lane needs a second read port on the count RAM, which the two-port register-file macros do not have, so it would take a second copy of the 16,384 x 3 RAM, written on every update, for a case that ordinary traffic rarely reaches. The hold costs a counter, a flop and one term in each port's emission.
+We chose the hold over a second count lane. A second lane needs a second read port on the count RAM, which the two-port register-file macros do not have, so it would take a second copy of the 16,384 x 3 RAM, written on every update, for a case that only an unbroken run of multicast returns reaches. The hold costs a counter, a flop and one term in each port's emission.
 
 The bound is given in the interface document (Queue flush and port down). It adds up as follows. Every cycle in which the walker's release waits either has a counted egress release or gives the internal port to a drop, and drops can go ahead of the walker at most seven times (its one-in-eight share). Before the hold there are 16 counted egress releases in its way, and after it at most M, the multicast cells already sent and not yet through the release counts when the hold rose. With the grant cycle that makes 24 + M cycles.
 
