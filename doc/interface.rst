@@ -457,7 +457,7 @@ Queue flush and port down
 
 A queue flush is an APB command with the queue number. The queue's packets are popped by the block itself and their cells released internally, and the flush done bit of the queue returns to 1 when the queue is empty and every cell of the removed packets has been released. A cell that replicas in other queues or on the egress side still hold is freed later, at its last release, and the last cell released by the flush can still be waiting for the release counts (see the bound below). A packet already scheduled toward the egress side before the flush still leaves normally. Other queues of the same port keep their rate during a flush (DR-4).
 
-A multicast replica removed by a flush, aging, a pause storm or port down releases each cell with its count, and such a release can only go in a cycle in which the egress side returns no multicast address. If it has waited for 16 such returns, the block stops sending multicast cells on every port until the release is taken (the multicast hold). In that time ``egr_valid`` stays low in the slots of every port whose next cell has ``mcast`` set in its tag, also in mid-packet, while unicast cells keep leaving. Each such release is taken within 24 + M cycles after the maintenance walker hands it to the cell pool, which takes one at a time, and the hold lasts at most M + 8 cycles. M counts the multicast addresses sent on ``egr_cell`` before the hold began, less those returned on ``rel_valid`` two or more cycles before it began. The interface does not bound M, because the egress side may keep an address after returning its credit. An egress side that returns every address no later than its credit keeps M within the credit depths of the mode's ports plus one, which gives these bounds:
+A multicast replica removed by a flush, aging, a pause storm or port down releases each cell with its count, and such a release can only go in a cycle in which the egress side returns no multicast address. If it has waited for 16 such returns, the block stops sending multicast cells on every port until the release is taken (the multicast hold). In that time ``egr_valid`` stays low in the slots of every port whose next cell has ``mcast`` set in its tag, also in mid-packet, while unicast cells keep leaving. Each such release is taken within 24 + M cycles after the maintenance walker hands it to the cell pool, which takes one at a time, and the hold lasts at most M + 8 cycles. M counts the multicast addresses sent on ``egr_cell`` since the last reset and before the hold began, less those returned on ``rel_valid`` two or more cycles before it began. The interface does not bound M, because the egress side may keep an address after returning its credit. An egress side that returns every address no later than its credit keeps M within the credit depths of the mode's ports plus one, which gives these bounds:
 
 .. list-table::
    :header-rows: 1
