@@ -240,7 +240,7 @@ Harnesses
      - The ingress and egress sides and the two internal sources. Each allocated cell is given a number of releases R (1 to 8) and gets exactly R, on the egress port with its tag, as a drop (R = 1, uncharged) or from the maintenance walker (charged, or uncharged for R = 1). At most one egress release per cycle, and the internal sources hold an offer until it is taken.
    * - ``ltm_formal_maint``
      - ``ltm_cell_pool`` (release arbiter and multicast hold)
-     - The egress side and the two internal sources, under these assumptions: a multicast address is returned only after it was sent, and once, so the returns never outnumber the sends; no multicast cell is sent while the hold is up (the dequeue engine's side of the hold, see below); the internal sources hold an offer until it is taken; drops are uncharged, as admission sends them. Tags, cells, allocation and the walker's offers are otherwise free. The count of multicast cells sent and not yet returned is 10 bits wide, and the harness sends none past 1,023.
+     - The egress side and the two internal sources, with four assumptions. A multicast address is returned only after it was sent, and once, so the returns never outnumber the sends. No multicast cell is sent while the hold is up, which is the dequeue engine's side of the hold (see below). The internal sources hold an offer until it is taken. Drops are uncharged, as admission sends them. Tags, cells, allocation and the walker's offers are otherwise free. The count of multicast cells sent and not yet returned is 10 bits wide, and the harness sends none past 1,023.
    * - ``ltm_formal_queue``
      - ``ltm_queue_link``
      - Appends of unique node ids (at most ``NUM_NODES`` packets queued) and pops of a queue that holds a packet, never in two consecutive cycles.
