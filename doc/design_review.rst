@@ -176,5 +176,5 @@ The landed RTL, documents and known-issues list were read against the requiremen
    * - PR-8
      - The proof of the maintenance walker's share found that a multicast cell freed with its count waits while the egress side returns multicast cells in every cycle, because the release counts take one counted update per cycle and the egress release port is never stalled.
      - medium
-     - After the walker's counted release has lost 16 cycles to counted egress releases, the cell pool raises a multicast hold, and the dequeue engine sends no multicast cell until the release is taken. It is taken within 24 + M cycles, M being the multicast cells sent and not yet counted when the hold rose (interface, Queue flush and port down). A second count lane was not taken, because the count RAM's macros have one read port. Six cases were then worked through the mechanism by hand: a flush meeting a multicast stream, the egress side and the walker releasing one cell in the same cycle, reset in mid-hold, aging beside another port's stream, a failed packet while the hold is up and a port going down in mid-hold. ``top.test_maint_release`` runs them against an egress side holding a backlog of about 580 multicast returns, plus a hold that begins inside a multicast packet while unicast ports keep sending, and every hold, ``FLUSH_DONE``, aged removal and ``PORT_DRAINED`` kept to the stated bounds. None needed an RTL change. They led the interface to state that ``FLUSH_DONE`` follows the last release of the flushed cells and not their free, and that the waits of ``enq_ready`` for a failed packet and of aging grow with the hold.
+     - After the walker's counted release has lost 16 cycles to counted egress releases, the cell pool raises a multicast hold, and the dequeue engine sends no multicast cell until the release is taken. It is taken within 24 + M cycles, M being the multicast cells sent and not yet counted when the hold rose (interface, Queue flush and port down). A second count lane was not taken, because the count RAM's macros have one read port. Six cases were then worked through the mechanism by hand: a flush meeting a multicast stream, the egress side and the walker releasing one cell in the same cycle, reset in mid-hold, aging beside another port's stream, a failed packet while the hold is up and a port going down in mid-hold. ``top.test_maint_release`` runs them against an egress side holding a backlog of about 580 multicast returns, plus a hold that begins inside a multicast packet while unicast ports keep sending and a port taken down while the hold has stopped its replica halfway, and every hold, ``FLUSH_DONE``, aged removal and ``PORT_DRAINED`` kept to the stated bounds. None needed an RTL change. They led the interface to state that ``FLUSH_DONE`` follows the last release of the flushed cells and not their free, and that the waits of ``enq_ready`` for a failed packet and of aging grow with the hold.
      - ``formal.maint.wait`` (unbounded), ``formal.pool.maint_share``, ``ltm_maint_wait_check`` in every top-level test, ``top.test_maint_release``

@@ -72,5 +72,5 @@ Weaknesses
 - The bound on a flushed, aged, storm or port-down multicast cell (interface, Queue flush and port down) is a number of cycles only for an egress side that returns each address no later than its credit, because the interface lets the egress side keep an address after returning its credit and M then has no limit.
 - While the multicast hold is up no port sends a multicast cell, so a flush of multicast packets under an unbroken stream of multicast returns lowers the multicast rate of every port by up to M + 8 cycles per flushed cell, because the hold is one signal for all ports and waits for every multicast address already sent.
 - Failed packets queue in the maintenance walker behind flushed multicast cells, so under a multicast hold ``enq_ready`` can stay low for about M cycles once admission's hand-off is full, because partial chains are walked in order with the other work (``top.test_maint_release`` saw 554 cycles with M near 587).
-- The aging bound of 512 cycles (interface, Aging) does not count the multicast hold. An aged head that waits for room in the maintenance walker's work queue behind multicast cells of a flush can wait up to 24 + M cycles longer per such cell. This was found by reasoning and no test measures it.
+- The aging bound of 512 cycles (interface, Aging) does not count the multicast hold. An aged head that waits for room in the maintenance walker's work queue behind multicast cells of a flush can wait up to 24 + M cycles longer per such cell. ``top.test_maint_release`` ages four heads inside a hold and checks them together against 4 x 512 cycles plus the walker's work, so no test measures one head past 512 cycles.
 - The proof ``formal.maint.wait`` assumes that the dequeue engine sends no multicast cell while the hold is up. That side of the hold is asserted in every top-level simulation by ``ltm_maint_wait_check``, and the dequeue harness leaves the hold free, but no proof shows it.
