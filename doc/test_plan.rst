@@ -118,6 +118,10 @@ Top-level tests
      - Aging on a port taken down while its paused queues hold packets, in 8x25G and 2x100G, with aging off, never reached, reached during the drain and passed before the port down: each packet counted once, aging pops before the write as aged and the drain's removals as port down, ``CNT_AGED``, drained status, pointer conservation and the port back up.
    * - ``test_pfc_commit``
      - ``PFC_QUANTA`` and ``PFC_REFRESH`` changed by commits while three 8x25G ports have a priority in XOFF, in both write orders, one port alone, values written back and ports without XOFF: the frame exactly two cycles after the commit with the new quanta, the refresh from it, and a link partner that stays paused throughout.
+   * - ``test_maint_release``
+     - The multicast hold under single-cell multicast that leaves in every cycle, with an egress side that returns a multicast address in every cycle from a backlog of about 580: a paused multicast queue flushed in 2x100G while another ages and failed packets' chains wait behind it, a port taken down in 4x50G, and a reset in mid-hold. ``FLUSH_DONE``, the aged removals and ``PORT_DRAINED`` within the walker bound with M taken at the ports, every hold no longer than M + 8 cycles and only after 16 multicast returns, the two copies of one cell returned by the egress side and the walker in consecutive cycles, every cell and replica id back.
+   * - ``test_reset_partition``
+     - The buffer filled from reset in 2x100G with nothing written but the port enables, one port paused and the other read by an egress side that keeps every return. Lossy traffic of every group fills the pool to one jumbo packet below its reset size, forty jumbo packets that fail at their last beat follow back to back, more than admission's hand-off and the walker can hold, so ``enq_ready`` falls with the term F of the partition in use, and more traffic fills the pool to the reset ``INGRESS_POOL``. ``alloc_valid`` never falls, admission drops what does not fit, every decision and count matches the model, and every cell comes back.
 
 The cases of the cell ownership model that the built design can show are tests of their own in ``test_ownership_cases``: a second failure while the walker is busy with a partial chain (``enq_ready`` holds the beat), and cells returned the cycle after they leave with only a few cells in circulation, which needs every link read before the cell is freed. The pipeline model's three counterexamples are directed cases of ``unit.queue_link``.
 
