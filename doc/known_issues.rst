@@ -58,7 +58,7 @@ Weaknesses
 - The multicast replicator is in no proof, because it does not elaborate at 16 cells (a replica node holds its id in ``CELL_W`` bits).
 - Multicast egress free checks use the egress free count one cycle of departures behind the exact count, so near the limit a packet can keep fewer replicas than an exact count would.
 - While admission stalls, the ECN ramp's count stays at its value from the first stage, and only the draw is taken in the decision cycle. The interface states it.
-- The partition tests never exercise the in-flight term's part F (packets that fail after their decision), and T only through four queues held at their minimum, far below its largest value.
+- The partition tests exercise the in-flight term's part F (packets that fail after their decision) only with the reset settings, in ``test_reset_partition``, and T only through four queues held at their minimum, far below its largest value.
 - The egress pool test keeps 2 to 6 replicas per packet. Seven and eight are not reached.
 - A multi-cell packet whose first beat comes before a ``PORT_ENABLE`` clear and whose last beat comes after it is not tested, and neither is a mask that a pause storm leaves with one port at the top level (the admission testbench has the second).
 - ``test_incast_partition`` (3 to 5 minutes), ``test_multicast_admission`` (2 to 3.5), ``test_partition_fill`` (2 to 3) and ``test_sched_full_port`` (2.5 to 6) take longer than the minute or two aimed at for a test module.
@@ -72,3 +72,8 @@ Weaknesses
 - While the multicast hold is up no port sends a multicast cell, so a flush of multicast packets under an unbroken stream of multicast returns lowers the multicast rate of every port by up to M + 8 cycles per flushed cell, because the hold is one signal for all ports and waits for every multicast address already sent.
 - The aging bound of 512 cycles (interface, Aging) does not count the multicast hold. An aged head that waits for room in the maintenance walker's work queue behind multicast cells of a flush can wait up to 24 + M cycles longer per such cell. This was found by reasoning and no test measures it.
 - The proof ``formal.maint.wait`` assumes that the dequeue engine sends no multicast cell while the hold is up. That side of the hold is asserted in every top-level simulation by ``ltm_maint_wait_check``, and the dequeue harness leaves the hold free, but no proof shows it.
+- ``test_maint_release`` sees the multicast hold only as a run of at least 3 cycles without an emitted cell in a stream that is all multicast, so a shorter hold adds nothing to the sum of M in its bound, and its bound adds a maintenance pop, 24 cycles and a link read per cell rather than overlapping them. Its check is therefore looser than the interface's bound, and the table's figures for an egress side that returns no later than its credit are checked by no test.
+- While the multicast hold is up, failed packets beyond what admission's hand-off and the walker hold keep ``enq_ready`` low for about as long as the hold (554 cycles in ``test_maint_release`` with about 580 multicast returns queued at egress), because their partial chains wait behind the held release. The interface gives no bound for this wait, which depends on the egress side through M.
+- The egress side and the walker releasing one cell in consecutive cycles is reached once per run of ``test_maint_release``, for the first flushed cell inside the first hold. The walker's release is not visible at the ports, so the test shows the order only through the stated mechanism and conservation, and no other offset between the two releases is swept.
+- No test holds back another copy of a flushed replica's cell at egress until after ``FLUSH_DONE``, and the documents differ on whether the bit waits for it (the interface says all the queue's cells are freed, the register document that every popped packet has been released).
+- ``test_reset_partition`` fills the reset pool with lossy unicast only. With reset settings no priority is lossless, and multicast from reset is not tested.
