@@ -29,6 +29,8 @@ LINK_READ_CYCLES = 2
 HOLD_SLACK = 3
 # A silence this long is a hold; shorter ones are the slots that maintenance pops take
 HOLD_MIN = 3
+# Unicast ports beside the multicast ones must send during a hold this long
+LONG_HOLD = 16
 # Flush command, pops in flight and the FLUSH_DONE register, besides the walker
 FLUSH_SLACK = 64
 # One maintenance pop in eight slots of a port that is up, one per slot of a port that is down
@@ -44,6 +46,9 @@ STREAM_CAP = 24
 FLUSHED_PACKETS = 24
 AGED_PACKETS = 4
 FAILED_CHAINS = 14
+MULTI_CELL_FLUSHED = 12
+# Slots of the two unicast ports and one empty slot lie between multicast cells in 8x25G
+MULTI_CELL_HOLD_MIN = 6
 BACKLOG_CYCLES = 600
 
 
@@ -63,10 +68,15 @@ class ReleaseStream:
         self.sent = []
         self.returned = []
         self.emit_cycles = set()
+        self.unicast_cycles = set()
         self.return_cycles = set()
         self.aside = []
         self.in_hold = []
         self.in_hold_returned = []
+        self.hold_min = HOLD_MIN
+        self.unicast_beside = False
+        self.packet_start = {}
+        self.spans = []
         model = env.model
         egress = env.egress
         on_release = model.on_release
@@ -80,13 +90,19 @@ class ReleaseStream:
             return on_release(cell, tag)
 
         def emitted(cycle, port, cell, sop, eop, length, tc, ce, tag):
-            self.emit_cycles.add(cycle)
             if (tag >> 10) & 1:
+                self.emit_cycles.add(cycle)
                 self.sent.append(cycle)
+                if sop:
+                    self.packet_start[port] = cycle
+                if eop and not sop:
+                    self.spans.append((self.packet_start[port], cycle))
+            else:
+                self.unicast_cycles.add(cycle)
             return on_emit(cycle, port, cell, sop, eop, length, tc, ce, tag)
 
         def driving(cycle):
-            silent = all(cycle - back not in self.emit_cycles for back in range(1, HOLD_MIN + 1))
+            silent = all(cycle - back not in self.emit_cycles for back in range(1, self.hold_min + 1))
             due = egress.releases and egress.releases[0][0] <= cycle
             if self.in_hold and silent and not due:
                 entry = self.in_hold.pop(0)
@@ -103,6 +119,7 @@ class ReleaseStream:
         self.sent = []
         self.returned = []
         self.emit_cycles = set()
+        self.unicast_cycles = set()
         self.return_cycles = set()
         self.aside = []
         self.in_hold = []
@@ -110,10 +127,13 @@ class ReleaseStream:
     def hold(self):
         self.env.egress.release_delay = (HELD_RELEASE, HELD_RELEASE)
 
-    def open(self):
+    def open(self, unicast_last=False):
+        """With unicast_last the backlog's unicast returns wait until its multicast ones are
+        back, which the walker would otherwise use."""
         egress = self.env.egress
         now = self.env.cycle
-        egress.releases = [(now,) + entry[1:] for entry in egress.releases]
+        later = now + len(egress.releases) if unicast_last else now
+        egress.releases = [(now if (entry[3] >> 10) & 1 else later,) + entry[1:] for entry in egress.releases]
         heapq.heapify(egress.releases)
         egress.release_delay = (1, 1)
         self.opened = now
@@ -143,7 +163,7 @@ class ReleaseStream:
         return bisect_right(self.sent, cycle - 1) - bisect_right(self.returned, cycle - 2)
 
     def silences(self, first, last):
-        """(start, length) of every run of cycles without an emitted cell."""
+        """(start, length) of every run of cycles without an emitted multicast cell."""
         runs = []
         start = None
         for cycle in range(first, last + 1):
@@ -164,19 +184,29 @@ class ReleaseStream:
         total = 0
         previous_end = first
         for start, length in self.silences(first, last):
-            if length < HOLD_MIN:
+            if length < self.hold_min:
                 continue
             outstanding = self.outstanding(start)
             total += outstanding
             if length > outstanding + HOLD_EXTRA_CYCLES + HOLD_SLACK:
                 problems.append(f"hold from cycle {start} lasted {length} cycles with M = {outstanding}, more than "
                                 f"M + {HOLD_EXTRA_CYCLES}")
+            if self.unicast_beside and length >= LONG_HOLD:
+                unicast = sum(1 for cycle in range(start, start + length) if cycle in self.unicast_cycles)
+                if not unicast:
+                    problems.append(f"hold from cycle {start} of {length} cycles stopped the unicast ports too")
             returns = sum(1 for cycle in range(previous_end, start) if cycle in self.return_cycles)
             if returns < HOLD_AFTER_RETURNS:
                 problems.append(f"hold from cycle {start} after only {returns} multicast returns since cycle "
                                 f"{previous_end}")
             previous_end = start + length
         return total
+
+    def mid_packet_holds(self, first, last):
+        """Holds that began while a port was inside a multicast packet and ended before it."""
+        holds = [(start, length) for start, length in self.silences(first, last) if length >= self.hold_min]
+        return [(start, length) for start, length in holds
+                if any(begin < start and end >= start + length for begin, end in self.spans)]
 
     def silent_for(self, cycles):
         now = self.env.cycle
@@ -201,11 +231,12 @@ def pop_spacing(mode, down=False):
 
 class Work:
     """Maintenance work seen done when a register read meets a predicate, with its bound:
-    extra cycles plus, for each counted cell that may go ahead of it, a maintenance pop and
-    24 cycles and the link read, plus M of every hold from holds_from on."""
+    extra cycles, a maintenance pop per packet and 24 cycles and a link read per counted cell
+    that may go ahead of it, and M of every hold from holds_from on."""
 
-    def __init__(self, what, read, predicate, started, cells, spacing, extra=0, holds_from=None):
+    def __init__(self, what, read, predicate, started, cells, spacing, extra=0, holds_from=None, pops=None):
         self.what = what
+        self.pops = cells if pops is None else pops
         self.read = read
         self.predicate = predicate
         self.started = started
@@ -232,13 +263,14 @@ async def wait_maintenance(env, stream, works):
     bounds = []
     for work in works:
         outstanding = stream.holds(work.holds_from, work.finished, problems)
-        bound = (work.extra + work.cells * (work.spacing + RELEASE_CYCLES + LINK_READ_CYCLES) + outstanding
-                 + FLUSH_SLACK)
+        bound = (work.extra + work.pops * work.spacing + work.cells * (RELEASE_CYCLES + LINK_READ_CYCLES)
+                 + outstanding + FLUSH_SLACK)
         taken = work.finished - work.started
         env.log.info("%s after %d cycles: bound %d with M summed over the holds %d, %d cycles without a multicast "
                      "return, silences of %d cycles or more %s", work.what, taken, bound, outstanding,
-                     stream.quiet_cycles(work.started, work.finished), HOLD_MIN,
-                     [run for run in stream.silences(work.holds_from, work.finished) if run[1] >= HOLD_MIN][:12])
+                     stream.quiet_cycles(work.started, work.finished), stream.hold_min,
+                     [run for run in stream.silences(work.holds_from, work.finished)
+                      if run[1] >= stream.hold_min][:12])
         if taken > bound + POLL_GAP:
             problems.append(f"{work.what} after {taken} cycles, bound {bound}")
         bounds.append(bound)
@@ -424,6 +456,61 @@ async def port_down_under_stream(dut):
 
     await stop_stream(env)
     check_no_ready_low(env, "multicast stream with a port down")
+    await multicast.quiet()
+    await check_all_back(env)
+    env.log.info("model %s", multicast.stats())
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def multi_cell_flush_beside_unicast(dut):
+    """8x25G: multicast packets of one to four cells to ports 0 to 5 and line-rate unicast
+    on ports 6 and 7, with the egress side returning from a backlog. A paused multicast
+    queue of three-cell replicas is flushed, so holds stop replicas in mid-packet.
+    FLUSH_DONE and every hold keep to the interface's bounds, the unicast ports keep
+    sending through each long hold, and every cell and replica id comes back."""
+    env, multicast = await start_multicast(dut, 504, Mode.M8X25G, max_cycles=120_000)
+    model = env.model
+    factory = PacketFactory()
+    stream = ReleaseStream(env)
+    stream.hold_min = MULTI_CELL_HOLD_MIN
+    stream.unicast_beside = True
+    env.egress.set_mode("fast")
+    flushed = queue_of(2, 0)
+    stream.hold()
+    hold_classes(env, [2], classes=[0])
+    plans = []
+    for _ in range(MULTI_CELL_FLUSHED):
+        plans += factory.packet(3 * 256, port_mask=0b11_1111, tc=0, src_port=5, pri=0)
+    env.ingress.send(plans)
+    await env.wait_until(env.ingress.idle, 2_000, "paused queue filled")
+
+    source = stream_source(env, factory, 0b11_1111, [1, 3], 504)
+    for flow in source.flows:
+        flow.lengths = (64, 1000)
+    for port in (6, 7):
+        source.add(port, 2, 1.0, STREAM_CAP, (64, 1500), src_port=port, pri=2)
+    env.ingress.stats.clear()
+    env.ingress.source = source
+    await env.cycles(BACKLOG_CYCLES)
+    stream.open(unicast_last=True)
+    env.log.info("egress backlog of %d returns opened at cycle %d", stream.held(), stream.opened)
+    await env.cycles(64)
+
+    replicas = sum(isinstance(entry, Replica) for entry in model.pending[flushed])
+    await env.apb.write_ok(regs.QUEUE_FLUSH, flushed)
+    model.flush(flushed)
+    await env.cycles(2)
+    await wait_maintenance(env, stream, [Work(f"FLUSH_DONE of queue {flushed}", lambda: read_flush_done(env, flushed),
+                                              lambda bit: bit == 1, env.cycle, 3 * replicas,
+                                              pop_spacing(Mode.M8X25G), pops=replicas)])
+    split = stream.mid_packet_holds(stream.opened, env.cycle)
+    env.log.info("holds in mid-packet: %s", split)
+    if not split:
+        raise ScoreboardError("no hold began inside a multicast packet, so the case was not reached")
+    model.settle_flushes()
+    await stop_stream(env)
+    check_no_ready_low(env, "multi-cell multicast beside unicast")
+    hold_classes(env, [2], on=False, classes=[0])
     await multicast.quiet()
     await check_all_back(env)
     env.log.info("model %s", multicast.stats())
