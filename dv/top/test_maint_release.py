@@ -7,7 +7,7 @@ import cocotb
 from ltm_env import regs
 from ltm_env.maintenance import poll, read_flush_done
 from ltm_env.multicast import McastSource, Replica, check_no_ready_low, start_multicast
-from ltm_env.params import Mode, ports_of_mode, queue_of
+from ltm_env.params import Mode, cells_of_len, ports_of_mode, queue_of
 from ltm_env.scoreboard import ScoreboardError
 from ltm_env.thresholds import Admission, hold_classes
 from ltm_env.traffic import PacketFactory
@@ -46,7 +46,10 @@ STREAM_CAP = 24
 FLUSHED_PACKETS = 24
 AGED_PACKETS = 4
 FAILED_CHAINS = 14
+# Flushed cells whose other copies the egress side returns only after FLUSH_DONE
+LATE_COPIES = 2
 MULTI_CELL_FLUSHED = 12
+MULTI_CELL_LENGTHS = (64, 1000)
 # Slots of the two unicast ports and one empty slot lie between multicast cells in 8x25G
 MULTI_CELL_HOLD_MIN = 6
 BACKLOG_CYCLES = 600
@@ -281,7 +284,9 @@ async def wait_maintenance(env, stream, works):
 
 async def set_enables(env, mask):
     """Port enables written between packets, so the model takes each decision with the
-    enables the block used."""
+    enables the block used. The multicast flows leave out the ports that are down, whose
+    queues the model empties only once they are drained, so that their caps hold nothing
+    back."""
     source = env.ingress.source
     for flow in source.flows:
         flow.enabled = False
@@ -290,6 +295,9 @@ async def set_enables(env, mask):
     await env.set_port_enable(mask)
     await env.cycles(2)
     for flow in source.flows:
+        if getattr(flow, "mask", None):
+            flow.all_ports = getattr(flow, "all_ports", flow.mask)
+            flow.mask = flow.all_ports & mask
         flow.enabled = True
 
 
@@ -324,9 +332,10 @@ def paused_packets(factory, count, tc, src_port):
 async def flush_and_aging_under_stream(dut):
     """2x100G: single-cell multicast to ports 0 and 1 keeps a replica leaving in every
     cycle, and the egress side returns a multicast address in every cycle from a backlog.
-    A paused multicast queue is flushed, another ages meanwhile, and a failed packet's chain
-    joins the walker. The first flushed cell's other copy is returned in the cycle before
-    the walker's release can go, and the aged cells' other copies only after the walker's.
+    A paused multicast queue is flushed, another ages meanwhile, and failed packets' chains
+    join the walker. The first flushed cell's other copy is returned in the cycle before
+    the walker's release can go, and the other copies of the last flushed cells and of the
+    aged cells only after FLUSH_DONE.
     FLUSH_DONE, the aged removals and every hold keep to the interface's bounds, and every
     cell and replica id comes back."""
     env, multicast = await start_multicast(dut, 501, Mode.M2X100G, max_cycles=120_000)
@@ -359,13 +368,14 @@ async def flush_and_aging_under_stream(dut):
         raise ScoreboardError(f"queue {flushed} holds {len(waiting)} replicas at the flush, expected {FLUSHED_PACKETS}")
     first_cell = waiting[0].cells[0]
     kept = stream.put_aside({first_cell}, in_hold=True)
-    kept += stream.put_aside({entry.cells[0] for entry in model.pending[aged]})
+    late = {entry.cells[0] for entry in waiting[-LATE_COPIES:]}
+    kept += stream.put_aside(late | {entry.cells[0] for entry in model.pending[aged]})
     stream.open()
     env.log.info("egress backlog of %d returns opened at cycle %d, %d of them put aside", stream.held(), stream.opened,
                  kept)
-    if kept != 1 + AGED_PACKETS:
+    if kept != 1 + LATE_COPIES + AGED_PACKETS:
         raise ScoreboardError(f"{kept} other copies of the flushed and aged cells found at egress, expected "
-                              f"{1 + AGED_PACKETS}")
+                              f"{1 + LATE_COPIES + AGED_PACKETS}")
     await env.cycles(64)
 
     await env.apb.write_ok(regs.QUEUE_FLUSH, flushed)
@@ -395,13 +405,14 @@ async def flush_and_aging_under_stream(dut):
     env.log.info("other copy of cell %d returned in cycle %d, inside the first hold", first_cell,
                  stream.in_hold_returned[0][0])
 
-    # The aged cells' other copies come back after the walker's releases
+    # FLUSH_DONE came with the other copies of the last flushed cells still at egress, and
+    # those and the aged cells' other copies come back after the walker's releases
     await env.cycles(AGED_PACKETS * (RELEASE_CYCLES + LINK_READ_CYCLES) + 64)
     returned = stream.give_back()
     model.settle_flushes()
     model.aged += AGED_PACKETS
-    env.log.info("queue %d aged out %d cycles after its packets were queued, %d other copies returned after",
-                 aged, aged_work.finished - aging_start, returned)
+    env.log.info("queue %d aged out %d cycles after its packets were queued, %d other copies of flushed and aged "
+                 "cells returned after FLUSH_DONE", aged, aged_work.finished - aging_start, returned)
 
     await stop_stream(env)
     # enq_ready may fall only while a failed chain waits for the walker
@@ -465,9 +476,10 @@ async def port_down_under_stream(dut):
 async def multi_cell_flush_beside_unicast(dut):
     """8x25G: multicast packets of one to four cells to ports 0 to 5 and line-rate unicast
     on ports 6 and 7, with the egress side returning from a backlog. A paused multicast
-    queue of three-cell replicas is flushed, so holds stop replicas in mid-packet.
-    FLUSH_DONE and every hold keep to the interface's bounds, the unicast ports keep
-    sending through each long hold, and every cell and replica id comes back."""
+    queue of three-cell replicas is flushed, so holds stop replicas in mid-packet, and a
+    port whose replica the first hold stopped halfway goes down. FLUSH_DONE, PORT_DRAINED
+    and every hold keep to the interface's bounds, the unicast ports keep sending through
+    each long hold, and every cell and replica id comes back."""
     env, multicast = await start_multicast(dut, 504, Mode.M8X25G, max_cycles=120_000)
     model = env.model
     factory = PacketFactory()
@@ -486,7 +498,7 @@ async def multi_cell_flush_beside_unicast(dut):
 
     source = stream_source(env, factory, 0b11_1111, [1, 3], 504)
     for flow in source.flows:
-        flow.lengths = (64, 1000)
+        flow.lengths = MULTI_CELL_LENGTHS
     for port in (6, 7):
         source.add(port, 2, 1.0, STREAM_CAP, (64, 1500), src_port=port, pri=2)
     env.ingress.stats.clear()
@@ -499,15 +511,36 @@ async def multi_cell_flush_beside_unicast(dut):
     replicas = sum(isinstance(entry, Replica) for entry in model.pending[flushed])
     await env.apb.write_ok(regs.QUEUE_FLUSH, flushed)
     model.flush(flushed)
-    await env.cycles(2)
-    await wait_maintenance(env, stream, [Work(f"FLUSH_DONE of queue {flushed}", lambda: read_flush_done(env, flushed),
-                                              lambda bit: bit == 1, env.cycle, 3 * replicas,
-                                              pop_spacing(Mode.M8X25G), pops=replicas)])
+    started = env.cycle
+    spacing = pop_spacing(Mode.M8X25G)
+    flush_work = Work(f"FLUSH_DONE of queue {flushed}", lambda: read_flush_done(env, flushed), lambda bit: bit == 1,
+                      started + 2, 3 * replicas, spacing, pops=replicas)
+
+    # A port whose replica the hold stopped in mid-packet goes down
+    await env.wait_until(lambda: stream.silent_for(stream.hold_min + 2), 2_000, "multicast hold")
+    halfway = [port for port in range(6) if isinstance(model.in_progress[port], Replica)
+               and 0 < model.in_progress[port].emitted < model.in_progress[port].ncells]
+    if not halfway:
+        raise ScoreboardError("no port inside a multicast packet when the hold rose, so the case was not reached")
+    down = halfway[0]
+    rest = model.in_progress[down].ncells - model.in_progress[down].emitted
+    queued = sum(isinstance(entry, Replica) for tc in range(8) for entry in model.pending[queue_of(down, tc)])
+    await set_enables(env, 0xFF & ~(1 << down))
+    env.log.info("port %d down in the hold at cycle %d, %d cells of its replica unsent, %d replicas queued", down,
+                 env.cycle, rest, queued)
+    drained = Work(f"PORT_DRAINED of port {down}", lambda: env.apb.read_ok(regs.PORT_DRAINED),
+                   lambda value: (value >> down) & 1, env.cycle,
+                   3 * replicas + rest + cells_of_len(MULTI_CELL_LENGTHS[1]) * queued,
+                   spacing, pops=replicas + 1 + queued, holds_from=started)
+    await wait_maintenance(env, stream, [flush_work, drained])
     split = stream.mid_packet_holds(stream.opened, env.cycle)
     env.log.info("holds in mid-packet: %s", split)
     if not split:
-        raise ScoreboardError("no hold began inside a multicast packet, so the case was not reached")
+        raise ScoreboardError("no hold began inside a multicast packet and ended before its last cell, so the case "
+                              "was not reached")
     model.settle_flushes()
+    await set_enables(env, 0xFF)
+    await env.cycles(200)
     await stop_stream(env)
     check_no_ready_low(env, "multi-cell multicast beside unicast")
     hold_classes(env, [2], on=False, classes=[0])
