@@ -73,7 +73,6 @@ Weaknesses
 - The aging bound of 512 cycles (interface, Aging) does not count the multicast hold. An aged head that waits for room in the maintenance walker's work queue behind multicast cells of a flush can wait up to 24 + M cycles longer per such cell. This was found by reasoning and no test measures it.
 - The proof ``formal.maint.wait`` assumes that the dequeue engine sends no multicast cell while the hold is up. That side of the hold is asserted in every top-level simulation by ``ltm_maint_wait_check``, and the dequeue harness leaves the hold free, but no proof shows it.
 - ``test_maint_release`` sees the multicast hold only as a run of at least 3 cycles without an emitted cell in a stream that is all multicast, so a shorter hold adds nothing to the sum of M in its bound, and its bound adds a maintenance pop, 24 cycles and a link read per cell rather than overlapping them. Its check is therefore looser than the interface's bound, and the table's figures for an egress side that returns no later than its credit are checked by no test.
-- While the multicast hold is up, failed packets beyond what admission's hand-off and the walker hold keep ``enq_ready`` low for about as long as the hold (554 cycles in ``test_maint_release`` with about 580 multicast returns queued at egress), because their partial chains wait behind the held release. The interface gives no bound for this wait, which depends on the egress side through M.
+- While the multicast hold is up, failed packets beyond what admission's hand-off and the walker hold keep ``enq_ready`` low for about as long as the hold (552 cycles in ``test_maint_release`` with about 580 multicast returns queued at egress), because their partial chains wait behind the held release. The wait has no bound in cycles unless the egress side bounds M, so the ingress side must hold its packets that long.
 - The egress side and the walker releasing one cell in consecutive cycles is reached once per run of ``test_maint_release``, for the first flushed cell inside the first hold. The walker's release is not visible at the ports, so the test shows the order only through the stated mechanism and conservation, and no other offset between the two releases is swept.
-- No test holds back another copy of a flushed replica's cell at egress until after ``FLUSH_DONE``, and the documents differ on whether the bit waits for it (the interface says all the queue's cells are freed, the register document that every popped packet has been released).
 - ``test_reset_partition`` fills the reset pool with lossy unicast only. With reset settings no priority is lossless, and multicast from reset is not tested.

@@ -119,7 +119,7 @@ Top-level tests
    * - ``test_pfc_commit``
      - ``PFC_QUANTA`` and ``PFC_REFRESH`` changed by commits while three 8x25G ports have a priority in XOFF, in both write orders, one port alone, values written back and ports without XOFF: the frame exactly two cycles after the commit with the new quanta, the refresh from it, and a link partner that stays paused throughout.
    * - ``test_maint_release``
-     - The multicast hold against an egress side that returns a multicast address in every cycle from a backlog of about 580, with multicast leaving in every slot it can. In 2x100G a paused queue of single-cell replicas is flushed while another ages and failed packets' chains wait behind it; in 4x50G a port is taken down; in 8x25G three-cell replicas are flushed beside two unicast ports, so that a hold stops a replica in mid-packet; and the block is reset in mid-hold. ``FLUSH_DONE``, the aged removals and ``PORT_DRAINED`` come within the walker bound with M taken at the ports, every hold lasts at most M + 8 cycles and starts only after 16 multicast returns, the unicast ports send through each long hold, the egress side and the walker return the two copies of one cell in consecutive cycles, and every cell and replica id comes back.
+     - The multicast hold against an egress side that returns a multicast address in every cycle from a backlog of about 580, with multicast leaving in every slot it can. In 2x100G a paused queue of single-cell replicas is flushed while another ages and failed packets' chains wait behind it; in 4x50G a port is taken down; in 8x25G three-cell replicas are flushed beside two unicast ports, so that a hold stops a replica in mid-packet; and the block is reset in mid-hold. ``FLUSH_DONE``, the aged removals and ``PORT_DRAINED`` come within the walker bound with M taken at the ports, every hold lasts at most M + 8 cycles and starts only after 16 multicast returns, the unicast ports send through each long hold, the egress side and the walker return the two copies of one cell in consecutive cycles, ``FLUSH_DONE`` returns while other copies of flushed cells are still at egress, and every cell and replica id comes back.
    * - ``test_reset_partition``
      - The buffer filled from reset in 2x100G with nothing written but the port enables, one port paused and the other read by an egress side that keeps every return. Lossy traffic of every group fills the pool to one jumbo packet below its reset size, forty jumbo packets that fail at their last beat follow back to back, more than admission's hand-off and the walker can hold, so ``enq_ready`` falls with the term F of the partition in use, and more traffic fills the pool to the reset ``INGRESS_POOL``. ``alloc_valid`` never falls, admission drops what does not fit, every decision and count matches the model, and every cell comes back.
 
