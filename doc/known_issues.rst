@@ -76,3 +76,4 @@ Weaknesses
 - While the multicast hold is up, failed packets beyond what admission's hand-off and the walker hold keep ``enq_ready`` low for about as long as the hold (552 cycles in ``test_maint_release`` with about 580 multicast returns queued at egress), because their partial chains wait behind the held release. The wait has no bound in cycles unless the egress side bounds M, so the ingress side must hold its packets that long.
 - The egress side and the walker releasing one cell in consecutive cycles is reached once per run of ``test_maint_release``, for the first flushed cell inside the first hold. The walker's release is not visible at the ports, so the test shows the order only through the stated mechanism and conservation, and no other offset between the two releases is swept.
 - ``test_reset_partition`` fills the reset pool with lossy unicast only. With reset settings no priority is lossless, and multicast from reset is not tested.
+- ``test_maint_release`` takes 1.5 to 3.5 minutes on the simulator and about 2.3 on Verilator, because each of its four cases runs the 16,384-cycle start-up sweep and the reset case runs it twice.

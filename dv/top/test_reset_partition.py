@@ -6,7 +6,7 @@ import cocotb
 
 from ltm_env import regs
 from ltm_env.env import LtmEnv
-from ltm_env.params import MAX_PKT_BYTES, MAX_PKT_CELLS, NUM_PRIS, Event, Mode
+from ltm_env.params import MAX_PKT_BYTES, MAX_PKT_CELLS, NUM_PRIS, NUM_QUEUES, Event, Mode
 from ltm_env.pins import read
 from ltm_env.scoreboard import ScoreboardError
 from ltm_env.thresholds import Admission, hold_classes
@@ -90,8 +90,10 @@ async def start_from_reset(dut, seed):
     """Reset, init and the port enables of 2x100G, nothing else written."""
     env = LtmEnv(dut, seed=seed, max_cycles=200_000)
     watch = AllocWatch(env)
-    await env.start_and_init()
+
+    # The agent's store and the beat it offers
     env.ingress.max_hold = INGRESS_HELD - 1
+    await env.start_and_init()
     pool = reset_ingress_pool(env.num_cells)
     seen = await env.apb.read_ok(regs.INGRESS_POOL)
     if seen != pool:
@@ -113,7 +115,7 @@ async def filled(env, queues_paused, limit=FILL_LIMIT):
     """Enqueue over and every cell of the running port read by the egress side."""
     model = env.model
     await env.wait_until(lambda: env.ingress.idle() and not model.open and all(
-        not model.pending[queue] for queue in range(64) if queue not in queues_paused)
+        not model.pending[queue] for queue in range(NUM_QUEUES) if queue not in queues_paused)
         and all(packet is None for packet in model.in_progress), limit, "enqueue over, running port read")
     await env.cycles(64)
 
@@ -132,7 +134,7 @@ async def fill_from_reset(dut):
     model = env.model
     rng = random.Random(541)
     factory = PacketFactory()
-    paused = [queue for queue in range(8)]
+    paused = list(range(8))
     hold_classes(env, [0])
     env.egress.set_mode("fast")
     env.egress.release_delay = (HELD_RELEASE, HELD_RELEASE)
