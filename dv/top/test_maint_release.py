@@ -68,18 +68,9 @@ class ReleaseStream:
     def __init__(self, env):
         self.env = env
         self.opened = None
-        self.sent = []
-        self.returned = []
-        self.emit_cycles = set()
-        self.unicast_cycles = set()
-        self.return_cycles = set()
-        self.aside = []
-        self.in_hold = []
-        self.in_hold_returned = []
         self.hold_min = HOLD_MIN
         self.unicast_beside = False
-        self.packet_start = {}
-        self.spans = []
+        self.clear()
         model = env.model
         egress = env.egress
         on_release = model.on_release
@@ -118,7 +109,8 @@ class ReleaseStream:
         egress.drive = driving
 
     def clear(self):
-        """After a reset of the block: the egress side has discarded what it held."""
+        """From the start, and after a reset of the block, whose egress side then has
+        discarded what it held."""
         self.sent = []
         self.returned = []
         self.emit_cycles = set()
@@ -126,6 +118,9 @@ class ReleaseStream:
         self.return_cycles = set()
         self.aside = []
         self.in_hold = []
+        self.in_hold_returned = []
+        self.packet_start = {}
+        self.spans = []
 
     def hold(self):
         self.env.egress.release_delay = (HELD_RELEASE, HELD_RELEASE)
