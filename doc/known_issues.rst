@@ -73,8 +73,7 @@ Weaknesses
 - Failed packets queue in the maintenance walker behind flushed multicast cells, so under a multicast hold ``enq_ready`` can stay low for about M cycles once admission's hand-off is full, because partial chains are walked in order with the other work (``top.test_maint_release`` saw 554 cycles with M near 587).
 - The aging bound of 512 cycles (interface, Aging) does not count the multicast hold. An aged head that waits for room in the maintenance walker's work queue behind multicast cells of a flush can wait up to 24 + M cycles longer per such cell. This was found by reasoning and no test measures it.
 - The proof ``formal.maint.wait`` assumes that the dequeue engine sends no multicast cell while the hold is up. That side of the hold is asserted in every top-level simulation by ``ltm_maint_wait_check``, and the dequeue harness leaves the hold free, but no proof shows it.
-- ``test_maint_release`` sees the multicast hold only as a run of at least 3 cycles without an emitted cell in a stream that is all multicast, so a shorter hold adds nothing to the sum of M in its bound, and its bound adds a maintenance pop, 24 cycles and a link read per cell rather than overlapping them. Its check is therefore looser than the interface's bound, and the table's figures for an egress side that returns no later than its credit are checked by no test.
-- While the multicast hold is up, failed packets beyond what admission's hand-off and the walker hold keep ``enq_ready`` low for about as long as the hold (552 cycles in ``test_maint_release`` with about 580 multicast returns queued at egress), because their partial chains wait behind the held release. The wait has no bound in cycles unless the egress side bounds M, so the ingress side must hold its packets that long.
+- ``test_maint_release`` sees the multicast hold only as a run of cycles without an emitted multicast cell (at least 3, or 6 in 8x25G beside its unicast ports), so a shorter hold adds nothing to the sum of M in its bound, and its bound adds a maintenance pop, 24 cycles and a link read per cell rather than overlapping them. Its check is therefore looser than the interface's bound, and the table's figures for an egress side that returns no later than its credit are checked by no test.
 - The egress side and the walker releasing one cell in consecutive cycles is reached once per run of ``test_maint_release``, for the first flushed cell inside the first hold. The walker's release is not visible at the ports, so the test shows the order only through the stated mechanism and conservation, and no other offset between the two releases is swept.
 - ``test_reset_partition`` fills the reset pool with lossy unicast only. With reset settings no priority is lossless, and multicast from reset is not tested.
 - ``test_maint_release`` takes 1.5 to 3.5 minutes on the simulator and about 2.3 on Verilator, because each of its four cases runs the 16,384-cycle start-up sweep and the reset case runs it twice.
