@@ -58,7 +58,7 @@ Weaknesses
 - The multicast replicator is in no proof, because it does not elaborate at 16 cells (a replica node holds its id in ``CELL_W`` bits).
 - Multicast egress free checks use the egress free count one cycle of departures behind the exact count, so near the limit a packet can keep fewer replicas than an exact count would.
 - While admission stalls, the ECN ramp's count stays at its value from the first stage, and only the draw is taken in the decision cycle. The interface states it.
-- The partition tests never exercise the in-flight term's part F (packets that fail after their decision), and T only through four queues held at their minimum, far below its largest value.
+- The partition tests exercise the in-flight term's part F (packets that fail after their decision) only with the reset settings, in ``test_reset_partition``, and T only through four queues held at their minimum, far below its largest value.
 - The egress pool test keeps 2 to 6 replicas per packet. Seven and eight are not reached.
 - A multi-cell packet whose first beat comes before a ``PORT_ENABLE`` clear and whose last beat comes after it is not tested, and neither is a mask that a pause storm leaves with one port at the top level (the admission testbench has the second).
 - ``test_incast_partition`` (3 to 5 minutes), ``test_multicast_admission`` (2 to 3.5), ``test_partition_fill`` (2 to 3) and ``test_sched_full_port`` (2.5 to 6) take longer than the minute or two aimed at for a test module.
@@ -73,3 +73,7 @@ Weaknesses
 - Failed packets queue in the maintenance walker behind flushed multicast cells, so under a multicast hold ``enq_ready`` can stay low for about M cycles once admission's hand-off is full, because partial chains are walked in order with the other work (``top.test_maint_release`` saw 554 cycles with M near 587).
 - The aging bound of 512 cycles (interface, Aging) does not count the multicast hold. An aged head that waits for room in the maintenance walker's work queue behind multicast cells of a flush can wait up to 24 + M cycles longer per such cell. ``top.test_maint_release`` ages four heads inside a hold and checks them together against 4 x 512 cycles plus the walker's work, so no test measures one head past 512 cycles.
 - The proof ``formal.maint.wait`` assumes that the dequeue engine sends no multicast cell while the hold is up. That side of the hold is asserted in every top-level simulation by ``ltm_maint_wait_check``, and the dequeue harness leaves the hold free, but no proof shows it.
+- ``test_maint_release`` sees the multicast hold only as a run of cycles without an emitted multicast cell (at least 3, or 6 in 8x25G beside its unicast ports), so a shorter hold adds nothing to the sum of M in its bound, and its bound adds a maintenance pop, 24 cycles and a link read per cell rather than overlapping them. Its check is therefore looser than the interface's bound, and the table's figures for an egress side that returns no later than its credit are checked by no test.
+- The egress side and the walker releasing one cell in consecutive cycles is reached once per run of ``test_maint_release``, for the first flushed cell inside the first hold. The walker's release is not visible at the ports, so the test shows the order only through the stated mechanism and conservation, and no other offset between the two releases is swept.
+- ``test_reset_partition`` fills the reset pool with lossy unicast only. With reset settings no priority is lossless, and multicast from reset is not tested.
+- ``test_maint_release`` takes 1.5 to 3.5 minutes on the simulator and about 2.3 on Verilator, because each of its four cases runs the 16,384-cycle start-up sweep and the reset case runs it twice.
