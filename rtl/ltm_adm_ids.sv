@@ -70,6 +70,7 @@ module ltm_adm_ids
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [CLIP_W-1:0] clip_t;
   typedef logic signed [GAP_W-1:0] gap_t;
+  typedef logic signed [CLIP_W+1:0] near_t;
 
   // Counts of one beat's group as its decision will see them. The gaps are limit minus use
   // before this beat's forwarded charge, and the forwarded parts are the charge of the
@@ -180,6 +181,13 @@ module ltm_adm_ids
     return clip_t'(gap);
   endfunction
 
+  // Any gap below -SIZES or above CLIP_MAX clips the same after a cancel of up to SIZES - 1
+  function automatic near_t near(input gap_t gap);
+    if (gap < -gap_t'(SIZES)) return -near_t'(SIZES);
+    if (gap > gap_t'(CLIP_MAX)) return near_t'(CLIP_MAX);
+    return near_t'(gap);
+  endfunction
+
   function automatic count_t saturate(input clip_t value);
     return (value > clip_t'(NUM_PORTS)) ? count_t'(NUM_PORTS) : count_t'(value);
   endfunction
@@ -200,14 +208,22 @@ module ltm_adm_ids
   endfunction
 
   // Cancel of this cycle as the next decision sees it. It is split on the headroom count
-  // before this cycle's pop, which can only leave more ids counted as held.
+  // before this cycle's pop, which can only leave more ids counted as held. The split is
+  // formed for every group while the record's group is decoded, and a select follows.
+  count_t cancel_split[NUM_GROUPS];
   count_t cancel_ids;
   count_t cancel_headroom;
   count_t cancel_shared;
-  logic   cancel_same;
+  logic cancel_same;
+
+  always_comb begin
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      cancel_split[g] = take_from(headroom_ids[g], reverse_ids);
+    end
+  end
 
   assign cancel_ids = reverse_valid ? reverse_ids : '0;
-  assign cancel_headroom = reverse_valid ? take_from(headroom_ids[reverse_group], cancel_ids) : '0;
+  assign cancel_headroom = reverse_valid ? cancel_split[reverse_group] : '0;
   assign cancel_shared = cancel_ids - cancel_headroom;
   assign cancel_same = reverse_valid && reverse_group == ahead_group;
 
@@ -244,9 +260,19 @@ module ltm_adm_ids
   count_t room_other         [SIZES];
   count_t headroom_room_after[SIZES];
 
-  assign limit_clip = clip(ahead_limit_gap);
-  assign pool_clip = clip(ahead_pool_gap);
-  assign headroom_clip = clip(ahead_headroom_gap);
+  // The cancel comes late, so the gaps before it are cut to a few bits around the clip range
+  // and the cancel adds into that short sum instead of the full gap
+  near_t  limit_near;
+  near_t  pool_near;
+  near_t  headroom_near;
+
+  assign limit_near = near(gap_t'(ahead_limit) - gap_t'(ahead_shared));
+  assign pool_near = near(gap_t'(ahead_pool) - gap_t'(pool_used));
+  assign headroom_near = near(gap_t'(ahead_headroom_size) - gap_t'(ahead_headroom));
+
+  assign limit_clip = clip(gap_t'(limit_near + near_t'(ahead_cancel_shared)));
+  assign pool_clip = clip(gap_t'(pool_near + near_t'(cancel_shared)));
+  assign headroom_clip = clip(gap_t'(headroom_near + near_t'(ahead_cancel_headroom)));
 
   always_comb begin
     for (int unsigned size = 0; size < SIZES; size++) begin
