@@ -181,11 +181,14 @@ module ltm_adm_ids
     return clip_t'(gap);
   endfunction
 
-  // Any gap below -SIZES or above CLIP_MAX clips the same after a cancel of up to SIZES - 1
-  function automatic near_t near(input gap_t gap);
-    if (gap < -gap_t'(SIZES)) return -near_t'(SIZES);
-    if (gap > gap_t'(CLIP_MAX)) return near_t'(CLIP_MAX);
-    return near_t'(gap);
+  // Clip of a gap plus a late count of up to SIZES - 1. The count adds into the low bits of
+  // the gap only, and the ends of the range are settled from the full gap beside that sum.
+  function automatic clip_t clip_after(input gap_t gap, input count_t extra);
+    near_t sum;
+    if (gap > gap_t'(CLIP_MAX)) return CLIP_MAX;
+    if (gap < -gap_t'(SIZES)) return '0;
+    sum = near_t'(gap) + near_t'(extra);
+    return clip(gap_t'(sum));
   endfunction
 
   function automatic count_t saturate(input clip_t value);
@@ -235,7 +238,6 @@ module ltm_adm_ids
   count_t ahead_cancel_headroom;
   gap_t   ahead_limit_gap;
   gap_t   ahead_pool_gap;
-  gap_t   ahead_headroom_gap;
   logic   charge_same;
   count_t charge_shared;
   view_t  ahead_view;
@@ -246,8 +248,6 @@ module ltm_adm_ids
   assign ahead_cancel_headroom = cancel_same ? cancel_headroom : '0;
   assign ahead_limit_gap = gap_t'(ahead_limit) - gap_t'(ahead_shared) + gap_t'(ahead_cancel_shared);
   assign ahead_pool_gap = gap_t'(ahead_pool) - gap_t'(pool_used) + gap_t'(cancel_shared);
-  assign ahead_headroom_gap = gap_t'(ahead_headroom_size) - gap_t'(ahead_headroom) +
-      gap_t'(ahead_cancel_headroom);
   assign charge_same = charge_valid && charge_group == ahead_group;
   assign charge_shared = (charge_valid && !charge_id_headroom) ? charge_ids : '0;
 
@@ -260,19 +260,12 @@ module ltm_adm_ids
   count_t room_other         [SIZES];
   count_t headroom_room_after[SIZES];
 
-  // The cancel comes late, so the gaps before it are cut to a few bits around the clip range
-  // and the cancel adds into that short sum instead of the full gap
-  near_t  limit_near;
-  near_t  pool_near;
-  near_t  headroom_near;
-
-  assign limit_near = near(gap_t'(ahead_limit) - gap_t'(ahead_shared));
-  assign pool_near = near(gap_t'(ahead_pool) - gap_t'(pool_used));
-  assign headroom_near = near(gap_t'(ahead_headroom_size) - gap_t'(ahead_headroom));
-
-  assign limit_clip = clip(gap_t'(limit_near + near_t'(ahead_cancel_shared)));
-  assign pool_clip = clip(gap_t'(pool_near + near_t'(cancel_shared)));
-  assign headroom_clip = clip(gap_t'(headroom_near + near_t'(ahead_cancel_headroom)));
+  // The cancel comes late, so it meets each gap only in its clip
+  assign limit_clip = clip_after(gap_t'(ahead_limit) - gap_t'(ahead_shared), ahead_cancel_shared);
+  assign pool_clip = clip_after(gap_t'(ahead_pool) - gap_t'(pool_used), cancel_shared);
+  assign headroom_clip = clip_after(
+      gap_t'(ahead_headroom_size) - gap_t'(ahead_headroom), ahead_cancel_headroom
+  );
 
   always_comb begin
     for (int unsigned size = 0; size < SIZES; size++) begin
