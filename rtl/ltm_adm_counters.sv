@@ -451,7 +451,7 @@ module ltm_adm_counters
       queue_leave[with_reverse] = '0;
       if (pop_valid && !pop_in_reverse) begin
         queue_leave[with_reverse] =
-            pool_leave_t'(shared_taken(q_shared[pop_queue], leave_t'(pop_cells)));
+            pool_leave_t'(shared_taken(queue_pick(q_shared, pop_onehot), leave_t'(pop_cells)));
       end
       for (int unsigned p = 0; p < NUM_PORTS; p++) begin
         queue_t rev_queue;
