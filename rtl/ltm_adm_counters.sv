@@ -25,6 +25,7 @@ module ltm_adm_counters
     input logic                   reverse_valid,
     input logic [  NUM_PORTS-1:0] reverse_ports,
     input logic [    CLASS_W-1:0] reverse_class,
+    input logic [NUM_CLASSES-1:0] reverse_class_sel,
     input logic [    GROUP_W-1:0] reverse_group,
     input logic [PKT_CELLS_W-1:0] reverse_cells,
     input logic [PKT_CELLS_W-1:0] reverse_resv,
@@ -461,7 +462,8 @@ module ltm_adm_counters
             ((pop_valid && pop_queue == rev_queue) ? leave_t'(pop_cells) : '0);
         if (rev_on && reverse_ports[p]) begin
           queue_leave[with_reverse] = queue_leave[with_reverse] +
-              pool_leave_t'(shared_taken(q_shared[rev_queue], leaving));
+              pool_leave_t'(shared_taken(class_pick(q_shared, port_t'(p), reverse_class_sel),
+                                         leaving));
         end
       end
     end

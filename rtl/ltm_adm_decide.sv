@@ -59,6 +59,7 @@ module ltm_adm_decide
     output logic                   reverse_valid,
     output logic [  NUM_PORTS-1:0] reverse_ports,
     output logic [    CLASS_W-1:0] reverse_class,
+    output logic [NUM_CLASSES-1:0] reverse_class_sel,
     output logic [    GROUP_W-1:0] reverse_group,
     output logic [PKT_CELLS_W-1:0] reverse_cells,
     output logic [PKT_CELLS_W-1:0] reverse_resv,
@@ -116,6 +117,7 @@ module ltm_adm_decide
   cell_t                          rec_prev;
   logic           [     TS_W-1:0] rec_timestamp;
   logic           [NUM_PORTS-1:0] rec_marks;
+  logic           [NUM_CLASSES-1:0] rec_class_sel;
 
   // Ports, storm drops and replica checks of a first beat
   logic           [NUM_PORTS-1:0] storm_ports;
@@ -242,6 +244,7 @@ module ltm_adm_decide
   assign reverse_valid = beat_valid && need_chain;
   assign reverse_ports = rec_ports;
   assign reverse_class = rec_queue[CLASS_W-1:0];
+  assign reverse_class_sel = rec_class_sel;
   assign reverse_group = {rec_src_port, rec_pri};
   assign reverse_cells = rec_cells;
   assign reverse_resv = rec_resv;
@@ -282,6 +285,7 @@ module ltm_adm_decide
         rec_prev      <= beat_cell;
         rec_timestamp <= now;
         rec_marks     <= kept_marks;
+        rec_class_sel <= NUM_CLASSES'(1'b1) << beat_class;
       end else begin
         rec_beats   <= beats_next;
         rec_at_last <= beats_next + 1'b1 == rec_cells;

@@ -416,6 +416,7 @@ module ltm_admission
   logic                           reverse_valid;
   logic           [NUM_PORTS-1:0] reverse_ports;
   logic           [  CLASS_W-1:0] reverse_class;
+  logic           [NUM_CLASSES-1:0] reverse_class_sel;
   group_t                         reverse_group;
   cells_t                         reverse_cells;
   cells_t                         reverse_resv;
@@ -473,6 +474,7 @@ module ltm_admission
       .reverse_valid        (reverse_valid),
       .reverse_ports        (reverse_ports),
       .reverse_class        (reverse_class),
+      .reverse_class_sel    (reverse_class_sel),
       .reverse_group        (reverse_group),
       .reverse_cells        (reverse_cells),
       .reverse_resv         (reverse_resv),
@@ -503,6 +505,7 @@ module ltm_admission
       .reverse_valid       (reverse_valid),
       .reverse_ports       (reverse_ports),
       .reverse_class       (reverse_class),
+      .reverse_class_sel   (reverse_class_sel),
       .reverse_group       (reverse_group),
       .reverse_cells       (reverse_cells),
       .reverse_resv        (reverse_resv),

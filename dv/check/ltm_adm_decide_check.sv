@@ -10,6 +10,8 @@ module ltm_adm_decide_check
     input logic                   admitted,
     input logic                   charge_valid,
     input logic                   reverse_valid,
+    input logic [    CLASS_W-1:0] reverse_class,
+    input logic [NUM_CLASSES-1:0] reverse_class_sel,
     input logic                   append,
     input logic                   link_write,
     input logic [PKT_CELLS_W-1:0] beats_next,
@@ -63,6 +65,9 @@ module ltm_adm_decide_check
 
   a_charge_whole :
   assert property (commit && charge_valid |-> charge_resv + charge_over == beat_cells);
+
+  a_reverse_class_sel :
+  assert property (reverse_valid |-> reverse_class_sel == NUM_CLASSES'(1'b1) << reverse_class);
 
   // Replicas: the kept count formed beside the mask matches it, a lossy packet with a drawn
   // replica always fits one, and the fitting replicas are a prefix

@@ -99,6 +99,8 @@ bind ltm_adm_decide ltm_adm_decide_check u_decide_check (
     .admitted     (admitted),
     .charge_valid (charge_valid),
     .reverse_valid(reverse_valid),
+    .reverse_class(reverse_class),
+    .reverse_class_sel(reverse_class_sel),
     .append       (append),
     .link_write   (more_admitted),
     .beats_next   (beats_next),
