@@ -11,7 +11,10 @@
 # A packet is admitted only with a kept port. A unicast one needs an open port, and a lossy
 # multicast one a drawn replica, whose queue check passed. S2 sets replica_fits[0] whenever
 # a queue check passes, because both compare the packet's cells with the same egress free
-# count (ltm_adm_mcast_check), and the view gives the stage only such inputs. Without that
+# count (ltm_adm_mcast_check), and the view gives the stage only such inputs.
+# formal.adm.fits proves the rule on ltm_admission with every input free, in every cycle
+# from the third after reset. In the two cycles before it S2 holds no valid beat (also
+# proved there), so the stage commits nothing and the mutant cannot show. Without the rule
 # the mutant shows at this boundary: a lossy multicast packet with one drawn replica and
 # replica_fits[0] low is appended as unicast with no kept port.
 # Flops start from their reset values (sim -w) and later resets are free. The open record,

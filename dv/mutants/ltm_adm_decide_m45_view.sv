@@ -52,6 +52,7 @@ module ltm_adm_decide_m45_view
     output logic                   reverse_valid,
     output logic [  NUM_PORTS-1:0] reverse_ports,
     output logic [    CLASS_W-1:0] reverse_class,
+    output logic [NUM_CLASSES-1:0] reverse_class_sel,
     output logic [    GROUP_W-1:0] reverse_group,
     output logic [PKT_CELLS_W-1:0] reverse_cells,
     output logic [PKT_CELLS_W-1:0] reverse_resv,
@@ -73,8 +74,8 @@ module ltm_adm_decide_m45_view
 
   logic [NUM_PORTS-1:0] replica_fits;
 
-  // S2 sets replica_fits[0] whenever a queue check passes, because both compare the
-  // packet's cells with the same egress free count. The stage gets only such inputs here.
+  // S2 sets replica_fits[0] whenever a queue check passes, from the third cycle after reset
+  // (formal.adm.fits), so the stage gets only such inputs here
   assign replica_fits = {
     beat_replica_fits[NUM_PORTS-1:1], beat_replica_fits[0] || beat_queue_ok != '0
   };
@@ -126,6 +127,7 @@ module ltm_adm_decide_m45_view
       .reverse_valid        (reverse_valid),
       .reverse_ports        (reverse_ports),
       .reverse_class        (reverse_class),
+      .reverse_class_sel    (reverse_class_sel),
       .reverse_group        (reverse_group),
       .reverse_cells        (reverse_cells),
       .reverse_resv         (reverse_resv),
