@@ -16,7 +16,7 @@ Checks not in CI yet
 - The gate-level top-level test (``make gls``) runs the netlist in two-state simulation from a random start state, because four-state simulation with cocotb runs about one cycle a second on 400,000 cells. The four-state check from unknown values is the reset testbench of ``make gls-reset``.
 - The fast corner's extra unconditional XOR and XNOR arcs are skipped by the timer. The conditional arcs of those cells are still timed for hold.
 - The top-level tests run on the full build in CI. A run on the reduced build needs ``FULL_F=rtl/ltm_reduced.f`` and writes the same log and results file as the full-build run. ``test_random_traffic`` holds its packets back at the partition limit so it also passes on the reduced build, where it filled the pool before.
-- The equivalence proofs of mutants M26, M29, M37, M40, M41 and M45 take about 24, 14, 5, 4, 4 and 1 minutes, so ``make mutant-proofs`` runs them outside CI (each proved equivalent at its last run), and CI reports the six rows as skipped. The proof of M45 compares the decision stage through a view that passes the append queue only with its valid, as every consumer reads it, and holds for second-stage inputs in which a passing queue check implies that one replica fits the egress pool, which was read from the second stage's RTL and not proved.
+- The equivalence proofs of mutants M26, M29, M37, M40, M41 and M45 take about 24, 14, 5, 4, 4 and 1 minutes, so ``make mutant-proofs`` runs them outside CI (each proved equivalent at its last run), and CI reports the six rows as skipped. The proof of M45 compares the decision stage through a view that passes the append queue only with its valid, as every consumer reads it, and holds for inputs in which a passing queue check implies that one replica fits the egress pool. ``formal.adm.fits`` (``make formal``) proves that of the second stage from the third cycle after reset, with every input of admission free, and no beat is valid before it.
 - Mutants M20 and M31 survive their unit tests and are waived, the two waivers the mutant rules allow, each with its reason in ``dv/mutants/<id>.waiver``. Neither can be seen from outside the block: M20 changes the reset value of a storm flag that the counters never use while every port is down after reset, and M31 leaves the token buckets empty until the first commit, which every shaped rate needs and which fills them. A proof of M20 at depth 5 did not finish in 15 minutes, and M31 is not equivalent at the scheduler's own boundary, where the live rates are free inputs. CI reports the two rows as skipped.
 - ``.ci/run`` took 23 minutes on 8 cores on a clean clone (31 with other work sharing the machine), within the half hour aimed at. The long pole is the Verilator model's build with coverage and the longest top-level modules.
 - The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1 make top-test_sched_share`` (about 19 minutes of simulation), not in CI. CI reports it as skipped.
@@ -26,7 +26,7 @@ Weaknesses
 
 - The top-level model takes a release off the ingress view at once, while a decision sees it five cycles later (interface, Admission thresholds), so a lossy decision within about two cells of the ingress pool's edge can differ from the block. The random traffic test stays a jumbo packet away from the edge.
 - The reset values of the pools (both at ``NUM_CELLS``) lie outside the buffer partition, so with reset settings the allocation port can run dry and set ``POOL_EXHAUSTED``.
-- The synthesized full build meets 384 MHz with 163 ps, but the layout estimate of the same run leaves only 65 ps, on a path from the decision stage's record through the replica id counts (``make synth``).
+- The synthesized full build meets 384 MHz with 134 ps, and the layout estimate of the same run leaves 77 ps (3.0% of the period), on the ECN probability path into admission's second stage (``make synth``). Synthesis repeats exactly for the same RTL, but the estimate of one path moves a lot with changes elsewhere. The unicast free check into the second stage came out between 18 and 90 ps over four runs whose RTL differed only in the replica id counts, so none of the second stage's paths has a wide margin for layout.
 - The 48-bit counter wrap and a latched high half that is not zero are tested only in the register block's unit testbench, which presets a counter row through the RAM model.
 - While ``WD_TIMEOUT`` is 0 a watchdog timer holds its count, so raising the timeout from 0 under a long pause fires a storm after the new timeout, measured from the commit.
 - The dynamic limits use the pool use after a decision's own-cycle charge but before its own-cycle departures, so a limit can be lower than exact by the alpha-scaled cells that leave in that cycle. It can only drop a packet that an exact limit would admit. The interface document states it.

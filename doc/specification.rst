@@ -147,11 +147,11 @@ Enqueue path
 
 The ingress pipeline takes free addresses from the allocation port, writes the cells and then sends one enqueue beat per cell. Admission is a three-stage pipeline with a skid register on its input. The first stage follows the open packet and checks the beat, finds the queue from the port mask and class and the ingress group from the source port and priority. The second reads the queue's and the group's counters, with the charges of the packets ahead of it forwarded, and compares them with the thresholds. The third decides, charges the whole packet at once and records the charge, which rides with the packet's later beats.
 
-A packet's settings are read from the live register set as its first beat enters the first stage and ride with the beat, so a decision never mixes two sets and a commit needs no handshake with admission. The second stage forms the queue and group counts that the decision will see, with the charge, reversal and departures landing in the same cycle, and evaluates every limit, pool-free and headroom compare at once for both outcomes of a pool borrow and both cases of the reserved split, so only selects follow the sums. A dynamic limit is written as count x 128 <= free x 2^c, one sum and a compare. The limits use the pool use after the cycle's charge but before its departures, which keeps a multiplexer and a sum off the tightest path in the block; for one decision a limit can be lower than exact by the cells that leave in that cycle, so it can only drop a packet that an exact limit would admit. The pool-free checks, the reserved split and headroom are exact. Two counters, E and I, keep the shared use of the egress and ingress pools beside the per-queue and per-group counters.
+A packet's settings are read from the live register set as its first beat enters the first stage and ride with the beat, so a decision never mixes two sets and a commit needs no handshake with admission. The second stage forms the queue and group counts that the decision will see, with the charge, reversal and departures landing in the same cycle, and evaluates every limit, pool-free and headroom compare at once for both outcomes of a pool borrow and both cases of the reserved split, so only selects follow the sums. The popped queue and the class of a reversed packet come one-hot from registers, so no decode stands in front of the shared counts they read. A dynamic limit is written as count x 128 <= free x 2^c, one sum and a compare. The limits use the pool use after the cycle's charge but before its departures, which keeps a multiplexer and a sum off the tightest path in the block; for one decision a limit can be lower than exact by the cells that leave in that cycle, so it can only drop a packet that an exact limit would admit. The pool-free checks, the reserved split and headroom are exact. Two counters, E and I, keep the shared use of the egress and ingress pools beside the per-queue and per-group counters.
 
 Multicast takes the ports that are down out of the mask in the first stage, and those whose queue is in a pause storm in the decision stage, from storm flags that the second stage registers through the one-hot class so that no lookup stands in front of the decision, and checks the packet's group once with all its cells shared. The second stage checks the queue of the packet's class on every port in parallel, each on its own forwarded counts, so the replica checks add compares beside the unicast ones and no adder in series. A charge or reversal names a port mask and a class, so up to eight queues charged in one cycle are forwarded exactly. The second stage also compares the egress free count with one to eight times the packet's cells, products that the first stage forms from the length. The replica checks all take the free count without the cycle's departures, the one the dynamic limits use, which keeps the reversal and pop terms off these sixteen compares and can only keep fewer replicas. The decision stage keeps the replicas whose queues passed (all of them for a lossless packet) and whose ECN draws did not drop them, and of a lossy packet only as many, lowest port first, as those compares allow. It forms the kept count beside the kept mask, as the smaller of the drawn count and the fitting count, and takes the egress charge from the product of that count, because the charge is forwarded into the second stage's sums of the next packet and a rank chain there would lengthen the tightest path. It sends a packet with one kept replica as unicast, and for two or more charges R replica ids to the packet's group and reserves them against the replicator's registered count of free ids in its decision cycle. A multicast packet that fails before its append is reversed on every kept queue in one step, and its reservation is cancelled one cycle later.
 
-The replica id counts of the groups (``ltm_adm_ids``) are kept apart from the cell counts. While a beat moves into the decision stage, its group's rooms in the shared ids and in its id headroom are formed from the counters and the cancel of that cycle, and the charge the decision stage makes in the same cycle is known too late to be added, so the rooms are formed for each of its nine possible sizes, for a charge to the same group and to another one, and the charge only selects among them. The rooms are registered saturated at 8, so the decision only compares the packet's replica count, 4 bits, with them. A pop is registered before it takes its id back from the counts, so a decision sees the returns of pops up to three cycles before it only later, which can only make it see more ids held.
+The replica id counts of the groups (``ltm_adm_ids``) are kept apart from the cell counts. While a beat moves into the decision stage, its group's rooms in the shared ids and in its id headroom are formed from the counters and the cancel of that cycle, and the charge the decision stage makes in the same cycle is known too late to be added, so the rooms are formed for each of its nine possible sizes, for a charge to the same group and to another one, and the charge only selects among them. The cancel is split between shared ids and id headroom for every group at once, while the record's group is decoded. The cancel then adds only into the low bits of each gap, and whether the gap lies beyond the range the rooms need is settled from the full gap beside that short sum. The rooms are registered saturated at 8, so the decision only compares the packet's replica count, 4 bits, with them. A pop is registered before it takes its id back from the counts, so a decision sees the returns of pops up to three cycles before it only later, which can only make it see more ids held.
 
 Every packet, unicast or multicast, gets eight ECN ramp positions in the first stage, one for the queue of its class on each port. They are multiplied out into probabilities as the beat enters the second stage, which registers the probabilities, and each is compared in the decision cycle with its own lane of eight LFSR lanes, one per port, so the count that sets the probability is two cycles old. A unicast packet uses the lane of its port. A held beat keeps its probabilities and draws again every cycle, so the draw is always the decision cycle's and eight multipliers serve both paths into the second stage's register. The third stage stamps the descriptor with the aging timestamp and reports each admitted packet's group to the PFC generator with its counts after the charge.
 

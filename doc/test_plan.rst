@@ -221,9 +221,11 @@ Formal
 
 SymbiYosys proves the buffer core at 16 cells. The build define ``LTM_FORMAL`` sets ``NUM_CELLS`` to 16 and ``NUM_REPLICAS`` to 8, and the RAM wrappers are flops at that size. The undefined data of a read and a write of one entry in one cycle is an unconstrained value in the proofs, so a missing forward fails them. Each proof has a harness in ``formal/`` that instantiates the shipped units and drives their interfaces from free inputs, kept to the rules of the interface document by assumptions. Queue numbers are kept to four (0, 1, 8 and 9, classes 0 and 1 of ports 0 and 1) and the breakout mode is 2x100G. The other 60 queues are in the model but are never appended to or popped.
 
+Admission has one proof of its own, on the full build, in which every input of ``ltm_admission`` is free and reset is applied in the first cycle and then left free. It backs the input restriction of the equivalence proof of mutant M45.
+
 Properties are written over a symbolic cell or symbolic packets, free constants that the solver picks, with a small shadow in the harness that follows where the watched item is. Because yosys takes only immediate assertions or a one-expression ``assert property``, the harnesses use immediate assertions. The properties of the pool and queue proofs also run as concurrent SVA in every simulation (see Checkers below).
 
-``make formal`` runs the eight proofs, one result each (``formal.<harness>.<proof>``), and is part of ``make check``. A proof that fails, is undecided or runs past 15 minutes is a failure. ``make formal-cover`` shows which of the harnesses' main events the depths reach, and ``make formal-faults`` runs the planted faults below. Neither is part of CI.
+``make formal`` runs the nine proofs, one result each (``formal.<harness>.<proof>``), and is part of ``make check``. A proof that fails, is undecided or runs past 15 minutes is a failure. ``make formal-cover`` shows which of the harnesses' main events the depths reach, and ``make formal-faults`` runs the planted faults below. Neither is part of CI.
 
 Harnesses
 ~~~~~~~~~
@@ -244,11 +246,14 @@ Harnesses
    * - ``ltm_formal_deq``
      - ``ltm_queue_link``, ``ltm_dequeue`` (port walkers, maintenance walker, partial chains)
      - Admission, the cell pool, the replicator, the scheduler and the calendar. Packets are built from cells that are free, one beat per cycle, with cell-link writes for every non-first cell. A packet is appended unicast, appended as multicast with two replicas (port 0 at its last beat, port 1 later, each under a free replica id), or handed over as a partial chain. Pops follow the rules above, a non-maintenance pop only while the port's committed cells and the pops in flight are fewer than 4, a maintenance pop only with ``maint_room``. Slots, credits, port state, flush commands and the maintenance walker's release handshake are free. The egress side returns each address once per copy with its tag, and a released cell is used again five cycles after its last release at the earliest.
+   * - ``ltm_formal_adm``, bound into ``ltm_admission``
+     - ``ltm_admission`` (all three stages, counters and replica ids)
+     - Nothing. Every port and interface signal is free, and the checker only reads the S1 and S2 registers.
 
 Proofs
 ~~~~~~
 
-Times are the elapsed time of each proof in one ``make formal`` run with one job at a time, which took 3 min 15 s in all, model building included, before ``formal.pool.maint_share`` was added (measured alone).
+Times are the elapsed time of each proof in one ``make formal`` run with one job at a time, which took 3 min 15 s in all, model building included, before ``formal.pool.maint_share`` and ``formal.adm.fits`` were added (each measured alone). Most of the 85 s of ``formal.adm.fits`` is the reading of admission at full size.
 
 .. list-table::
    :header-rows: 1
@@ -290,6 +295,10 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
      - A port that is up, holds committed cells and gets its slot with credit sends a cell within three such slots.
      - BMC, 7 cycles
      - 27 s
+   * - ``formal.adm.fits``
+     - From the third cycle after reset, a queue check of S2 that passes on any port means that the egress pool takes one replica (``replica_fits[0]``), whether the beat is valid or not, and before that cycle S2 holds no valid beat. Both compare the packet's cells with the same free count, and the first replica count equals the cells in S1 and S2, which is proved beside it and makes the step inductive. A valid beat first reaches S2 in cycle 6, within the depth (``make formal-cover``).
+     - k-induction, unbounded (k = 8)
+     - 85 s
 
 The bounded depths are cycles counted from the reset cycle. In the pool harness the release-count sweep takes the first 17 cycles, so 25 cycles leave 8 cycles of traffic. The depths are where the solver time turns steep: the pool harness needed over two minutes for its 26th cycle alone, and the queue and dequeue harnesses did not finish their 9th cycle within one and six minutes, with yices, bitwuzla, btormc or ABC's ``bmc3``. ABC's ``pdr`` on the pool and queue harnesses had not converged after fifteen minutes. Longer runs are not part of any target.
 
@@ -297,7 +306,8 @@ What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
 * The multicast replicator is not in any harness. At 16 cells it does not elaborate: its id arithmetic needs ``$clog2(NUM_REPLICAS + 1)`` to exceed the 6-bit id delta, which takes at least 64 replica ids, while a replica node keeps its id in ``CELL_W`` bits, which allows at most ``NUM_CELLS`` ids. The dequeue harness appends the two replicas itself and takes the ids back from the dequeue engine.
-* Admission, the scheduler, the port calendar, registers, aging and the watchdog are replaced by free inputs. Reset is applied once at the start, never in mid-traffic.
+* In the buffer core's harnesses, admission, the scheduler, the port calendar, registers, aging and the watchdog are replaced by free inputs, and reset is applied once at the start, never in mid-traffic.
+* The admission proof covers only the property that the M45 equivalence proof needs. Thresholds, replica ids and decisions are checked by the admission testbench, not by a proof.
 * Conservation across the whole core is split at the cell pool's ports: the pool harness proves the free list and the release counts against any legal release order, and the dequeue harness proves that the cells it sends and walks are the queued ones. No single proof follows a cell from allocation through a queue back to the free list.
 * At 7 cycles the dequeue harness reaches the first cell of a packet on a port, a replica and a maintenance release, but not a later cell of a packet, which goes out in the ninth cycle at the earliest. So the chain-order property is exercised only for first cells (see ``make formal-cover``). Simulation checks the later cells.
 * ``formal.pool.maint_wait`` fails, as the specification now states. A counted maintenance release (a flushed or aged replica) is not eligible while a counted egress release is in the same cycle, because the release counts take one update per cycle, and the turn counter advances only on granted drops. In the counterexample the walker's release of a cell with R = 8 waits eight cycles behind seven egress releases of the same cell and one drop. While the egress side returns multicast addresses in every cycle the wait has no bound. ``formal.pool.maint_share`` proves the bound that remains. The simulation checkers carry neither property.
@@ -379,5 +389,9 @@ Each fault is a one-line change in ``formal/faults.tsv``, applied by ``make form
      - The maintenance walker never gets its turn while drops wait (``ltm_cell_pool``).
      - ``formal.pool.maint_share``
      - fails (induction step, undecided)
+   * - F11
+     - The egress pool takes replicas only below its free count, while a queue check passes at it (``ltm_adm_mcast_check``).
+     - ``formal.adm.fits``
+     - fails (BMC counterexample in cycle 4)
 
 ``formal/vcd_rows.py`` prints chosen signals of a counterexample trace, one line per cycle, for example ``python3 formal/vcd_rows.py build/formal/pool.maint_wait/engine_0/trace.vcd u_cell_pool.maint_held u_cell_pool.grant_maint``.
