@@ -70,6 +70,7 @@ module ltm_adm_ids
   typedef logic [COUNT_W-1:0] count_t;
   typedef logic [CLIP_W-1:0] clip_t;
   typedef logic signed [GAP_W-1:0] gap_t;
+  typedef logic signed [CLIP_W+1:0] near_t;
 
   // Counts of one beat's group as its decision will see them. The gaps are limit minus use
   // before this beat's forwarded charge, and the forwarded parts are the charge of the
@@ -180,6 +181,16 @@ module ltm_adm_ids
     return clip_t'(gap);
   endfunction
 
+  // Clip of a gap plus a late count of up to SIZES - 1. The count adds into the low bits of
+  // the gap only, and the ends of the range are settled from the full gap beside that sum.
+  function automatic clip_t clip_after(input gap_t gap, input count_t extra);
+    near_t sum;
+    if (gap > gap_t'(CLIP_MAX)) return CLIP_MAX;
+    if (gap < -gap_t'(SIZES)) return '0;
+    sum = near_t'(gap) + near_t'(extra);
+    return clip(gap_t'(sum));
+  endfunction
+
   function automatic count_t saturate(input clip_t value);
     return (value > clip_t'(NUM_PORTS)) ? count_t'(NUM_PORTS) : count_t'(value);
   endfunction
@@ -200,14 +211,22 @@ module ltm_adm_ids
   endfunction
 
   // Cancel of this cycle as the next decision sees it. It is split on the headroom count
-  // before this cycle's pop, which can only leave more ids counted as held.
+  // before this cycle's pop, which can only leave more ids counted as held. The split is
+  // formed for every group while the record's group is decoded, and a select follows.
+  count_t cancel_split[NUM_GROUPS];
   count_t cancel_ids;
   count_t cancel_headroom;
   count_t cancel_shared;
-  logic   cancel_same;
+  logic cancel_same;
+
+  always_comb begin
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      cancel_split[g] = take_from(headroom_ids[g], reverse_ids);
+    end
+  end
 
   assign cancel_ids = reverse_valid ? reverse_ids : '0;
-  assign cancel_headroom = reverse_valid ? take_from(headroom_ids[reverse_group], cancel_ids) : '0;
+  assign cancel_headroom = reverse_valid ? cancel_split[reverse_group] : '0;
   assign cancel_shared = cancel_ids - cancel_headroom;
   assign cancel_same = reverse_valid && reverse_group == ahead_group;
 
@@ -219,7 +238,6 @@ module ltm_adm_ids
   count_t ahead_cancel_headroom;
   gap_t   ahead_limit_gap;
   gap_t   ahead_pool_gap;
-  gap_t   ahead_headroom_gap;
   logic   charge_same;
   count_t charge_shared;
   view_t  ahead_view;
@@ -230,8 +248,6 @@ module ltm_adm_ids
   assign ahead_cancel_headroom = cancel_same ? cancel_headroom : '0;
   assign ahead_limit_gap = gap_t'(ahead_limit) - gap_t'(ahead_shared) + gap_t'(ahead_cancel_shared);
   assign ahead_pool_gap = gap_t'(ahead_pool) - gap_t'(pool_used) + gap_t'(cancel_shared);
-  assign ahead_headroom_gap = gap_t'(ahead_headroom_size) - gap_t'(ahead_headroom) +
-      gap_t'(ahead_cancel_headroom);
   assign charge_same = charge_valid && charge_group == ahead_group;
   assign charge_shared = (charge_valid && !charge_id_headroom) ? charge_ids : '0;
 
@@ -244,9 +260,12 @@ module ltm_adm_ids
   count_t room_other         [SIZES];
   count_t headroom_room_after[SIZES];
 
-  assign limit_clip = clip(ahead_limit_gap);
-  assign pool_clip = clip(ahead_pool_gap);
-  assign headroom_clip = clip(ahead_headroom_gap);
+  // The cancel comes late, so it meets each gap only in its clip
+  assign limit_clip = clip_after(gap_t'(ahead_limit) - gap_t'(ahead_shared), ahead_cancel_shared);
+  assign pool_clip = clip_after(gap_t'(ahead_pool) - gap_t'(pool_used), cancel_shared);
+  assign headroom_clip = clip_after(
+      gap_t'(ahead_headroom_size) - gap_t'(ahead_headroom), ahead_cancel_headroom
+  );
 
   always_comb begin
     for (int unsigned size = 0; size < SIZES; size++) begin
