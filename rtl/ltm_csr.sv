@@ -39,7 +39,7 @@ module ltm_csr
   // Written data kept for the access cycle, up to the id headroom field of G_MC_IDS. The
   // scheduler and watchdog groups take only the low 24 bits.
   localparam int unsigned SETTING_W = 24;
-  localparam int unsigned WDATA_W = 16 + IDS_W;
+  localparam int unsigned WDATA_W = (16 + IDS_W > SETTING_W) ? 16 + IDS_W : SETTING_W;
   localparam logic [CREDIT_W-1:0] CREDIT_RESET = CREDIT_W'(16);
   localparam int unsigned MAX_WEIGHT = 2 ** WEIGHT_W;
   localparam int unsigned WAIT_W = 2;

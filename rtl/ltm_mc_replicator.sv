@@ -94,9 +94,9 @@ module ltm_mc_replicator
   // Replica appends and ids
   logic                          replica_go;
   logic                          id_valid;
-  logic         [ REPLICA_W-1:0] id_entry;
+  replica_t                      id_entry;
   logic         [FREE_LANES-1:0] id_push_valid;
-  logic         [ REPLICA_W-1:0] id_push_entry  [ FREE_LANES];
+  replica_t                      id_push_entry  [ FREE_LANES];
   logic         [ID_COUNT_W-1:0] id_free_count;
 
   // Reservations
@@ -258,7 +258,7 @@ module ltm_mc_replicator
   assign link.link_next = adm_link.link_next;
   assign link.app_valid = in_unicast || replica_go;
   assign link.app_queue = in_unicast ? adm_link.app_queue : {head_port, head.tc};
-  assign link.app_node = in_unicast ? adm_link.app_node : {1'b1, CELL_W'(id_entry)};
+  assign link.app_node = in_unicast ? adm_link.app_node : replica_node(id_entry);
   assign link.app_desc = in_unicast ? adm_link.app_desc : head.desc;
   assign link.app_mask = '0;
   assign link.app_marks = '0;
@@ -292,7 +292,9 @@ module ltm_mc_replicator
     if (replica.reserve_valid) begin
       id_delta = id_delta - delta_t'(replica.reserve_count);
     end
-    id_open_next = id_open + {{(ID_COUNT_W - DELTA_W) {id_delta[DELTA_W-1]}}, id_delta};
+    // The delta is cut to the count width at the proof size, where it is wider. The sum
+    // stays within 0 to NUM_REPLICAS, so the wrap is exact.
+    id_open_next = id_open + $unsigned(ID_COUNT_W'(id_delta));
   end
 
   always_ff @(posedge clk) begin

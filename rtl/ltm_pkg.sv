@@ -15,13 +15,18 @@ package ltm_pkg;
 `endif
 
   localparam int unsigned CELL_W = $clog2(NUM_CELLS);
-  localparam int unsigned NODE_W = CELL_W + 1;
-  localparam int unsigned NUM_NODES = NUM_CELLS + NUM_REPLICAS;
   localparam int unsigned OCC_W = CELL_W + 1;
 
   // Replica ids: an id, and a count of ids from 0 to NUM_REPLICAS
   localparam int unsigned REPLICA_W = $clog2(NUM_REPLICAS);
   localparam int unsigned IDS_W = REPLICA_W + 1;
+
+  // A packet node is a cell, or with the top bit set a replica id. Replica node i sits
+  // at REPLICA_BASE + i in the packet link RAM, so the RAM has a gap below it when
+  // the ids are wider than the cells.
+  localparam int unsigned NODE_W = (CELL_W > REPLICA_W ? CELL_W : REPLICA_W) + 1;
+  localparam int unsigned REPLICA_BASE = 2 ** (NODE_W - 1);
+  localparam int unsigned NUM_NODES = REPLICA_BASE + NUM_REPLICAS;
 
   // Ports, classes, queues and priority groups
   localparam int unsigned NUM_PORTS = 8;
@@ -81,6 +86,7 @@ package ltm_pkg;
   localparam int unsigned APB_DATA_W = 32;
 
   typedef logic [CELL_W-1:0] cell_t;
+  typedef logic [REPLICA_W-1:0] replica_t;
   typedef logic [NODE_W-1:0] node_t;
   typedef logic [QUEUE_W-1:0] queue_t;
   typedef logic [PORT_W-1:0] port_t;
@@ -169,6 +175,14 @@ package ltm_pkg;
 
   function automatic port_t port_of_queue(input queue_t queue);
     return port_t'(queue >> CLASS_W);
+  endfunction
+
+  // Packet node of a replica
+  function automatic node_t replica_node(input replica_t id);
+    node_t node;
+    node = node_t'(id);
+    node[NODE_W-1] = 1'b1;
+    return node;
   endfunction
 
   // Pops that go to the maintenance walker instead of an egress port

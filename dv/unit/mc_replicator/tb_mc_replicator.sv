@@ -227,7 +227,7 @@ module tb_mc_replicator;
         begin
           cov_mixed_marks++;
         end
-        if (link.app_node[NODE_W-1] !== 1'b1 || link.app_node[CELL_W-1:REPLICA_W] !== '0) begin
+        if (link.app_node !== node_t'(REPLICA_BASE + id)) begin
           fail($sformatf("replica node %h is not a replica id", link.app_node));
         end else if (id_held[id]) begin
           fail($sformatf("replica id %0d handed out twice", id));

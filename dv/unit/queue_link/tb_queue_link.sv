@@ -210,11 +210,11 @@ module tb_queue_link;
   endfunction
 
   function automatic node_t unicast_node(input cell_t cell_id);
-    return {1'b0, cell_id};
+    return node_t'(cell_id);
   endfunction
 
   function automatic node_t replica_node(input logic [REPLICA_W-1:0] replica);
-    return {1'b1, CELL_W'(replica)};
+    return node_t'(REPLICA_BASE + replica);
   endfunction
 
   // Whole model back to its reset state
