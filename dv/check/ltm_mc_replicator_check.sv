@@ -200,6 +200,54 @@ module ltm_mc_replicator_check
     end
   end
 
+  // Replicas of each head cell, owed by packets in the side FIFO and on loan. Packets may
+  // share a head cell here, so each tally adds over them.
+  tally_t cell_owed[NUM_CELLS];
+  tally_t cell_out[NUM_CELLS];
+  cell_t id_cell[NUM_REPLICAS];
+  cell_t in_head;
+  cell_t out_head;
+  cell_t return_head;
+
+  assign in_head     = in_app_desc.head;
+  assign out_head    = out_app_desc.head;
+  assign return_head = id_cell[return_id];
+
+  always_ff @(posedge clk) begin
+    if (replica_go) begin
+      id_cell[out_id] <= out_head;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      for (int unsigned c = 0; c < NUM_CELLS; c++) begin
+        cell_owed[c] <= '0;
+        cell_out[c]  <= '0;
+      end
+    end else begin
+      if (in_mcast && replica_go && in_head == out_head) begin
+        cell_owed[in_head] <= cell_owed[in_head] + in_replicas - 1;
+      end else begin
+        if (in_mcast) begin
+          cell_owed[in_head] <= cell_owed[in_head] + in_replicas;
+        end
+        if (replica_go) begin
+          cell_owed[out_head] <= cell_owed[out_head] - 1;
+        end
+      end
+
+      if (!(replica_go && return_valid && out_head == return_head)) begin
+        if (replica_go) begin
+          cell_out[out_head] <= cell_out[out_head] + 1;
+        end
+        if (return_valid) begin
+          cell_out[return_head] <= cell_out[return_head] - 1;
+        end
+      end
+    end
+  end
+
   // Pass-through, in the same cycle and ahead of any replica
   a_known :
   assert property (!$isunknown({out_link_valid, out_app_valid, available, repl_idle}));
@@ -267,8 +315,16 @@ module ltm_mc_replicator_check
 
   // Replica appends
   a_replica_form :
-  assert property (replica_go |-> out_app_node[NODE_W-1] && out_app_desc.mcast
-      && out_app_node < node_t'(NUM_NODES));
+  assert property (replica_go |-> out_app_node == node_t'(REPLICA_BASE) + node_t'(out_id)
+      && out_app_desc.mcast);
+  a_replica_count :
+  assert property (replica_go |-> tally_t'(out_app_desc.rcount_m1) + 1 == tally_t'($countones(
+      expect_packet.mask
+  )));
+  a_cell_owed :
+  assert property (replica_go |-> cell_owed[out_head] > 0);
+  a_cell_return :
+  assert property (return_valid |-> cell_out[return_head] > 0);
   a_replica_owed :
   assert property (replica_go |-> owed_ids > 0);
   a_id_fresh :
