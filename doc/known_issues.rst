@@ -56,9 +56,12 @@ Weaknesses
 - The queue link manager's refill path goes from the packet link RAM output into all 64 queue table entries in one stage. It meets the clock in synthesis, which is not the layout.
 - One planted fault in the queue link manager (deciding a link write on the count before a same-cycle pop) only adds a write to a word that is never read again, so no test can catch it.
 - The ownership model has no clock, so DR-2, RAM latency, forwarding and the one-in-eight shares are checked only by simulation. Credits are fixed at one per port in it, so DR-9 is not model-checked.
-- Formal proofs of conservation, ordering and the dequeue engine are bounded at 25, 8 and 7 cycles (solver time rises steeply past them). Only occupancy and the pool's progress and share proofs are unbounded. No single proof follows a cell from allocation through a queue and back to the free list.
+- Formal proofs of conservation, ordering and the dequeue engine are bounded at 25, 8 and 7 cycles (solver time rises steeply past them). Only occupancy, the pool's progress and share proofs and the three replicator proofs are unbounded. No single proof follows a cell from allocation through a queue and back to the free list.
 - At 7 cycles the dequeue proof does not reach a packet's later cells, so the order of a chain's later cells is checked only in simulation.
-- The multicast replicator is in no proof, because it does not elaborate at 16 cells (a replica node holds its id in ``CELL_W`` bits).
+- The replicator proofs end at the id return, which stands for the replica's release. The releases of its cells and the freeing of the cell are proved only piecewise, by the dequeue and pool proofs.
+- The replicator proofs rest on lemmas that read the replicator's internal state, including the layout of a side RAM word, which the harness restates. A change of that layout breaks the proofs until the harness follows it.
+- At 8 replica ids the id list never uses its spill buffer or RAM, so the replicator proofs do not cover that path (the pool proof does, at 16 cells).
+- Planted faults F11 and F13 fail on the replicator proofs' lemmas (the replicas owed by the side FIFO, the stored mask) within 4 and 3 cycles, before the end properties they were written for are reached.
 - Multicast egress free checks use the egress free count one cycle of departures behind the exact count, so near the limit a packet can keep fewer replicas than an exact count would.
 - While admission stalls, the ECN ramp's count stays at its value from the first stage, and only the draw is taken in the decision cycle. The interface states it.
 - The partition tests never exercise the in-flight term's part F (packets that fail after their decision), and T only through four queues held at their minimum, far below its largest value.

@@ -84,7 +84,7 @@ The units talk through SystemVerilog interfaces (``rtl/ifc``), each with a modpo
 Data structures
 ~~~~~~~~~~~~~~~
 
-A packet occupies a chain of cells. The cell link RAM holds the next cell of every cell. A packet in a queue is a node of the packet link RAM, and a unicast packet's node id is its first cell, so it needs no extra allocation. Replica nodes of multicast packets take ids above the cells, so node ids are one bit wider than cell pointers.
+A packet occupies a chain of cells. The cell link RAM holds the next cell of every cell. A packet in a queue is a node of the packet link RAM, and a unicast packet's node id is its first cell, so it needs no extra allocation. Replica nodes of multicast packets take ids above the cells, so node ids are one bit wider than cell pointers or replica ids, whichever is wider (see Multicast replication).
 
 The descriptor (``ltm_pkg::desc_t``) holds the first cell, the length in bytes, the source port and priority group, the multicast flag and replica count, the number of cells charged as reserved on the ingress side, the ECN mark and a 16-bit enqueue timestamp for aging. The packet link entry of node n holds the id and descriptor of n's successor, so appending b behind tail a is one write at a, and a pop is one read.
 
@@ -220,6 +220,42 @@ Multicast replication
 ~~~~~~~~~~~~~~~~~~~~~
 
 The replicator sits between admission and the queue link manager. Unicast appends pass through in their cycle, and each multicast packet waits in a side FIFO of ``NUM_REPLICAS`` / 2 packets, from which one replica is appended, lowest port first, in every cycle without a unicast append, each under its own id from a second instance of the free-list module holding ``NUM_REPLICAS`` ids. The dequeue engine returns an id when its replica node is popped, by a pick or by maintenance. The release counts of the cell pool free each cell at its R-th release, and a flushed or aged replica releases its cells with the same tag through the maintenance walker, so the count still reaches R. The side FIFO sits in a two-port RAM behind a flop stage of three packets, the head and the two behind it. The stage always holds the next packet when the last replica of the head leaves, because a packet stays at the head for at least two cycles, so packets follow each other without a gap, and a packet that arrives into an empty FIFO bypasses the RAM and gives its first replica in the next cycle. A RAM entry keeps only what the replicas need (61 bits, the replica count is rebuilt from the mask), and the per-replica ECN marks sit in a second RAM at the same address, eight to a macro word, which keeps the main entry within one macro width. A replica's descriptor takes the mark of its own port. The FIFO cannot overflow while admission keeps to the id rules, as every packet in it holds at least two ids, so it has no guard of its own besides an assertion.
+
+A replica id has a width of its own, ``REPLICA_W`` bits (type ``replica_t``), and the node width ``NODE_W`` is one bit more than the wider of ``CELL_W`` and ``REPLICA_W``. The replicator forms a replica's node id with ``replica_node()`` from the package, which sets the top node bit above the id, and the dequeue engine takes the id back from the low ``REPLICA_W`` bits of a popped node whose top bit is set. Replica node i is entry ``REPLICA_BASE`` + i of the packet link RAM, where ``REPLICA_BASE`` is 2 to the power ``NODE_W`` - 1, and the RAM has ``NUM_NODES`` = ``REPLICA_BASE`` + ``NUM_REPLICAS`` entries. In every build the cells are the wider, so the replica nodes follow the cells with no gap. A build with more ids than cells would still work, with unused entries between the last cell and the first replica node.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - ``NUM_CELLS``
+     - ``NUM_REPLICAS``
+     - ``CELL_W``
+     - ``REPLICA_W``
+     - ``NODE_W``
+     - ``NUM_NODES``
+   * - Full
+     - 16,384
+     - 8,192
+     - 14
+     - 13
+     - 15
+     - 24,576
+   * - Reduced
+     - 2,048
+     - 1,024
+     - 11
+     - 10
+     - 12
+     - 3,072
+   * - Proof (``LTM_FORMAL``)
+     - 16
+     - 8
+     - 4
+     - 3
+     - 5
+     - 24
+
+The replicator's count of ids open to admission is ``$clog2(NUM_REPLICAS + 1)`` bits wide and its signed change per cycle is 6 bits. At the proof size the change is the wider, so it is cut to the count width before the add. That is exact, because the count always stays between 0 and ``NUM_REPLICAS``.
 
 Counters and watchdog
 ~~~~~~~~~~~~~~~~~~~~~

@@ -219,11 +219,11 @@ The cover points sit in two bound modules beside the checkers. ``ltm_top_cover``
 Formal
 ------
 
-SymbiYosys proves the buffer core at 16 cells. The build define ``LTM_FORMAL`` sets ``NUM_CELLS`` to 16 and ``NUM_REPLICAS`` to 8, and the RAM wrappers are flops at that size. The undefined data of a read and a write of one entry in one cycle is an unconstrained value in the proofs, so a missing forward fails them. Each proof has a harness in ``formal/`` that instantiates the shipped units and drives their interfaces from free inputs, kept to the rules of the interface document by assumptions. Queue numbers are kept to four (0, 1, 8 and 9, classes 0 and 1 of ports 0 and 1) and the breakout mode is 2x100G. The other 60 queues are in the model but are never appended to or popped.
+SymbiYosys proves the buffer core at 16 cells. The build define ``LTM_FORMAL`` sets ``NUM_CELLS`` to 16 and ``NUM_REPLICAS`` to 8, and the RAM wrappers are flops at that size. The undefined data of a read and a write of one entry in one cycle is an unconstrained value in the proofs, so a missing forward fails them. Each proof has a harness in ``formal/`` that instantiates the shipped units and drives their interfaces from free inputs, kept to the rules of the interface document by assumptions. Queue numbers are kept to four (0, 1, 8 and 9, classes 0 and 1 of ports 0 and 1) and the breakout mode is 2x100G. The other 60 queues are in the model but are never appended to or popped. The replicator harness is the exception: it keeps no state per queue, so its appends may name any of the 64 queues and any mask of the eight ports.
 
-Properties are written over a symbolic cell or symbolic packets, free constants that the solver picks, with a small shadow in the harness that follows where the watched item is. Because yosys takes only immediate assertions or a one-expression ``assert property``, the harnesses use immediate assertions. The properties of the pool and queue proofs also run as concurrent SVA in every simulation (see Checkers below).
+Properties are written over a symbolic cell or symbolic packets, free constants that the solver picks, with a small shadow in the harness that follows where the watched item is. Because yosys takes only immediate assertions or a one-expression ``assert property``, the harnesses use immediate assertions. The properties of the pool, queue and replicator proofs also run as concurrent SVA in every simulation (see Checkers below).
 
-``make formal`` runs the eight proofs, one result each (``formal.<harness>.<proof>``), and is part of ``make check``. A proof that fails, is undecided or runs past 15 minutes is a failure. ``make formal-cover`` shows which of the harnesses' main events the depths reach, and ``make formal-faults`` runs the planted faults below. Neither is part of CI.
+``make formal`` runs the eleven proofs, one result each (``formal.<harness>.<proof>``), and is part of ``make check``. A proof that fails, is undecided or runs past 15 minutes is a failure. ``make formal-cover`` shows which of the harnesses' main events the depths reach, and ``make formal-faults`` runs the planted faults below. Neither is part of CI.
 
 Harnesses
 ~~~~~~~~~
@@ -244,11 +244,14 @@ Harnesses
    * - ``ltm_formal_deq``
      - ``ltm_queue_link``, ``ltm_dequeue`` (port walkers, maintenance walker, partial chains)
      - Admission, the cell pool, the replicator, the scheduler and the calendar. Packets are built from cells that are free, one beat per cycle, with cell-link writes for every non-first cell. A packet is appended unicast, appended as multicast with two replicas (port 0 at its last beat, port 1 later, each under a free replica id), or handed over as a partial chain. Pops follow the rules above, a non-maintenance pop only while the port's committed cells and the pops in flight are fewer than 4, a maintenance pop only with ``maint_room``. Slots, credits, port state, flush commands and the maintenance walker's release handshake are free. The egress side returns each address once per copy with its tag, and a released cell is used again five cycles after its last release at the earliest.
+   * - ``ltm_formal_repl``
+     - ``ltm_mc_replicator`` (side FIFO, show-ahead stage, replica id free list)
+     - Admission and the dequeue engine. Admission reserves 2 to 8 ids, never more than ``available``, appends unicast packets with an empty mask and multicast packets with 2 to 8 ports on ids reserved in an earlier cycle (``rcount_m1`` = R - 1, marks only on ports of the mask, no reserved cells), and cancels only ids it holds unspent. The dequeue engine returns one id per cycle, any id that was appended in an earlier cycle and not yet returned, at any time. That covers a replica flushed right after its append and a port that goes down while its packet is still being replicated, because the replicator has no port state. A symbolic cell heads a new multicast packet only after the last replica of its previous packet has come back.
 
 Proofs
 ~~~~~~
 
-Times are the elapsed time of each proof in one ``make formal`` run with one job at a time, which took 3 min 15 s in all, model building included, before ``formal.pool.maint_share`` was added (measured alone).
+Times are the elapsed time of each proof in one ``make formal`` run with one job at a time, which took 3 min 15 s in all, model building included, before ``formal.pool.maint_share`` and the replicator proofs were added (each measured alone with ``make formal-<harness>.<proof>``, the replicator proofs while other proofs ran on the machine).
 
 .. list-table::
    :header-rows: 1
@@ -290,13 +293,26 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
      - A port that is up, holds committed cells and gets its slot with credit sends a cell within three such slots.
      - BMC, 7 cycles
      - 27 s
+   * - ``formal.repl.ids``
+     - Every appended replica carries a node above the cells (``REPLICA_BASE`` plus its id) and an id that is not on loan. The id list's free count plus the ids on loan is 8, and ``available`` is the smaller of 8 and the ids neither on loan nor reserved. So every id taken comes back to the list exactly once and is offered again.
+     - k-induction, unbounded (k = 8)
+     - 25 s
+   * - ``formal.repl.order``
+     - Unicast appends and cell-link writes pass in their cycle. A replica is appended only while one is owed, and in every cycle with one owed, an id offered and no unicast append. A symbolic multicast packet gets its replicas only after every replica owed to the packets ahead of it, exactly one per port of its mask, lowest port first, each to the queue of its port and class with the packet's descriptor and the mark of its own port. Because packets leave the side FIFO in arrival order, every queue gets its replicas in append order.
+     - k-induction, unbounded (k = 8)
+     - 45 s
+   * - ``formal.repl.release``
+     - For a symbolic head cell: every replica of its packet carries the packet's replica count, no more replicas than that are appended, all of them are appended once nothing is owed, and the count of returned replicas reaches R exactly once whatever the order of appends and returns. A return stands for the replica's release here (see below).
+     - k-induction, unbounded (k = 8)
+     - 39 s
 
-The bounded depths are cycles counted from the reset cycle. In the pool harness the release-count sweep takes the first 17 cycles, so 25 cycles leave 8 cycles of traffic. The depths are where the solver time turns steep: the pool harness needed over two minutes for its 26th cycle alone, and the queue and dequeue harnesses did not finish their 9th cycle within one and six minutes, with yices, bitwuzla, btormc or ABC's ``bmc3``. ABC's ``pdr`` on the pool and queue harnesses had not converged after fifteen minutes. Longer runs are not part of any target.
+The bounded depths are cycles counted from the reset cycle. In the pool harness the release-count sweep takes the first 17 cycles, so 25 cycles leave 8 cycles of traffic. The replicator proofs carry lemmas that tie the harness counts to the replicator's own state: the packets of the side FIFO in order (stage, the RAM read in flight, the RAM), the replicas each still owes, where the watched packet and cell sit in it, and each of the 8 ids in exactly one place (on loan, in the prefetch FIFO, in a never-used word or in the word being refilled). With them the induction step already closes at length 1. The proofs run base case and step at 8 cycles, which is enough for each planted fault below to show as a counterexample from reset. The lemmas were written after BMC with yices had reached only 11 cycles in 90 seconds and ABC's ``pdr`` only its tenth frame in three minutes. The replicator proofs use bitwuzla, where yices took over four minutes on one induction step. For the other harnesses the depths are where the solver time turns steep: the pool harness needed over two minutes for its 26th cycle alone, and the queue and dequeue harnesses did not finish their 9th cycle within one and six minutes, with yices, bitwuzla, btormc or ABC's ``bmc3``. ABC's ``pdr`` on the pool and queue harnesses had not converged after fifteen minutes. Longer runs are not part of any target.
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
-* The multicast replicator is not in any harness. At 16 cells it does not elaborate: its id arithmetic needs ``$clog2(NUM_REPLICAS + 1)`` to exceed the 6-bit id delta, which takes at least 64 replica ids, while a replica node keeps its id in ``CELL_W`` bits, which allows at most ``NUM_CELLS`` ids. The dequeue harness appends the two replicas itself and takes the ids back from the dequeue engine.
+* The replicator proofs stop at the replicator's ports. A replica's release is taken at its id return, which the dequeue engine makes when the replica is popped, by a pick or a flush. That each popped replica then releases every cell of its packet once with its tag is the dequeue proof's part, and that the count frees the cell at the R-th release is the pool proof's. The dequeue harness still appends its two replicas itself.
+* With 8 ids the id list never fills its prefetch FIFO, so its spill buffer and RAM stay empty in the replicator proofs (a lemma states it). The pool proof covers that path at 16 cells.
 * Admission, the scheduler, the port calendar, registers, aging and the watchdog are replaced by free inputs. Reset is applied once at the start, never in mid-traffic.
 * Conservation across the whole core is split at the cell pool's ports: the pool harness proves the free list and the release counts against any legal release order, and the dequeue harness proves that the cells it sends and walks are the queued ones. No single proof follows a cell from allocation through a queue back to the free list.
 * At 7 cycles the dequeue harness reaches the first cell of a packet on a port, a replica and a maintenance release, but not a later cell of a packet, which goes out in the ninth cycle at the earliest. So the chain-order property is exercised only for first cells (see ``make formal-cover``). Simulation checks the later cells.
@@ -323,6 +339,9 @@ The same properties run as concurrent SVA in every simulation, bound in ``dv/che
    * - ``ltm_queue_order_check``
      - ``ltm_queue_link``
      - The order, turn and descriptor properties of the queue ordering proof, and the count and empty properties of the occupancy proof for all 64 queues.
+   * - ``ltm_mc_replicator_check``
+     - ``ltm_mc_replicator`` (its own bind file)
+     - The replicator proofs over every packet with a full shadow of the side FIFO instead of a symbolic packet: pass-through, replica order and descriptor (``a_replica_order``), the node of each replica (``a_replica_form``), its replica count (``a_replica_count``), fresh ids and their returns, the id count and ``available``. Per head cell, no replica is appended beyond the counts of the packets waiting with that cell and no id comes back for a cell with none on loan (``a_cell_owed``, ``a_cell_return``). These add over packets, because the unit testbench reuses head cells freely.
 
 The properties of the dequeue harness are checked in simulation by the existing per-packet cell accounting of the dequeue checker and the top-level tests, not by a checker of their own.
 
@@ -379,5 +398,17 @@ Each fault is a one-line change in ``formal/faults.tsv``, applied by ``make form
      - The maintenance walker never gets its turn while drops wait (``ltm_cell_pool``).
      - ``formal.pool.maint_share``
      - fails (induction step, undecided)
+   * - F11
+     - A replica appended in the cycle a multicast packet arrives is appended again in the next cycle (``ltm_mc_replicator``).
+     - ``formal.repl.order``
+     - fails (counterexample at step 4, the owed replicas no longer match the side FIFO)
+   * - F12
+     - A returned id 0 goes back to the id list twice (``ltm_mc_replicator``).
+     - ``formal.repl.ids``
+     - fails (counterexample at step 5, ``a_id_count``)
+   * - F13
+     - Port 7 is dropped from the mask of every multicast packet (``ltm_mc_replicator``).
+     - ``formal.repl.release``
+     - fails (counterexample at step 3, a stored mask with fewer replicas than owed)
 
 ``formal/vcd_rows.py`` prints chosen signals of a counterexample trace, one line per cycle, for example ``python3 formal/vcd_rows.py build/formal/pool.maint_wait/engine_0/trace.vcd u_cell_pool.maint_held u_cell_pool.grant_maint``.
