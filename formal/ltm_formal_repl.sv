@@ -291,27 +291,16 @@ module ltm_formal_repl
 
   typedef logic [SIDE_ADDR_W-1:0] side_addr_t;
 
-  // Layout of a side RAM word, as the replicator packs it
-  typedef struct packed {
-    logic [CLASS_W-1:0]   tc;
-    logic [NUM_PORTS-1:0] mask;
-    cell_t                head;
-    logic [LEN_W-1:0]     len;
-    logic [PORT_W-1:0]    src_port;
-    logic [PRI_W-1:0]     pri;
-    logic [TS_W-1:0]      timestamp;
-  } side_word_t;
-
-  side_word_t                 place_word  [PLACES];
-  logic       [NUM_PORTS-1:0] place_marks [PLACES];
-  logic       [NUM_PORTS-1:0] place_left  [PLACES];
-  logic       [   PLACES-1:0] place_valid;
-  tally_t                     side_count;
-  tally_t                     side_owed;
-  tally_t                     owed_before [PLACES];
-  logic       [   PLACES-1:0] place_cell;
-  tally_t                     cell_places;
-  tally_t                     cell_left;
+  side_fields_t                 place_word  [PLACES];
+  logic         [NUM_PORTS-1:0] place_marks [PLACES];
+  logic         [NUM_PORTS-1:0] place_left  [PLACES];
+  logic         [   PLACES-1:0] place_valid;
+  tally_t                       side_count;
+  tally_t                       side_owed;
+  tally_t                       owed_before [PLACES];
+  logic         [   PLACES-1:0] place_cell;
+  tally_t                       cell_places;
+  tally_t                       cell_left;
 
   assign side_count = tally_t'(u_repl.stage_count) + tally_t'(u_repl.read_pending)
       + tally_t'(u_repl.ram_count);
@@ -445,7 +434,7 @@ module ltm_formal_repl
     if (rst_n && watch_live) begin
       l_watch_place : assert (watch_place < side_count && watch_ahead == owed_before[watch_place]);
       l_watch_word :
-      assert (place_word[watch_place] == side_word_t
+      assert (place_word[watch_place] == side_fields_t
 '{
           tc: watch_class,
           mask: watch_mask,

@@ -34,19 +34,6 @@ module ltm_mc_replicator
   typedef logic [SIDE_COUNT_W-1:0] side_count_t;
   typedef logic [STAGE_COUNT_W-1:0] stage_count_t;
 
-  // A multicast descriptor always has mcast set and no reserved cells, and its
-  // rcount_m1 follows from the mask, so none of them is stored. The marks go to a RAM of
-  // their own, which keeps the entry within one macro word.
-  typedef struct packed {
-    logic [CLASS_W-1:0]   tc;
-    logic [NUM_PORTS-1:0] mask;
-    cell_t                head;
-    logic [LEN_W-1:0]     len;
-    logic [PORT_W-1:0]    src_port;
-    logic [PRI_W-1:0]     pri;
-    logic [TS_W-1:0]      timestamp;
-  } side_fields_t;
-
   typedef struct packed {
     side_fields_t         fields;
     logic [NUM_PORTS-1:0] marks;
