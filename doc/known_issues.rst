@@ -59,7 +59,7 @@ Weaknesses
 - Formal proofs of conservation, ordering and the dequeue engine are bounded at 25, 8 and 7 cycles (solver time rises steeply past them). Only occupancy, the pool's progress and share proofs and the three replicator proofs are unbounded. No single proof follows a cell from allocation through a queue and back to the free list.
 - At 7 cycles the dequeue proof does not reach a packet's later cells, so the order of a chain's later cells is checked only in simulation.
 - The replicator proofs end at the id return, which stands for the replica's release. The releases of its cells and the freeing of the cell are proved only piecewise, by the dequeue and pool proofs.
-- The replicator proofs rest on lemmas that read the replicator's internal state, including the layout of a side RAM word, which the harness restates. A change of that layout breaks the proofs until the harness follows it.
+- The replicator proofs rest on lemmas that read the internal state of the replicator and its id list by name (stage, side RAM, prefetch FIFO), so a change to either unit's structure needs the lemmas changed with it before the proofs close again.
 - At 8 replica ids the id list never uses its spill buffer or RAM, so the replicator proofs do not cover that path (the pool proof does, at 16 cells).
 - Planted faults F11 and F13 fail on the replicator proofs' lemmas (the replicas owed by the side FIFO, the stored mask) within 4 and 3 cycles, before the end properties they were written for are reached.
 - Multicast egress free checks use the egress free count one cycle of departures behind the exact count, so near the limit a packet can keep fewer replicas than an exact count would.

@@ -296,15 +296,15 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
    * - ``formal.repl.ids``
      - Every appended replica carries a node above the cells (``REPLICA_BASE`` plus its id) and an id that is not on loan. The id list's free count plus the ids on loan is 8, and ``available`` is the smaller of 8 and the ids neither on loan nor reserved. So every id taken comes back to the list exactly once and is offered again.
      - k-induction, unbounded (k = 8)
-     - 25 s
+     - 31 s
    * - ``formal.repl.order``
      - Unicast appends and cell-link writes pass in their cycle. A replica is appended only while one is owed, and in every cycle with one owed, an id offered and no unicast append. A symbolic multicast packet gets its replicas only after every replica owed to the packets ahead of it, exactly one per port of its mask, lowest port first, each to the queue of its port and class with the packet's descriptor and the mark of its own port. Because packets leave the side FIFO in arrival order, every queue gets its replicas in append order.
      - k-induction, unbounded (k = 8)
-     - 45 s
+     - 60 s
    * - ``formal.repl.release``
      - For a symbolic head cell: every replica of its packet carries the packet's replica count, no more replicas than that are appended, all of them are appended once nothing is owed, and the count of returned replicas reaches R exactly once whatever the order of appends and returns. A return stands for the replica's release here (see below).
      - k-induction, unbounded (k = 8)
-     - 39 s
+     - 43 s
 
 The bounded depths are cycles counted from the reset cycle. In the pool harness the release-count sweep takes the first 17 cycles, so 25 cycles leave 8 cycles of traffic. The replicator proofs carry lemmas that tie the harness counts to the replicator's own state: the packets of the side FIFO in order (stage, the RAM read in flight, the RAM), the replicas each still owes, where the watched packet and cell sit in it, and each of the 8 ids in exactly one place (on loan, in the prefetch FIFO, in a never-used word or in the word being refilled). With them the induction step already closes at length 1. The proofs run base case and step at 8 cycles, which is enough for each planted fault below to show as a counterexample from reset. The lemmas were written after BMC with yices had reached only 11 cycles in 90 seconds and ABC's ``pdr`` only its tenth frame in three minutes. The replicator proofs use bitwuzla, where yices took over four minutes on one induction step. For the other harnesses the depths are where the solver time turns steep: the pool harness needed over two minutes for its 26th cycle alone, and the queue and dequeue harnesses did not finish their 9th cycle within one and six minutes, with yices, bitwuzla, btormc or ABC's ``bmc3``. ABC's ``pdr`` on the pool and queue harnesses had not converged after fifteen minutes. Longer runs are not part of any target.
 
