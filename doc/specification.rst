@@ -221,7 +221,7 @@ Multicast replication
 
 The replicator sits between admission and the queue link manager. Unicast appends pass through in their cycle, and each multicast packet waits in a side FIFO of ``NUM_REPLICAS`` / 2 packets, from which one replica is appended, lowest port first, in every cycle without a unicast append, each under its own id from a second instance of the free-list module holding ``NUM_REPLICAS`` ids. The dequeue engine returns an id when its replica node is popped, by a pick or by maintenance. The release counts of the cell pool free each cell at its R-th release, and a flushed or aged replica releases its cells with the same tag through the maintenance walker, so the count still reaches R. The side FIFO sits in a two-port RAM behind a flop stage of three packets, the head and the two behind it. The stage always holds the next packet when the last replica of the head leaves, because a packet stays at the head for at least two cycles, so packets follow each other without a gap, and a packet that arrives into an empty FIFO bypasses the RAM and gives its first replica in the next cycle. A RAM entry keeps only what the replicas need (61 bits, the replica count is rebuilt from the mask), and the per-replica ECN marks sit in a second RAM at the same address, eight to a macro word, which keeps the main entry within one macro width. A replica's descriptor takes the mark of its own port. The FIFO cannot overflow while admission keeps to the id rules, as every packet in it holds at least two ids, so it has no guard of its own besides an assertion.
 
-A replica id has a width of its own, ``REPLICA_W`` bits (type ``replica_t``), and the node width ``NODE_W`` is one bit more than the wider of ``CELL_W`` and ``REPLICA_W``. The replicator forms a replica's node id with ``replica_node()`` from the package, which sets the top node bit above the id, and the dequeue engine takes the id back from the low ``REPLICA_W`` bits of a popped node whose top bit is set. Replica node i is entry ``REPLICA_BASE`` + i of the packet link RAM, where ``REPLICA_BASE`` is 2 to the power ``NODE_W`` - 1, and the RAM has ``NUM_NODES`` = ``REPLICA_BASE`` + ``NUM_REPLICAS`` entries. In every build the cells are the wider, so the replica nodes follow the cells with no gap. A build with more ids than cells would leave unused entries between the last cell and the first replica node. No such build has been elaborated or tested.
+A replica id has a width of its own, ``REPLICA_W`` bits (type ``replica_t``), and the node width ``NODE_W`` is one bit more than the wider of ``CELL_W`` and ``REPLICA_W``. The replicator forms a replica's node id with ``replica_node()`` from the package, which sets the top node bit above the id, and the dequeue engine takes the id back from the low ``REPLICA_W`` bits of a popped node whose top bit is set. Replica node i is entry ``REPLICA_BASE`` + i of the packet link RAM, where ``REPLICA_BASE`` is 2 to the power ``NODE_W`` - 1, and the RAM has ``NUM_NODES`` = ``REPLICA_BASE`` + ``NUM_REPLICAS`` entries. In every build the cells are the wider, so the replica nodes follow the cells with no gap. A build with more ids than cells would leave unused entries between the last cell and the first replica node. Such a build (16 cells and 64 ids) has been elaborated but never simulated or proved.
 
 .. list-table::
    :header-rows: 1
