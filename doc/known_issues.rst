@@ -58,7 +58,7 @@ Weaknesses
 - The replicator proofs end at the id return, which stands for the replica's release. The releases of its cells and the freeing of the cell are proved only piecewise, by the dequeue and pool proofs.
 - The replicator proofs rest on lemmas that read the internal state of the replicator and its id list by name (stage, side RAM, prefetch FIFO), so a change to either unit's structure needs the lemmas changed with it before the proofs close again.
 - At 8 replica ids the id list never uses its spill buffer or RAM, so the replicator proofs do not cover that path (the pool proof does, at 16 cells).
-- Planted faults F11 and F13 fail on the replicator proofs' lemmas (the replicas owed by the side FIFO, the stored mask) within 4 and 3 cycles, before the end properties they were written for are reached.
+- Planted faults F12 and F14 fail on the replicator proofs' lemmas (the replicas owed by the side FIFO, the stored mask) within 4 and 3 cycles, before the end properties they were written for are reached.
 - Multicast egress free checks use the egress free count one cycle of departures behind the exact count, so near the limit a packet can keep fewer replicas than an exact count would.
 - While admission stalls, the ECN ramp's count stays at its value from the first stage, and only the draw is taken in the decision cycle. The interface states it.
 - The partition tests exercise the in-flight term's part F (packets that fail after their decision) only with the reset settings, in ``test_reset_partition``, and T only through four queues held at their minimum, far below its largest value.
