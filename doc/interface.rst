@@ -279,7 +279,7 @@ A packet is lossless when its priority is set in ``LOSSLESS`` of its ingress por
 
 The charge lands in both views at the decision. The queue gets r reserved and s shared cells, also for a packet that goes to headroom. The group gets r reserved cells, and s shared or, for a packet that goes to headroom, s headroom cells. The descriptor records r, and the first r cells of the packet carry ``resv`` in their tags.
 
-After reset every alpha code is 15, and minimums, headroom and the lossless masks are zero, so only the pools limit a packet. ``EGRESS_POOL`` holds ``NUM_CELLS``, and ``INGRESS_POOL`` holds the largest size the buffer partition below allows for these settings, so the allocation port cannot run dry with reset settings.
+After reset every alpha code is 15, and minimums, headroom and the lossless masks are zero, so only the pools limit a packet. ``EGRESS_POOL`` holds ``NUM_CELLS``, and ``INGRESS_POOL`` holds the largest size the buffer partition below allows for these settings and an ingress side that holds up to 32 addresses. With such an ingress side the allocation port cannot run dry under reset settings.
 
 Buffer partition
 ~~~~~~~~~~~~~~~~
