@@ -42,4 +42,4 @@ def reset_ingress_pool(num_cells):
     """INGRESS_POOL after reset: the partition with no minimums or headroom, failing packets
     allowed and an ingress side holding RESET_INGRESS_HELD addresses."""
     in_flight = RESET_INGRESS_HELD + UNDECIDED_AND_DROPPED + FAILED_PACKETS * MAX_PKT_CELLS
-    return ingress_pool_left(num_cells, 0, in_flight)
+    return max(0, ingress_pool_left(num_cells, 0, in_flight))

@@ -11,6 +11,8 @@ NUM_CELLS = 64
 def _model(ports=0b11):
     model = RefModel(NUM_CELLS)
     model.config.port_enable = ports
+    # A buffer this small leaves no reset pool inside the partition, so the checks open it
+    model.config.ingress_pool = NUM_CELLS
     return model
 
 
