@@ -83,7 +83,10 @@ bind ltm_top ltm_top_cover u_top_cover (
     .egress_lane_valid  (u_cell_pool.lane_valid[0]),
     .egress_lane_counted(u_cell_pool.lane_counted[0]),
     .free_valid         (u_cell_pool.free_valid),
-    .egress_free_mcast  (u_cell_pool.u_release_count.free_tag[0].mcast)
+    .egress_free_mcast  (u_cell_pool.u_release_count.free_tag[0].mcast),
+    .egr_tag            (tag_t'(egr_tag)),
+    .mcast_hold         (u_cell_pool.mcast_hold),
+    .grant_maint        (u_cell_pool.grant_maint)
 );
 
 bind ltm_admission ltm_adm_cover u_adm_cover (

@@ -107,7 +107,14 @@ module ltm_top_cover
     input logic                       egress_lane_valid,
     input logic                       egress_lane_counted,
     input logic   [              1:0] free_valid,
-    input logic                       egress_free_mcast
+    input logic                       egress_free_mcast,
+
+    // Multicast hold, of the egress tag only its multicast bit
+    /* verilator lint_off UNUSEDSIGNAL */
+    input tag_t egr_tag,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic mcast_hold,
+    input logic grant_maint
 );
   default clocking cb @(posedge clk);
   endclocking
@@ -541,5 +548,32 @@ module ltm_top_cover
 
   c_eight_queues_one_decision :
   cover property (dec_valid && dec_kept == '1);
+
+  // Multicast hold
+  logic [NUM_PORTS-1:0] mcast_mid_packet;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      mcast_mid_packet <= '0;
+    end else begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        if (egr_valid[p]) mcast_mid_packet[p] <= egr_tag.mcast && !egr_eop;
+      end
+    end
+  end
+
+  c_hold_rises :
+  cover property (mcast_hold && !$past(mcast_hold));
+
+  c_walker_taken_in_hold :
+  cover property (mcast_hold && grant_maint);
+
+  // A slot with credit lost by a port in the middle of a multicast packet
+  c_hold_stops_mid_packet :
+  cover property (mcast_hold && slot_valid && credit_ok[slot_port] && port_up[slot_port] &&
+                  mcast_mid_packet[slot_port] && egr_valid == '0);
+
+  c_unicast_in_hold :
+  cover property (mcast_hold && egr_valid != '0 && !egr_tag.mcast);
 
 endmodule
