@@ -53,7 +53,7 @@ Weaknesses
 - The queue link manager's refill path goes from the packet link RAM output into all 64 queue table entries in one stage. It meets the clock in synthesis, which is not the layout.
 - One planted fault in the queue link manager (deciding a link write on the count before a same-cycle pop) only adds a write to a word that is never read again, so no test can catch it.
 - The ownership model has no clock, so DR-2, RAM latency, forwarding and the one-in-eight shares are checked only by simulation. Credits are fixed at one per port in it, so DR-9 is not model-checked.
-- Formal proofs of conservation, ordering and the dequeue engine are bounded at 25, 8 and 7 cycles (solver time rises steeply past them). Only occupancy and the pool's progress and share proofs are unbounded. No single proof follows a cell from allocation through a queue and back to the free list.
+- Formal proofs of conservation, ordering and the dequeue engine are bounded at 25, 8 and 7 cycles (solver time rises steeply past them). Only occupancy, the pool's progress and share proofs, the walker's wait and the hold proof are unbounded. No single proof follows a cell from allocation through a queue and back to the free list.
 - At 7 cycles the dequeue proof does not reach a packet's later cells, so the order of a chain's later cells is checked only in simulation.
 - The multicast replicator is in no proof, because it does not elaborate at 16 cells (a replica node holds its id in ``CELL_W`` bits).
 - Multicast egress free checks use the egress free count one cycle of departures behind the exact count, so near the limit a packet can keep fewer replicas than an exact count would.
@@ -72,7 +72,9 @@ Weaknesses
 - While the multicast hold is up no port sends a multicast cell, so a flush of multicast packets under an unbroken stream of multicast returns lowers the multicast rate of every port by up to M + 8 cycles per flushed cell, because the hold is one signal for all ports and waits for every multicast address already sent.
 - Failed packets queue in the maintenance walker behind flushed multicast cells, so under a multicast hold ``enq_ready`` can stay low for about M cycles once admission's hand-off is full, because partial chains are walked in order with the other work (``top.test_maint_release`` saw 554 cycles with M near 587).
 - The aging bound of 512 cycles (interface, Aging) does not count the multicast hold. An aged head that waits for room in the maintenance walker's work queue behind multicast cells of a flush can wait up to 24 + M cycles longer per such cell. ``top.test_maint_release`` ages four heads inside a hold and checks them together against 4 x 512 cycles plus the walker's work, so no test measures one head past 512 cycles.
-- The proof ``formal.maint.wait`` assumes that the dequeue engine sends no multicast cell while the hold is up. That side of the hold is asserted in every top-level simulation by ``ltm_maint_wait_check``, and the dequeue harness leaves the hold free, but no proof shows it.
+- ``formal.hold.emission`` proves the dequeue engine's side of the multicast hold, but the two proofs are joined only by reading ``ltm_top``, which connects the pool's hold flop to the dequeue engine and the engine's emission straight to the ports. No proof runs the pool and the dequeue engine as one model.
+- ``formal.deq.progress`` leaves the multicast hold free, yet a hold stops a ready multicast cell for as long as it lasts (the hold harness covers such a cell). It passes at 7 cycles, we think because no multicast cell can wait three slots that early, and a deeper run would need the hold cycles left out of its count. This comes from reading the harness and was not run.
+- The assumptions of ``formal.maint.wait`` on admission (a drop offer held until taken, drops uncharged) and on the egress side (a multicast address returned only after it was sent, with the tag it left with) are not proved. Admission's are asserted in every simulation by ``ltm_admission_check``, and the egress side's is a rule for the block's user.
 - ``test_maint_release`` sees the multicast hold only as a run of cycles without an emitted multicast cell (at least 3, or 6 in 8x25G beside its unicast ports), so a shorter hold adds nothing to the sum of M in its bound, and its bound adds a maintenance pop, 24 cycles and a link read per cell rather than overlapping them. Its check is therefore looser than the interface's bound, and the table's figures for an egress side that returns no later than its credit are checked by no test.
 - The egress side and the walker releasing one cell in consecutive cycles is reached once per run of ``test_maint_release``, for the first flushed cell inside the first hold. The walker's release is not visible at the ports, so the test shows the order only through the stated mechanism and conservation, and no other offset between the two releases is swept.
 - ``test_reset_partition`` fills the reset pool with lossy unicast only. With reset settings no priority is lossless, and multicast from reset is not tested.

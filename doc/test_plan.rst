@@ -219,6 +219,9 @@ The cover points sit in two bound modules beside the checkers. ``ltm_top_cover``
    * - ``test_registers``
      - ``c_slave_error``, ``c_irq_raised``
      - A refused access with ``pslverr``; ``irq`` rising.
+   * - ``test_maint_release``
+     - ``c_hold_rises``, ``c_walker_taken_in_hold``, ``c_hold_stops_mid_packet``, ``c_unicast_in_hold``
+     - The multicast hold rising; the walker's held release granted while the hold is up; a port in the middle of a multicast packet that gets its slot with credit and sends nothing because of the hold; a unicast cell leaving while the hold is up.
 
 Formal
 ------
@@ -227,7 +230,7 @@ SymbiYosys proves the buffer core at 16 cells. The build define ``LTM_FORMAL`` s
 
 Properties are written over a symbolic cell or symbolic packets, free constants that the solver picks, with a small shadow in the harness that follows where the watched item is. Because yosys takes only immediate assertions or a one-expression ``assert property``, the harnesses use immediate assertions. The properties of the pool and queue proofs also run as concurrent SVA in every simulation (see Checkers below).
 
-``make formal`` runs the eight proofs, one result each (``formal.<harness>.<proof>``), and is part of ``make check``. A proof that fails, is undecided or runs past 15 minutes is a failure. ``make formal-cover`` shows which of the harnesses' main events the depths reach, and ``make formal-faults`` runs the planted faults below. Neither is part of CI.
+``make formal`` runs the nine proofs, one result each (``formal.<harness>.<proof>``), and is part of ``make check``. A proof that fails, is undecided or runs past 15 minutes is a failure. ``make formal-cover`` shows which of the harnesses' main events the depths reach, and ``make formal-faults`` runs the planted faults below. Neither is part of CI.
 
 Harnesses
 ~~~~~~~~~
@@ -244,13 +247,16 @@ Harnesses
      - The ingress and egress sides and the two internal sources. Each allocated cell is given a number of releases R (1 to 8) and gets exactly R, on the egress port with its tag, as a drop (R = 1, uncharged) or from the maintenance walker (charged, or uncharged for R = 1). At most one egress release per cycle, and the internal sources hold an offer until it is taken.
    * - ``ltm_formal_maint``
      - ``ltm_cell_pool`` (release arbiter and multicast hold)
-     - The egress side and the two internal sources, with four assumptions. A multicast address is returned only after it was sent, and once, so the returns never outnumber the sends. No multicast cell is sent while the hold is up, which is the dequeue engine's side of the hold (see below). The internal sources hold an offer until it is taken. Drops are uncharged, as admission sends them. Tags, cells, allocation and the walker's offers are otherwise free. The count of multicast cells sent and not yet returned is 10 bits wide, and the harness sends none past 1,023.
+     - The egress side and the two internal sources, with four assumptions. A multicast address is returned only after it was sent, and once, so the returns never outnumber the sends. No multicast cell is sent while the hold is up, which is the dequeue engine's side of the hold and is proved by ``formal.hold.emission``. The internal sources hold an offer until it is taken. Drops are uncharged, as admission sends them. Tags, cells, allocation and the walker's offers are otherwise free. The count of multicast cells sent and not yet returned is 10 bits wide, and the harness sends none past 1,023.
    * - ``ltm_formal_queue``
      - ``ltm_queue_link``
      - Appends of unique node ids (at most ``NUM_NODES`` packets queued) and pops of a queue that holds a packet, never in two consecutive cycles.
    * - ``ltm_formal_deq``
      - ``ltm_queue_link``, ``ltm_dequeue`` (port walkers, maintenance walker, partial chains)
      - Admission, the cell pool, the replicator, the scheduler and the calendar. Packets are built from cells that are free, one beat per cycle, with cell-link writes for every non-first cell. A packet is appended unicast, appended as multicast with two replicas (port 0 at its last beat, port 1 later, each under a free replica id), or handed over as a partial chain. Pops follow the rules above, a non-maintenance pop only while the port's committed cells and the pops in flight are fewer than 4, a maintenance pop only with ``maint_room``. Slots, credits, port state, flush commands and the maintenance walker's release handshake, the multicast hold included, are free. The egress side returns each address once per copy with its tag, and a released cell is used again five cycles after its last release at the earliest.
+   * - ``ltm_formal_hold``
+     - ``ltm_dequeue`` (port walkers, maintenance walker)
+     - Every neighbour, with no assumption. Every input of the dequeue engine is free in every cycle, the multicast hold and ``maint_rel.ready`` included, and so are all 64 queues, all eight ports and the breakout mode. Reset is applied in the first cycle and is free after it, so resets in mid-traffic and in mid-hold are among the traces. We need no rule of the neighbours because the hold term gates emission directly, so the proof holds in every state of the engine. Its cover task (``make formal-cover``, 8 cycles) reaches a multicast cell held back in its slot at cycle 3 and in mid-packet at cycle 5, a unicast cell sent during a hold, and a walker offer of a multicast cell that waits.
 
 Proofs
 ~~~~~~
@@ -297,6 +303,10 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
      - A port that is up, holds committed cells and gets its slot with credit sends a cell within three such slots.
      - BMC, 7 cycles
      - 27 s
+   * - ``formal.hold.emission``
+     - No cell whose tag has ``mcast`` set is on ``egr_valid`` in a cycle in which ``maint_rel.mcast_hold`` is high. The egress outputs are combinational from the engine's emission and the hold is the pool's flop, so this is the relation in the same cycle, as ``formal.maint.wait`` assumes it. At most one port emits per cycle, and an offer of the maintenance walker's release stays, with its cell, tag and charge, until it is taken. These are the dequeue engine's sides of the assumptions of ``formal.maint.wait``.
+     - k-induction, unbounded (k = 2, the step closes at 1)
+     - 4 s (``make formal-hold.emission``)
 
 The bounded depths are cycles counted from the reset cycle. In the pool harness the release-count sweep takes the first 17 cycles, so 25 cycles leave 8 cycles of traffic. The depths are where the solver time turns steep: the pool harness needed over two minutes for its 26th cycle alone, and the queue and dequeue harnesses did not finish their 9th cycle within one and six minutes, with yices, bitwuzla, btormc or ABC's ``bmc3``. ABC's ``pdr`` on the pool and queue harnesses had not converged after fifteen minutes. Longer runs are not part of any target.
 
@@ -307,7 +317,7 @@ What the proofs leave out
 * Admission, the scheduler, the port calendar, registers, aging and the watchdog are replaced by free inputs. Reset is applied once at the start, never in mid-traffic.
 * Conservation across the whole core is split at the cell pool's ports: the pool harness proves the free list and the release counts against any legal release order, and the dequeue harness proves that the cells it sends and walks are the queued ones. No single proof follows a cell from allocation through a queue back to the free list.
 * At 7 cycles the dequeue harness reaches the first cell of a packet on a port, a replica and a maintenance release, but not a later cell of a packet, which goes out in the ninth cycle at the earliest. So the chain-order property is exercised only for first cells (see ``make formal-cover``). Simulation checks the later cells.
-* ``formal.maint.wait`` takes the dequeue engine's side of the multicast hold (no multicast cell sent while it is up) as an assumption. ``ltm_maint_wait_check`` asserts it in every top-level simulation, and the dequeue harness leaves the hold free, so its proofs hold whatever the hold does, but no proof shows that the dequeue engine keeps it. With the hold taken out of the dequeue engine's emission on a copy of the tree, ``top.test_maint_release`` (its first three cases) fails every case on ``a_no_mcast_in_hold`` and on the bound ``a_wait_hold``. An earlier proof of the pool harness asked for a wait of at most eight cycles, which no design with one count update per cycle and an egress port that is never stalled can meet. It was replaced by ``formal.maint.wait``.
+* ``formal.maint.wait`` takes the dequeue engine's side of the multicast hold (no multicast cell sent while it is up) as an assumption, and ``formal.hold.emission`` proves it on the dequeue engine alone. The two proofs are joined by reading ``ltm_top``, where the hold comes from the pool's flop and the engine's emission goes straight to the ports, not by a proof of the two units together. ``ltm_maint_wait_check`` asserts the same property at the top in every simulation. With the hold taken out of the dequeue engine's emission on a copy of the tree, ``top.test_maint_release`` (its first three cases) fails every case on ``a_no_mcast_in_hold`` and on the bound ``a_wait_hold``. An earlier proof of the pool harness asked for a wait of at most eight cycles, which no design with one count update per cycle and an egress port that is never stalled can meet. It was replaced by ``formal.maint.wait``.
 
 Checkers
 ~~~~~~~~
@@ -334,7 +344,7 @@ The same properties run as concurrent SVA in every simulation, bound in ``dv/che
      - ``ltm_top``, in ``dv/check/ltm_maint_wait_bind.sv``
      - No multicast cell leaves while the hold is up. The hold rises after the walker's held release has lost 16 cycles to counted egress releases, and lasts until its grant. The held release waits at most 23 cycles before the hold and at most 23 + M cycles in all (the bound of ``formal.maint.wait``), with M counted from the multicast addresses on ``egr_cell`` and ``rel_valid``.
 
-The properties of the dequeue harness are checked in simulation by the existing per-packet cell accounting of the dequeue checker and the top-level tests, not by a checker of their own.
+The properties of the dequeue harness are checked in simulation by the existing per-packet cell accounting of the dequeue checker and the top-level tests, not by a checker of their own. The hold proof's main property is ``a_no_mcast_in_hold`` of ``ltm_maint_wait_check``, the single emitting port is ``a_egress_one_hot`` of ``ltm_dequeue_check``, and the held walker offer is ``a_maint_held`` and ``a_maint_stable`` of ``ltm_cell_pool_check``.
 
 Planted faults
 ~~~~~~~~~~~~~~
@@ -396,6 +406,10 @@ Each fault is a one-line change in ``formal/faults.tsv``, applied by ``make form
    * - M2
      - The hold counts only the lost cycles in which a drop waits too (``ltm_cell_pool``).
      - ``formal.maint.wait``
+     - fails (BMC counterexample)
+   * - H1
+     - The hold term is removed from a port's emission, so multicast cells leave while the pool holds them (``ltm_dequeue``).
+     - ``formal.hold.emission``
      - fails (BMC counterexample)
 
 ``formal/vcd_rows.py`` prints chosen signals of a counterexample trace, one line per cycle, for example ``python3 formal/vcd_rows.py build/formal/faults/M1/run/engine_0/trace.vcd u_cell_pool.maint_held u_cell_pool.grant_maint``.
