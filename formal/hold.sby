@@ -7,7 +7,7 @@ cover
 cover: mode cover
 cover: depth 8
 emission: mode prove
-emission: depth 2
+emission: depth 6
 
 [engines]
 smtbmc yices
