@@ -305,8 +305,8 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
      - 27 s
    * - ``formal.hold.emission``
      - No cell whose tag has ``mcast`` set is on ``egr_valid`` in a cycle in which ``maint_rel.mcast_hold`` is high. The egress outputs are combinational from the engine's emission and the hold is the pool's flop, so this is the relation in the same cycle, as ``formal.maint.wait`` assumes it. At most one port emits per cycle, and an offer of the maintenance walker's release stays, with its cell, tag and charge, until it is taken. These are the dequeue engine's sides of the assumptions of ``formal.maint.wait``.
-     - k-induction, unbounded (k = 2, the step closes at 1)
-     - 4 s (``make formal-hold.emission``)
+     - k-induction, unbounded (k = 6, so the base case reaches a walker offer waiting in its link-read cycle, and the step closes after one cycle)
+     - 3 s (``make formal-hold.emission``)
 
 The bounded depths are cycles counted from the reset cycle. In the pool harness the release-count sweep takes the first 17 cycles, so 25 cycles leave 8 cycles of traffic. The depths are where the solver time turns steep: the pool harness needed over two minutes for its 26th cycle alone, and the queue and dequeue harnesses did not finish their 9th cycle within one and six minutes, with yices, bitwuzla, btormc or ABC's ``bmc3``. ABC's ``pdr`` on the pool and queue harnesses had not converged after fifteen minutes. Longer runs are not part of any target.
 
@@ -349,7 +349,7 @@ The properties of the dequeue harness are checked in simulation by the existing 
 Planted faults
 ~~~~~~~~~~~~~~
 
-Each fault is a one-line change in ``formal/faults.tsv``, applied by ``make formal-faults`` to a copy of ``rtl/`` and ``formal/`` and run against its proof, which must fail. The RTL has no switch for them.
+The faults are deliberate test bugs. Each is a one-line change in ``formal/faults.tsv``, applied by ``make formal-faults`` to a copy of ``rtl/`` and ``formal/`` and run against its proof, which must fail. The RTL has no switch for them.
 
 .. list-table::
    :header-rows: 1
@@ -409,6 +409,14 @@ Each fault is a one-line change in ``formal/faults.tsv``, applied by ``make form
      - fails (BMC counterexample)
    * - H1
      - The hold term is removed from a port's emission, so multicast cells leave while the pool holds them (``ltm_dequeue``).
+     - ``formal.hold.emission``
+     - fails (BMC counterexample)
+   * - H2
+     - The walker withdraws a release offer that was not taken in its link-read cycle (``ltm_maint_walker``).
+     - ``formal.hold.emission``
+     - fails (BMC counterexample)
+   * - H3
+     - Every port with credit emits in any port's slot (``ltm_dequeue``).
      - ``formal.hold.emission``
      - fails (BMC counterexample)
 
