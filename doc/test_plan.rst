@@ -219,6 +219,9 @@ The cover points sit in two bound modules beside the checkers. ``ltm_top_cover``
    * - ``test_registers``
      - ``c_slave_error``, ``c_irq_raised``
      - A refused access with ``pslverr``; ``irq`` rising.
+   * - ``test_maint_release``
+     - ``c_hold_rises``, ``c_walker_taken_in_hold``, ``c_hold_stops_mid_packet``, ``c_unicast_in_hold``
+     - The multicast hold rising; the walker's held release granted while the hold is up; a port in the middle of a multicast packet that gets its slot with credit and sends nothing because of the hold; a unicast cell leaving while the hold is up.
 
 Formal
 ------
@@ -229,7 +232,7 @@ Admission has one proof of its own, on the full build, in which every input of `
 
 Properties are written over a symbolic cell or symbolic packets, free constants that the solver picks, with a small shadow in the harness that follows where the watched item is. Because yosys takes only immediate assertions or a one-expression ``assert property``, the harnesses use immediate assertions. The properties of the pool, queue and replicator proofs also run as concurrent SVA in every simulation (see Checkers below).
 
-``make formal`` runs the twelve proofs, one result each (``formal.<harness>.<proof>``), and is part of ``make check``. A proof that fails, is undecided or runs past 15 minutes is a failure. ``make formal-cover`` shows which of the harnesses' main events the depths reach, and ``make formal-faults`` runs the planted faults below. Neither is part of CI.
+``make formal`` runs the thirteen proofs, one result each (``formal.<harness>.<proof>``), and is part of ``make check``. A proof that fails, is undecided or runs past 15 minutes is a failure. ``make formal-cover`` shows which of the harnesses' main events the depths reach, and ``make formal-faults`` runs the planted faults below. Neither is part of CI.
 
 Harnesses
 ~~~~~~~~~
@@ -246,7 +249,7 @@ Harnesses
      - The ingress and egress sides and the two internal sources. Each allocated cell is given a number of releases R (1 to 8) and gets exactly R, on the egress port with its tag, as a drop (R = 1, uncharged) or from the maintenance walker (charged, or uncharged for R = 1). At most one egress release per cycle, and the internal sources hold an offer until it is taken.
    * - ``ltm_formal_maint``
      - ``ltm_cell_pool`` (release arbiter and multicast hold)
-     - The egress side and the two internal sources, with four assumptions. A multicast address is returned only after it was sent, and once, so the returns never outnumber the sends. No multicast cell is sent while the hold is up, which is the dequeue engine's side of the hold (see below). The internal sources hold an offer until it is taken. Drops are uncharged, as admission sends them. Tags, cells, allocation and the walker's offers are otherwise free. The count of multicast cells sent and not yet returned is 10 bits wide, and the harness sends none past 1,023.
+     - The egress side and the two internal sources, with four assumptions. A multicast address is returned only after it was sent, and once, so the returns never outnumber the sends. No multicast cell is sent while the hold is up, which is the dequeue engine's side of the hold and is proved by ``formal.hold.emission``. The internal sources hold an offer until it is taken. Drops are uncharged, as admission sends them. Tags, cells, allocation and the walker's offers are otherwise free. The count of multicast cells sent and not yet returned is 10 bits wide, and the harness sends none past 1,023.
    * - ``ltm_formal_queue``
      - ``ltm_queue_link``
      - Appends of unique node ids (at most ``NUM_NODES`` packets queued) and pops of a queue that holds a packet, never in two consecutive cycles.
@@ -259,6 +262,9 @@ Harnesses
    * - ``ltm_formal_repl``
      - ``ltm_mc_replicator`` (side FIFO, show-ahead stage, replica id free list)
      - Admission and the dequeue engine. Admission reserves 2 to 8 ids, never more than ``available``, appends unicast packets with an empty mask and multicast packets with 2 to 8 ports on ids reserved in an earlier cycle (``rcount_m1`` = R - 1, marks only on ports of the mask, no reserved cells), and cancels only ids it holds unspent. The dequeue engine returns one id per cycle, any id that was appended in an earlier cycle and not yet returned, at any time. That covers a replica flushed right after its append and a port that goes down while its packet is still being replicated, because the replicator has no port state. A symbolic cell heads a new multicast packet only after the last replica of its previous packet has come back.
+   * - ``ltm_formal_hold``
+     - ``ltm_dequeue`` (port walkers, maintenance walker)
+     - Every neighbour, with no assumption. Every input of the dequeue engine is free in every cycle, the multicast hold and ``maint_rel.ready`` included, and so are all 64 queues, all eight ports and the breakout mode. Reset is applied in the first cycle and is free after it, so resets in mid-traffic and in mid-hold are among the traces. We need no rule of the neighbours because the hold term gates emission directly, so the proof holds in every state of the engine. Its cover task (``make formal-cover``, 8 cycles) reaches a multicast cell held back in its slot at cycle 3 and in mid-packet at cycle 5, a unicast cell sent during a hold, and a walker offer of a multicast cell that waits.
 
 Proofs
 ~~~~~~
@@ -321,6 +327,10 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
      - For a symbolic head cell: every replica of its packet carries the packet's replica count, no more replicas than that are appended, all of them are appended once nothing is owed, and the count of returned replicas reaches R exactly once whatever the order of appends and returns. A return stands for the replica's release here (see below).
      - k-induction, unbounded (k = 8)
      - 43 s
+   * - ``formal.hold.emission``
+     - No cell whose tag has ``mcast`` set is on ``egr_valid`` in a cycle in which ``maint_rel.mcast_hold`` is high. The egress outputs are combinational from the engine's emission and the hold is the pool's flop, so this is the relation in the same cycle, as ``formal.maint.wait`` assumes it. At most one port emits per cycle, and an offer of the maintenance walker's release stays, with its cell, tag and charge, until it is taken. These are the dequeue engine's sides of the assumptions of ``formal.maint.wait``.
+     - k-induction, unbounded (k = 6, so the base case reaches a walker offer waiting in its link-read cycle, and the step closes after one cycle)
+     - 3 s (``make formal-hold.emission``)
 
 The bounded depths are cycles counted from the reset cycle. In the pool harness the release-count sweep takes the first 17 cycles, so 25 cycles leave 8 cycles of traffic. The replicator proofs carry lemmas that tie the harness counts to the replicator's own state: the packets of the side FIFO in order (stage, the RAM read in flight, the RAM), the replicas each still owes, where the watched packet and cell sit in it, and each of the 8 ids in exactly one place (on loan, in the prefetch FIFO, in a never-used word or in the word being refilled). With them the induction step already closes at length 1. The proofs run base case and step at 8 cycles, which is enough for each planted fault below to show as a counterexample from reset. The lemmas were written after BMC with yices had reached only 11 cycles in 90 seconds and ABC's ``pdr`` only its tenth frame in three minutes. The replicator proofs use bitwuzla, where yices took over four minutes on one induction step. For the other harnesses the depths are where the solver time turns steep: the pool harness needed over two minutes for its 26th cycle alone, and the queue and dequeue harnesses did not finish their 9th cycle within one and six minutes, with yices, bitwuzla, btormc or ABC's ``bmc3``. ABC's ``pdr`` on the pool and queue harnesses had not converged after fifteen minutes. Longer runs are not part of any target.
 
@@ -333,7 +343,7 @@ What the proofs leave out
 * The admission proof covers only the property that the M45 equivalence proof needs. Thresholds, replica ids and decisions are checked by the admission testbench, not by a proof.
 * Conservation across the whole core is split at the cell pool's ports: the pool harness proves the free list and the release counts against any legal release order, and the dequeue harness proves that the cells it sends and walks are the queued ones. No single proof follows a cell from allocation through a queue back to the free list.
 * At 7 cycles the dequeue harness reaches the first cell of a packet on a port, a replica and a maintenance release, but not a later cell of a packet, which goes out in the ninth cycle at the earliest. So the chain-order property is exercised only for first cells (see ``make formal-cover``). Simulation checks the later cells.
-* ``formal.maint.wait`` takes the dequeue engine's side of the multicast hold (no multicast cell sent while it is up) as an assumption. ``ltm_maint_wait_check`` asserts it in every top-level simulation, and the dequeue harness leaves the hold free, so its proofs hold whatever the hold does, but no proof shows that the dequeue engine keeps it. With the hold taken out of the dequeue engine's emission on a copy of the tree, ``top.test_maint_release`` (its first three cases) fails every case on ``a_no_mcast_in_hold`` and on the bound ``a_wait_hold``. An earlier proof of the pool harness asked for a wait of at most eight cycles, which no design with one count update per cycle and an egress port that is never stalled can meet. It was replaced by ``formal.maint.wait``.
+* ``formal.maint.wait`` takes the dequeue engine's side of the multicast hold (no multicast cell sent while it is up) as an assumption, and ``formal.hold.emission`` proves it on the dequeue engine alone. The two proofs are joined by reading ``ltm_top``, where the hold comes from the pool's flop and the engine's emission goes straight to the ports, not by a proof of the two units together. ``ltm_maint_wait_check`` asserts the same property at the top in every simulation. With the hold taken out of the dequeue engine's emission on a copy of the tree, ``top.test_maint_release`` (its first three cases) fails every case on ``a_no_mcast_in_hold`` and on the bound ``a_wait_hold``. An earlier proof of the pool harness asked for a wait of at most eight cycles, which no design with one count update per cycle and an egress port that is never stalled can meet. It was replaced by ``formal.maint.wait``.
 
 Checkers
 ~~~~~~~~
@@ -363,12 +373,12 @@ The same properties run as concurrent SVA in every simulation, bound in ``dv/che
      - ``ltm_mc_replicator`` (its own bind file)
      - The replicator proofs over every packet with a full shadow of the side FIFO instead of a symbolic packet: pass-through, replica order and descriptor (``a_replica_order``), the node of each replica (``a_replica_form``), its replica count (``a_replica_count``), fresh ids and their returns, the id count and ``available``. Per head cell, no replica is appended beyond the counts of the packets waiting with that cell and no id comes back for a cell with none on loan (``a_cell_owed``, ``a_cell_return``). These add over packets, because the unit testbench reuses head cells freely.
 
-The properties of the dequeue harness are checked in simulation by the existing per-packet cell accounting of the dequeue checker and the top-level tests, not by a checker of their own.
+The properties of the dequeue harness are checked in simulation by the existing per-packet cell accounting of the dequeue checker and the top-level tests, not by a checker of their own. The hold proof's main property is ``a_no_mcast_in_hold`` of ``ltm_maint_wait_check``, the single emitting port is ``a_egress_one_hot`` of ``ltm_dequeue_check``, and the held walker offer is ``a_maint_held`` and ``a_maint_stable`` of ``ltm_cell_pool_check``.
 
 Planted faults
 ~~~~~~~~~~~~~~
 
-Each fault is a one-line change in ``formal/faults.tsv``, applied by ``make formal-faults`` to a copy of ``rtl/`` and ``formal/`` and run against its proof, which must fail. The RTL has no switch for them.
+The faults are deliberate test bugs. Each is a one-line change in ``formal/faults.tsv``, applied by ``make formal-faults`` to a copy of ``rtl/`` and ``formal/`` and run against its proof, which must fail. The RTL has no switch for them.
 
 .. list-table::
    :header-rows: 1
@@ -442,5 +452,17 @@ Each fault is a one-line change in ``formal/faults.tsv``, applied by ``make form
      - Port 7 is dropped from the mask of every multicast packet (``ltm_mc_replicator``).
      - ``formal.repl.release``
      - fails (counterexample at step 3, a stored mask with fewer replicas than owed)
+   * - H1
+     - The hold term is removed from a port's emission, so multicast cells leave while the pool holds them (``ltm_dequeue``).
+     - ``formal.hold.emission``
+     - fails (BMC counterexample)
+   * - H2
+     - The walker withdraws a release offer that was not taken in its link-read cycle (``ltm_maint_walker``).
+     - ``formal.hold.emission``
+     - fails (BMC counterexample)
+   * - H3
+     - Every port with credit emits in any port's slot (``ltm_dequeue``).
+     - ``formal.hold.emission``
+     - fails (BMC counterexample)
 
 ``formal/vcd_rows.py`` prints chosen signals of a counterexample trace, one line per cycle, for example ``python3 formal/vcd_rows.py build/formal/faults/M1/run/engine_0/trace.vcd u_cell_pool.maint_held u_cell_pool.grant_maint``.
