@@ -378,7 +378,7 @@ The properties of the dequeue harness are checked in simulation by the existing 
 Planted faults
 ~~~~~~~~~~~~~~
 
-The faults are deliberate test bugs. Each is a one-line change in ``formal/faults.tsv``, applied by ``make formal-faults`` to a copy of ``rtl/`` and ``formal/`` and run against its proof, which must fail. The RTL has no switch for them.
+The faults are deliberate test bugs. Each is a one-line change in ``formal/faults.tsv``, applied by ``make formal-faults`` to a copy of ``rtl/`` and ``formal/`` and run against its proof, which must fail with a counterexample. An undecided proof counts as a missed fault. The RTL has no switch for them.
 
 .. list-table::
    :header-rows: 1
@@ -426,8 +426,8 @@ The faults are deliberate test bugs. Each is a one-line change in ``formal/fault
      - fails (BMC counterexample)
    * - F10
      - The maintenance walker never gets its turn while drops wait (``ltm_cell_pool``).
-     - ``formal.pool.maint_share``
-     - fails (induction step, undecided)
+     - the property of ``formal.pool.maint_share`` as a BMC of 40 cycles (task ``maint_share_deep``, outside ``make formal``)
+     - fails (BMC counterexample at step 29). The unbounded proof only leaves it undecided, because its base case of 22 cycles ends before a run of drops can pass the waiting walker after the 16-cycle sweep
    * - M1
      - The multicast hold never rises (``ltm_cell_pool``).
      - ``formal.maint.wait``

@@ -54,7 +54,8 @@ def main():
     caught = 0
     with ThreadPoolExecutor(max_workers=2) as pool:
         for row, verdict in pool.map(lambda row: run(row, work), rows):
-            ok = verdict.startswith("(FAIL") or verdict.startswith("(UNKNOWN")
+            # An undecided proof shows no counterexample, so it does not count as caught
+            ok = verdict.startswith("(FAIL")
             caught += ok
             print(f"{row['id']} {row['proof']:<18} {'caught' if ok else 'MISSED'} {verdict}: {row['fault']}")
     print(f"{caught} of {len(rows)} planted faults caught")

@@ -3,6 +3,7 @@
 conservation
 progress
 maint_share
+maint_share_deep
 cover
 
 [options]
@@ -14,6 +15,8 @@ progress: mode prove
 progress: depth 22
 maint_share: mode prove
 maint_share: depth 22
+maint_share_deep: mode bmc
+maint_share_deep: depth 40
 
 [engines]
 smtbmc yices
@@ -22,6 +25,7 @@ smtbmc yices
 conservation: read_slang -D LTM_FORMAL -D PROVE_CONSERVATION -f formal/pool.f --top ltm_formal_pool
 progress: read_slang -D LTM_FORMAL -D PROVE_PROGRESS -f formal/pool.f --top ltm_formal_pool
 maint_share: read_slang -D LTM_FORMAL -D PROVE_MAINT_SHARE -f formal/pool.f --top ltm_formal_pool
+maint_share_deep: read_slang -D LTM_FORMAL -D PROVE_MAINT_SHARE -f formal/pool.f --top ltm_formal_pool
 cover: read_slang -D LTM_FORMAL -D COVER -f formal/pool.f --top ltm_formal_pool
 prep -top ltm_formal_pool
 memory_map
