@@ -297,30 +297,30 @@ The live statuses ``EGRESS_USED``, ``INGRESS_USED`` and ``PFC_XOFF_LO`` and
 Admission thresholds and commit
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-===========================  ============  ======  ==========  ===========================================
-Offset                       Name          Access  Reset       Description
-===========================  ============  ======  ==========  ===========================================
-0x2000                       COMMIT        WO      n/a         Write 1 to apply every shadow register
-0x2004                       EGRESS_POOL   RW      NUM_CELLS   Egress shared pool size in cells
-0x2008                       INGRESS_POOL  RW      POOL_RST    Ingress shared pool size in cells
-0x200C                       EGRESS_USED   RO      live        Shared cells of all queues
-0x2010                       INGRESS_USED  RO      live        Shared cells of all groups
-0x2014                       MC_ID_POOL    RW      NUM_REP     Shared replica id pool size in ids
-0x2018                       MC_IDS_USED   RO      live        Shared replica ids of all groups
-0x2100 + 4 x q (q 0-63)      Q_MIN         RW      0           Reserved minimum of queue q in cells
-0x2200 + 4 x q               Q_ALPHA       RW      15          Alpha code of queue q
-0x2300 + 4 x g (g 0-63)      G_ALPHA       RW      15          Alpha code of group g
-0x2400 + 4 x g               G_HEADROOM    RW      0           Headroom of group g in cells
-0x2500 + 4 x g               G_XON_HYST    RW      0           XON hysteresis of group g in cells
-0x2600 + 16 x q              ECN_KMIN      RW      0           Ramp start of queue q in cells
-0x2604 + 16 x q              ECN_KMAX      RW      0           Ramp end of queue q in cells
-0x2608 + 16 x q              ECN_PMAX      RW      0           Probability at the ramp end, in 1/65536
-0x260C + 16 x q              ECN_SLOPE     RW      0           Probability per cell, in 1/65536
-0x2A00 + 4 x q               ECN_CTRL      RW      0           Bit 0 ENABLE marks ECN-capable packets,
-                                                               bit 1 DROP drops lossy ones that are not
-0x2B00 + 4 x g               G_MC_IDS      RW      NUM_REP     Replica id limit and id headroom of group g
-0x2C00 + 4 x g               G_MC_IDS_USED RO      live        Replica ids held by group g
-===========================  ============  ======  ==========  ===========================================
+===========================  =============  ======  ==========  ===========================================
+Offset                       Name           Access  Reset       Description
+===========================  =============  ======  ==========  ===========================================
+0x2000                       COMMIT         WO      n/a         Write 1 to apply every shadow register
+0x2004                       EGRESS_POOL    RW      NUM_CELLS   Egress shared pool size in cells
+0x2008                       INGRESS_POOL   RW      POOL_RST    Ingress shared pool size in cells
+0x200C                       EGRESS_USED    RO      live        Shared cells of all queues
+0x2010                       INGRESS_USED   RO      live        Shared cells of all groups
+0x2014                       MC_ID_POOL     RW      NUM_REP     Shared replica id pool size in ids
+0x2018                       MC_IDS_USED    RO      live        Shared replica ids of all groups
+0x2100 + 4 x q (q 0-63)      Q_MIN          RW      0           Reserved minimum of queue q in cells
+0x2200 + 4 x q               Q_ALPHA        RW      15          Alpha code of queue q
+0x2300 + 4 x g (g 0-63)      G_ALPHA        RW      15          Alpha code of group g
+0x2400 + 4 x g               G_HEADROOM     RW      0           Headroom of group g in cells
+0x2500 + 4 x g               G_XON_HYST     RW      0           XON hysteresis of group g in cells
+0x2600 + 16 x q              ECN_KMIN       RW      0           Ramp start of queue q in cells
+0x2604 + 16 x q              ECN_KMAX       RW      0           Ramp end of queue q in cells
+0x2608 + 16 x q              ECN_PMAX       RW      0           Probability at the ramp end, in 1/65536
+0x260C + 16 x q              ECN_SLOPE      RW      0           Probability per cell, in 1/65536
+0x2A00 + 4 x q               ECN_CTRL       RW      0           Bit 0 ENABLE marks ECN-capable packets,
+                                                                bit 1 DROP drops lossy ones that are not
+0x2B00 + 4 x g               G_MC_IDS       RW      NUM_REP     Replica id limit and id headroom of group g
+0x2C00 + 4 x g               G_MC_IDS_USED  RO      live        Replica ids held by group g
+===========================  =============  ======  ==========  ===========================================
 
 Group g is ingress port g / 8, priority g mod 8. Writing ``COMMIT`` with bit 0
 clear does nothing, and ``COMMIT`` reads as zero without an error.
