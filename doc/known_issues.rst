@@ -24,7 +24,7 @@ Weaknesses
 
 - The top-level model takes a release off the ingress view at once, while a decision sees it five cycles later (interface, Admission thresholds), so a lossy decision within about two cells of the ingress pool's edge can differ from the block. The random traffic test stays a jumbo packet away from the edge.
 - The reset ``INGRESS_POOL`` keeps the buffer partition only for an ingress side that holds at most 32 addresses. One that holds more must lower the pool before it sends traffic.
-- The synthesized full build meets 384 MHz with 134 ps, and the layout estimate of the same run leaves 77 ps (3.0% of the period), on the ECN probability path into admission's second stage (``make synth``). Synthesis repeats exactly for the same RTL, but the estimate of one path moves a lot with changes elsewhere. The unicast free check into the second stage came out between 18 and 90 ps over four runs whose RTL differed only in the replica id counts, so none of the second stage's paths has a wide margin for layout.
+- The synthesized full build meets 384 MHz with 149 ps, and the layout estimate of the same run leaves 74 ps (2.8% of the period), on the ECN probability path into admission's second stage (``make synth``). Synthesis repeats exactly for the same RTL, but the estimate of one path moves a lot with changes elsewhere. The unicast free check into the second stage came out between 18 and 90 ps over four runs whose RTL differed only in the replica id counts, so none of the second stage's paths has a wide margin for layout.
 - The 48-bit counter wrap and a latched high half that is not zero are tested only in the register block's unit testbench, which presets a counter row through the RAM model.
 - While ``WD_TIMEOUT`` is 0 a watchdog timer holds its count, so raising the timeout from 0 under a long pause fires a storm after the new timeout, measured from the commit.
 - The dynamic limits use the pool use after a decision's own-cycle charge but before its own-cycle departures, so a limit can be lower than exact by the alpha-scaled cells that leave in that cycle. It can only drop a packet that an exact limit would admit. The interface document states it.
