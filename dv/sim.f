@@ -21,7 +21,6 @@ dv/check/ltm_port_calendar_bind.sv
 dv/check/ltm_cell_pool_check.sv
 dv/check/ltm_free_list_check.sv
 dv/check/ltm_release_count_check.sv
-dv/check/ltm_free_list_own_check.sv
 dv/check/ltm_pool_release_check.sv
 dv/check/ltm_queue_order_check.sv
 dv/check/ltm_ownership_binds.sv

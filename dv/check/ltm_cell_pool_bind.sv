@@ -33,16 +33,24 @@ bind ltm_free_list ltm_free_list_check #(
     .clk           (clk),
     .rst_n         (rst_n),
     .push_valid    (push_valid),
+    .push_entry    (push_entry),
     .pop_valid     (pop_valid),
     .pop_ready     (pop_ready),
     .pop_entry     (pop_entry),
     .free_count    (free_count),
+    .prefetch      (prefetch),
+    .prefetch_head (prefetch_head),
     .prefetch_level(prefetch_level),
+    .spill         (spill),
+    .spill_head    (spill_head),
     .spill_level   (spill_level),
+    .spill_write   (spill_write),
+    .spill_word    (spill_word),
     .ram_words     (ram_words),
     .fresh_word    (fresh_word),
     .refill_valid  (refill_valid),
-    .spill_write   (spill_write)
+    .refill_fresh  (refill_fresh),
+    .refill_entry  (refill_entry)
 );
 
 bind ltm_release_count ltm_release_count_check u_release_count_check (

@@ -1,30 +1,4 @@
-// Binds of the ownership, order and occupancy checkers that the formal proofs share
-bind ltm_free_list ltm_free_list_own_check #(
-    .WIDTH(WIDTH),
-    .COUNT(COUNT)
-) u_free_list_own_check (
-    .clk           (clk),
-    .rst_n         (rst_n),
-    .push_valid    (push_valid),
-    .push_entry    (push_entry),
-    .pop_valid     (pop_valid),
-    .pop_ready     (pop_ready),
-    .pop_entry     (pop_entry),
-    .free_count    (free_count),
-    .prefetch      (prefetch),
-    .prefetch_head (prefetch_head),
-    .prefetch_level(prefetch_level),
-    .spill         (spill),
-    .spill_head    (spill_head),
-    .spill_level   (spill_level),
-    .spill_write   (spill_write),
-    .spill_word    (spill_word),
-    .refill_valid  (refill_valid),
-    .refill_fresh  (refill_fresh),
-    .refill_entry  (refill_entry),
-    .fresh_word    (fresh_word)
-);
-
+// Binds of the release and order checkers that the formal proofs share
 bind ltm_cell_pool ltm_pool_release_check u_pool_release_check (
     .clk         (clk),
     .rst_n       (rst_n),
