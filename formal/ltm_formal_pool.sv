@@ -227,49 +227,6 @@ module ltm_formal_pool
     end
   end
 
-  // Occurrences of the watched cell in the free list, its prefetch, spill buffer and RAM
-  logic [3:0] listed;
-
-  always_comb begin
-    logic [3:0] total;
-    total = '0;
-    for (int unsigned slot = 0; slot < 16; slot++) begin
-      if (5'(slot) < u_cell_pool.u_free_list.prefetch_level
-          && u_cell_pool.u_free_list.prefetch[u_cell_pool.u_free_list.prefetch_head + 4'(slot)]
-          == watch_cell) begin
-        total = total + 1'b1;
-      end
-    end
-    for (int unsigned slot = 0; slot < 8; slot++) begin
-      if (4'(slot) < u_cell_pool.u_free_list.spill_level
-          && u_cell_pool.u_free_list.spill[u_cell_pool.u_free_list.spill_head + 3'(slot)]
-          == watch_cell) begin
-        total = total + 1'b1;
-      end
-    end
-    for (int unsigned word = 0; word < 4; word++) begin
-      for (int unsigned index = 0; index < 4; index++) begin
-        if (3'(word) < u_cell_pool.u_free_list.ram_words
-            && u_cell_pool.u_free_list.u_ram.g_flops.mem[
-              u_cell_pool.u_free_list.ram_head + 2'(word)][index*CELL_W+:CELL_W]
-            == watch_cell) begin
-          total = total + 1'b1;
-        end
-      end
-    end
-    if (u_cell_pool.u_free_list.refill_valid) begin
-      for (int unsigned index = 0; index < 4; index++) begin
-        if (u_cell_pool.u_free_list.refill_entry[index] == watch_cell) begin
-          total = total + 1'b1;
-        end
-      end
-    end
-    if (3'(watch_cell >> 2) >= u_cell_pool.u_free_list.fresh_word) begin
-      total = total + 1'b1;
-    end
-    listed = total;
-  end
-
   tally_t out_total;
 
   always_comb begin
@@ -280,7 +237,247 @@ module ltm_formal_pool
   end
 
 `ifdef PROVE_CONSERVATION
-  // Harness invariants
+  // Invariants over every cell, the ones an induction needs. They say where each cell is:
+  // listed once in the free list while free, and otherwise held by the environment or on
+  // its way back, with the releases still owed, the releases in flight and the release
+  // count adding up to R.
+  localparam int unsigned PLACES = 44;
+  localparam int unsigned SUM_W = RCOUNT_W + 3;
+
+  typedef logic [SUM_W-1:0] sum_t;
+
+  logic  [        15:0] prefetch_live;
+  logic  [         7:0] spill_live;
+  logic  [         3:0] ram_live;
+  logic  [  PLACES-1:0] place_live;
+  cell_t                place_cell    [   PLACES];
+  logic                 listed_twice;
+  sum_t                 moving        [NUM_CELLS];
+  logic  [         1:0] freeing       [NUM_CELLS];
+  logic  [RCOUNT_W-1:0] count_now     [NUM_CELLS];
+  logic  [         7:0] listed_total;
+  logic                 update_first;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < 16; slot++) begin
+      logic [3:0] offset;
+      offset = 4'(slot) - u_cell_pool.u_free_list.prefetch_head;
+      prefetch_live[slot] = 5'(offset) < u_cell_pool.u_free_list.prefetch_level;
+    end
+    for (int unsigned slot = 0; slot < 8; slot++) begin
+      logic [2:0] offset;
+      offset = 3'(slot) - u_cell_pool.u_free_list.spill_head;
+      spill_live[slot] = 4'(offset) < u_cell_pool.u_free_list.spill_level;
+    end
+    for (int unsigned word = 0; word < 4; word++) begin
+      logic [1:0] offset;
+      offset = 2'(word) - u_cell_pool.u_free_list.ram_head;
+      ram_live[word] = 3'(offset) < u_cell_pool.u_free_list.ram_words;
+    end
+  end
+
+  // Free list places: prefetch slots, spill slots, RAM entries and the refill word
+  always_comb begin
+    for (int unsigned slot = 0; slot < 16; slot++) begin
+      place_live[slot] = prefetch_live[slot];
+      place_cell[slot] = u_cell_pool.u_free_list.prefetch[slot];
+    end
+    for (int unsigned slot = 0; slot < 8; slot++) begin
+      place_live[16+slot] = spill_live[slot];
+      place_cell[16+slot] = u_cell_pool.u_free_list.spill[slot];
+    end
+    for (int unsigned word = 0; word < 4; word++) begin
+      for (int unsigned index = 0; index < 4; index++) begin
+        place_live[24+4*word+index] = ram_live[word];
+        place_cell[24+4*word+index] =
+            u_cell_pool.u_free_list.u_ram.g_flops.mem[word][index*CELL_W+:CELL_W];
+      end
+    end
+    for (int unsigned index = 0; index < 4; index++) begin
+      place_live[40+index] = u_cell_pool.u_free_list.refill_valid;
+      place_cell[40+index] = u_cell_pool.u_free_list.refill_entry[index];
+    end
+
+    listed_twice = 1'b0;
+    for (int unsigned first = 0; first < PLACES; first++) begin
+      for (int unsigned second = first + 1; second < PLACES; second++) begin
+        if (place_live[first] && place_live[second] && place_cell[first] == place_cell[second]) begin
+          listed_twice = 1'b1;
+        end
+      end
+    end
+  end
+
+  // A listed cell is free and was used before, and no cell is listed twice
+  for (genvar place = 0; place < PLACES; place++) begin : g_place
+    always_comb begin
+      if (rst_n && place_live[place]) begin
+        a_place_free :
+        assert (!out[place_cell[place]]
+            && 3'(place_cell[place] >> 2) < u_cell_pool.u_free_list.fresh_word);
+      end
+    end
+  end
+
+  always_comb begin
+    if (rst_n) begin
+      a_listed_apart : assert (!listed_twice);
+    end
+  end
+
+  // Occurrences of the watched cell in the free list and the never-used words
+  logic [3:0] listed;
+
+  always_comb begin
+    listed = 4'(3'(watch_cell >> 2) >= u_cell_pool.u_free_list.fresh_word);
+    for (int unsigned place = 0; place < PLACES; place++) begin
+      listed = listed + 4'(place_live[place] && place_cell[place] == watch_cell);
+    end
+  end
+
+  // Releases in flight and the count each cell has reached
+  always_comb begin
+    for (int unsigned number = 0; number < NUM_CELLS; number++) begin
+      moving[number] = sum_t'(drop_valid && drop_cell == cell_t'(number))
+          + sum_t'(maint_valid && maint_cell == cell_t'(number))
+          + sum_t'(u_cell_pool.egress_valid && u_cell_pool.egress_cell == cell_t'(number))
+          + sum_t'(u_cell_pool.drop_held && u_cell_pool.drop_cell == cell_t'(number))
+          + sum_t'(u_cell_pool.maint_held && u_cell_pool.maint_cell == cell_t'(number))
+          + sum_t'(u_cell_pool.u_release_count.update_valid[0]
+          && u_cell_pool.u_release_count.update_cell[0] == cell_t'(number))
+          + sum_t'(u_cell_pool.u_release_count.update_valid[1]
+          && u_cell_pool.u_release_count.update_cell[1] == cell_t'(number));
+      freeing[number] = 2'(u_cell_pool.free_valid[0] && u_cell_pool.free_cell[0] == cell_t'(number))
+          + 2'(u_cell_pool.free_valid[1] && u_cell_pool.free_cell[1] == cell_t'(number));
+      if (u_cell_pool.u_release_count.write_valid
+          && u_cell_pool.u_release_count.write_addr == cell_t'(number)) begin
+        count_now[number] = u_cell_pool.u_release_count.write_count;
+      end else begin
+        count_now[number] = u_cell_pool.u_release_count.u_counts.g_flops.mem[number];
+      end
+    end
+  end
+
+  assign update_first = u_cell_pool.u_release_count.update_valid[0]
+      && u_cell_pool.u_release_count.update_counted[0];
+
+  for (genvar number = 0; number < NUM_CELLS; number++) begin : g_cell
+    always_comb begin
+      if (rst_n) begin
+        if (3'(number >> 2) >= u_cell_pool.u_free_list.fresh_word) begin
+          a_fresh_free : assert (!out[number]);
+        end
+        if (!out[number]) begin
+          a_free_idle :
+          assert (owed[number] == '0 && moving[number] == '0
+              && freeing[number] == '0 && (count_now[number] == '0 || !u_cell_pool.init_done));
+        end else if (freeing[number] != '0) begin
+          a_freeing_last :
+          assert (freeing[number] == 2'd1 && owed[number] == '0
+              && moving[number] == '0 && count_now[number] == '0);
+        end else begin
+          a_releases_add :
+          assert (sum_t'(owed[number]) + moving[number] + sum_t'(count_now[number])
+              == sum_t'(cell_rcount_m1[number]) + 1'b1 && sum_t'(owed[number]) + moving[number] != '0);
+        end
+        if (!u_cell_pool.init_done) begin
+          a_swept_idle :
+          assert (!out[number] && (cell_t'(number) >= u_cell_pool.u_release_count.sweep_cell
+              || u_cell_pool.u_release_count.u_counts.g_flops.mem[number] == '0));
+        end
+      end
+    end
+  end
+
+  // Tags and count lanes of the releases in flight
+  always_comb begin
+    if (rst_n) begin
+      if (drop_valid) begin
+        a_drop_offer_single : assert (cell_rcount_m1[drop_cell] == '0);
+      end
+      if (maint_valid) begin
+        a_maint_offer_tag : assert (maint_charged || cell_rcount_m1[maint_cell] == '0);
+      end
+      if (u_cell_pool.egress_valid) begin
+        a_egress_tag :
+        assert (u_cell_pool.egress_tag.rcount_m1 == cell_rcount_m1[u_cell_pool.egress_cell]
+            && u_cell_pool.egress_tag.mcast == (cell_rcount_m1[u_cell_pool.egress_cell] != '0));
+      end
+      if (u_cell_pool.drop_held) begin
+        a_drop_held_tag :
+        assert (!u_cell_pool.drop_counted && cell_rcount_m1[u_cell_pool.drop_cell] == '0);
+      end
+      if (u_cell_pool.maint_held) begin
+        a_maint_held_tag :
+        assert (u_cell_pool.maint_tag.rcount_m1
+            == cell_rcount_m1[u_cell_pool.maint_cell]
+            && u_cell_pool.maint_counted == (cell_rcount_m1[u_cell_pool.maint_cell] != '0));
+      end
+      a_update_one :
+      assert (!(&(u_cell_pool.u_release_count.update_valid
+          & u_cell_pool.u_release_count.update_counted)));
+      a_update_read :
+      assert (u_cell_pool.u_release_count.update_read
+          == |(u_cell_pool.u_release_count.update_valid
+          & u_cell_pool.u_release_count.update_counted));
+      if (u_cell_pool.u_release_count.update_read) begin
+        a_update_addr :
+        assert (u_cell_pool.u_release_count.update_addr
+            == u_cell_pool.u_release_count.update_cell[update_first ? 0 : 1]
+            && u_cell_pool.u_release_count.update_limit
+            == cell_rcount_m1[u_cell_pool.u_release_count.update_addr]);
+        a_update_count :
+        assert (u_cell_pool.u_release_count.old_count
+            == count_now[u_cell_pool.u_release_count.update_addr]);
+      end
+    end
+  end
+
+  for (genvar lane = 0; lane < 2; lane++) begin : g_update
+    always_comb begin
+      if (rst_n && u_cell_pool.u_release_count.update_valid[lane]) begin
+        a_update_counted :
+        assert (u_cell_pool.u_release_count.update_counted[lane]
+            == (cell_rcount_m1[u_cell_pool.u_release_count.update_cell[lane]] != '0));
+      end
+    end
+  end
+
+  // Free list pointers and levels
+  always_comb begin
+    listed_total = 8'(u_cell_pool.u_free_list.prefetch_level)
+        + 8'(u_cell_pool.u_free_list.spill_level)
+        + 8'(4) * (8'(u_cell_pool.u_free_list.ram_words) + 8'(u_cell_pool.u_free_list.refill_valid)
+        + 8'(4) - 8'(u_cell_pool.u_free_list.fresh_word));
+    if (rst_n) begin
+      a_prefetch_level :
+      assert (u_cell_pool.u_free_list.prefetch_level <= 5'd16
+          && 4'(u_cell_pool.u_free_list.prefetch_level)
+          == u_cell_pool.u_free_list.prefetch_tail - u_cell_pool.u_free_list.prefetch_head);
+      a_spill_level :
+      assert (u_cell_pool.u_free_list.spill_level <= 4'd5
+          && 3'(u_cell_pool.u_free_list.spill_level)
+          == u_cell_pool.u_free_list.spill_tail - u_cell_pool.u_free_list.spill_head);
+      a_ram_level :
+      assert (u_cell_pool.u_free_list.ram_words <= 3'd4
+          && u_cell_pool.u_free_list.fresh_word <= 3'd4
+          && 2'(u_cell_pool.u_free_list.ram_words)
+          == u_cell_pool.u_free_list.ram_tail - u_cell_pool.u_free_list.ram_head);
+      if (u_cell_pool.u_free_list.refill_valid) begin
+        a_refill_room : assert (u_cell_pool.u_free_list.prefetch_level <= 5'd12);
+        if (u_cell_pool.u_free_list.refill_fresh) begin
+          a_refill_fresh :
+          assert (3'(u_cell_pool.u_free_list.refill_word) + 1'b1
+              == u_cell_pool.u_free_list.fresh_word);
+        end else begin
+          a_refill_ram : assert (u_cell_pool.u_free_list.fresh_word == 3'd4);
+        end
+      end
+      a_listed_total : assert (listed_total == 8'(cfg.free_count));
+    end
+  end
+
+  // Where the watched cell is, in the harness shadow
   refs_t watch_offered;
 
   assign watch_offered = refs_t'(drop_valid && drop_cell == watch_cell)
@@ -288,13 +485,14 @@ module ltm_formal_pool
 
   always_comb begin
     if (rst_n) begin
+      a_where_known : assert (where != 2'd3);
       a_out_shadow : assert (out[watch_cell] == (where != W_FREE));
       if (where != W_FREE) begin
         a_single_shadow : assert ((cell_rcount_m1[watch_cell] == '0) == watch_single);
       end
       if (where == W_OUT) begin
-        a_owed_shadow : assert (owed[watch_cell] + watch_offered == watch_pending
-            && watch_pending != '0);
+        a_owed_shadow :
+        assert (owed[watch_cell] + watch_offered == watch_pending && watch_pending != '0);
       end else begin
         a_owed_none : assert (owed[watch_cell] == '0 && watch_offered == '0);
       end
