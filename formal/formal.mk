@@ -1,7 +1,7 @@
 # Formal proofs of the buffer core, one result per proof: formal.<harness>.<task>
 FORMAL_BUILD   := $(BUILD)/formal
 FORMAL_PROOFS  := pool.conservation pool.progress pool.maint_wait pool.maint_share queue.ordering \
-  queue.occupancy deq.conservation deq.progress
+  queue.occupancy deq.conservation deq.progress path.round_trip
 FORMAL_CHECKS  := $(addprefix formal.,$(FORMAL_PROOFS))
 FORMAL_TIMEOUT ?= 900
 
@@ -24,7 +24,7 @@ formal-faults:
 # Reachability of the proofs' main events at their depths, outside CI
 formal-cover:
 	mkdir -p $(FORMAL_BUILD)
-	for harness in pool queue deq; do \
+	for harness in pool queue deq path; do \
 	  sby -f formal/$$harness.sby cover -d $(FORMAL_BUILD)/$$harness.cover > $(FORMAL_BUILD)/$$harness.cover.log 2>&1; \
 	  grep -h "Reached cover\|Unreached cover\|DONE" $(FORMAL_BUILD)/$$harness.cover.log; \
 	done
