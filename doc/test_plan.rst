@@ -223,7 +223,7 @@ SymbiYosys proves the buffer core at 16 cells. The build define ``LTM_FORMAL`` s
 
 Properties are written over a symbolic cell or symbolic packets, free constants that the solver picks, with a small shadow in the harness that follows where the watched item is. Because yosys takes only immediate assertions or a one-expression ``assert property``, the harnesses use immediate assertions. The properties of the pool and queue proofs also run as concurrent SVA in every simulation (see Checkers below).
 
-``make formal`` runs the eight proofs, one result each (``formal.<harness>.<proof>``), and is part of ``make check``. A proof that fails, is undecided or runs past 15 minutes is a failure. ``make formal-cover`` shows which of the harnesses' main events the depths reach, and ``make formal-faults`` runs the planted faults below. Neither is part of CI.
+``make formal`` runs every proof in ``FORMAL_PROOFS`` (``formal/formal.mk``), one result each (``formal.<harness>.<proof>``), and is part of ``make check``. A proof that fails, is undecided or runs past 15 minutes is a failure. ``make formal-cover`` shows which of the harnesses' main events the depths reach, and ``make formal-faults`` runs the planted faults below. Neither is part of CI.
 
 Harnesses
 ~~~~~~~~~
@@ -241,6 +241,9 @@ Harnesses
    * - ``ltm_formal_queue``
      - ``ltm_queue_link``
      - Appends of unique node ids (at most ``NUM_NODES`` packets queued) and pops of a queue that holds a packet, never in two consecutive cycles.
+   * - ``ltm_formal_path``
+     - ``ltm_cell_pool``, ``ltm_queue_link``, ``ltm_dequeue``
+     - Admission, the scheduler and the calendar, on port 0 with queues 0 and 1 only. Each beat takes the cell that the pool offers, and packets are unicast with one or two cells. Pops follow the rules of the dequeue harness, without maintenance pops. Port 0 gets a slot with credit in every cycle, because free slots and credits took the 30-cycle run to 13 minutes, and the dequeue harness covers the stalls. The egress side returns each address once with the tag it was sent with, at any later cycle. There are no drops, partial chains or flushes, so the maintenance walker stays idle.
    * - ``ltm_formal_deq``
      - ``ltm_queue_link``, ``ltm_dequeue`` (port walkers, maintenance walker, partial chains)
      - Admission, the cell pool, the replicator, the scheduler and the calendar. Packets are built from cells that are free, one beat per cycle, with cell-link writes for every non-first cell. A packet is appended unicast, appended as multicast with two replicas (port 0 at its last beat, port 1 later, each under a free replica id), or handed over as a partial chain. Pops follow the rules above, a non-maintenance pop only while the port's committed cells and the pops in flight are fewer than 4, a maintenance pop only with ``maint_room``. Slots, credits, port state, flush commands and the maintenance walker's release handshake are free. The egress side returns each address once per copy with its tag, and a released cell is used again five cycles after its last release at the earliest.
@@ -248,7 +251,7 @@ Harnesses
 Proofs
 ~~~~~~
 
-Times are the elapsed time of each proof in one ``make formal`` run with one job at a time, which took 3 min 15 s in all, model building included, before ``formal.pool.maint_share`` was added (measured alone).
+Times are the elapsed time of each proof in one ``make formal`` run with one job at a time, which took 3 min 15 s in all, model building included, before ``formal.pool.maint_share`` was added (measured alone). The times of ``formal.pool.conservation`` and ``formal.path.round_trip`` come from ``make formal-pool.conservation`` and ``make formal-path.round_trip``, run one after the other while other work loaded the machine.
 
 .. list-table::
    :header-rows: 1
@@ -259,9 +262,9 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
      - Method and depth
      - Time
    * - ``formal.pool.conservation``
-     - For a symbolic cell: it is handed out only while free, pushed into the free list only after the last of its R releases and never on both lanes at once, and it is listed exactly once in the free list while free (prefetch FIFO, spill buffer, RAM words, the refill word in flight, never-used words) and never while handed out. Count identity: the free cell count plus the cells handed out is 16.
+     - For a symbolic cell: it is handed out only while free, pushed into the free list only after the last of its R releases and never on both lanes at once, and it is listed exactly once in the free list while free (prefetch FIFO, spill buffer, RAM words, the refill word in flight, never-used words) and never while handed out. Count identity: the free cell count plus the cells handed out is 16. The invariants below are checked for every cell to the same depth.
      - BMC, 25 cycles
-     - 23 s
+     - 1 min 37 s
    * - ``formal.pool.progress``
      - An egress release enters the release-count pipeline in the next cycle, a held drop is taken within one cycle, and a release that is not counted is pushed into the free list two cycles after it enters the pipeline. So a unicast cell released in cycle t is in the free list from t + 3, as the interface document states.
      - k-induction, unbounded (k = 22)
@@ -290,6 +293,24 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
      - A port that is up, holds committed cells and gets its slot with credit sends a cell within three such slots.
      - BMC, 7 cycles
      - 27 s
+   * - ``formal.path.round_trip``
+     - A tracked cell, a free constant, is handed out by the pool only while it is free, sent on the egress port only while its packet is queued and only once, and pushed into the free list only after the egress side has returned it. A second free constant picks a cell of an earlier packet. When the tracked cell's packet is appended to the queue that holds that packet, the tracked cell does not leave before it.
+     - BMC, 30 cycles
+     - 3 min 30 s
+
+The pool harness also asserts the invariants that an unbounded proof of conservation needs, for all 16 cells and not only the watched one:
+
+* Every listed place (a live prefetch slot, a live spill slot, an entry of a RAM word inside the RAM FIFO, an entry of the refill word in flight) holds a cell that is free in the harness and whose word is below the never-used word counter, and no cell is listed at two places (``a_place_free``, ``a_listed_apart``, ``a_fresh_free``).
+* A free cell owes no release, has none in flight, is not being pushed and has a zero release count once the sweep is over. A cell that is being pushed is pushed on one lane and owes nothing more (``a_free_idle``, ``a_freeing_last``).
+* For a cell that is handed out, the releases it still owes, the releases in flight (an offer held by the harness, the egress port register, the drop and maintenance holding registers, the update stage) and its release count (the RAM entry, or the write in flight) add up to R, and at least one release is still to come (``a_releases_add``).
+* Every release in flight carries its cell's R in its tag and is counted exactly when R > 1, at most one update per cycle is counted, and a counted update reads its own cell's count as the pipeline forwards it (``a_update_count``).
+* The prefetch FIFO, spill buffer and RAM FIFO pointers differ by their levels, the bounds of the free-list checker hold, and the levels add up to ``free_count`` (``a_listed_total``). Before the sweep ends no cell is handed out and every swept count entry is zero.
+
+We tried to close the induction over this set and did not succeed. The induction step at one and two cycles was not decided in 5 to 8 minutes with yices, bitwuzla or boolector, and ABC's ``pdr`` had proved 34 of the properties after 15 minutes. Runs that take part of the set as assumptions point at the free-list places. The level and pointer invariants alone are proved by induction in 27 s when the rest is assumed, but the listed-place invariants were not decided in 4 minutes even with ``a_listed_apart`` assumed. The invariants hold to the BMC depth, so they stay in the harness.
+
+The path harness needs 30 cycles for its main case. The release-count sweep takes the first 17, the first cell is allocated in cycle 17, and the tracked cell, the second cell of a packet queued behind a one-cell packet in the same queue, is pushed into the free list in cycle 29 at the earliest (``make formal-cover``, ``c_round_trip_behind``).
+
+Two attempts at an unbounded proof of the path harness failed. k-induction at k = 10 (smtbmc with bitwuzla) meets a counterexample from an unreachable state within 12 s, because the harness asserts no invariants of the queue link manager and the dequeue engine, and ABC's ``pdr`` had proved none of the three properties after 10 minutes. So ``formal.path.round_trip`` is a BMC of 30 cycles.
 
 The bounded depths are cycles counted from the reset cycle. In the pool harness the release-count sweep takes the first 17 cycles, so 25 cycles leave 8 cycles of traffic. The depths are where the solver time turns steep: the pool harness needed over two minutes for its 26th cycle alone, and the queue and dequeue harnesses did not finish their 9th cycle within one and six minutes, with yices, bitwuzla, btormc or ABC's ``bmc3``. ABC's ``pdr`` on the pool and queue harnesses had not converged after fifteen minutes. Longer runs are not part of any target.
 
@@ -298,14 +319,14 @@ What the proofs leave out
 
 * The multicast replicator is not in any harness. At 16 cells it does not elaborate: its id arithmetic needs ``$clog2(NUM_REPLICAS + 1)`` to exceed the 6-bit id delta, which takes at least 64 replica ids, while a replica node keeps its id in ``CELL_W`` bits, which allows at most ``NUM_CELLS`` ids. The dequeue harness appends the two replicas itself and takes the ids back from the dequeue engine.
 * Admission, the scheduler, the port calendar, registers, aging and the watchdog are replaced by free inputs. Reset is applied once at the start, never in mid-traffic.
-* Conservation across the whole core is split at the cell pool's ports: the pool harness proves the free list and the release counts against any legal release order, and the dequeue harness proves that the cells it sends and walks are the queued ones. No single proof follows a cell from allocation through a queue back to the free list.
+* Conservation across the whole core is split at the cell pool's ports: the pool harness proves the free list and the release counts against any legal release order, and the dequeue harness proves that the cells it sends and walks are the queued ones. The path harness follows a cell from allocation through a queue back to the free list, but only for unicast packets of up to two cells on one port, without drops, flushes, partial chains or the maintenance walker, and only to 30 cycles.
 * At 7 cycles the dequeue harness reaches the first cell of a packet on a port, a replica and a maintenance release, but not a later cell of a packet, which goes out in the ninth cycle at the earliest. So the chain-order property is exercised only for first cells (see ``make formal-cover``). Simulation checks the later cells.
 * ``formal.pool.maint_wait`` fails, as the specification now states. A counted maintenance release (a flushed or aged replica) is not eligible while a counted egress release is in the same cycle, because the release counts take one update per cycle, and the turn counter advances only on granted drops. In the counterexample the walker's release of a cell with R = 8 waits eight cycles behind seven egress releases of the same cell and one drop. While the egress side returns multicast addresses in every cycle the wait has no bound. ``formal.pool.maint_share`` proves the bound that remains. The simulation checkers carry neither property.
 
 Checkers
 ~~~~~~~~
 
-The same properties run as concurrent SVA in every simulation, bound in ``dv/check/ltm_ownership_binds.sv``. In simulation the symbolic cell and the two symbolic nodes are drawn with ``$urandom_range`` at every reset.
+The same properties run as concurrent SVA in every simulation, bound in ``dv/check/ltm_ownership_binds.sv``, and for the free list in ``dv/check/ltm_cell_pool_bind.sv``. In simulation the symbolic cell and the two symbolic nodes are drawn with ``$urandom_range`` at every reset.
 
 .. list-table::
    :header-rows: 1
@@ -314,9 +335,9 @@ The same properties run as concurrent SVA in every simulation, bound in ``dv/che
    * - Checker
      - Bound into
      - Properties
-   * - ``ltm_free_list_own_check``
+   * - ``ltm_free_list_check``
      - every ``ltm_free_list`` (cells and replica ids)
-     - ``a_alloc_free``, ``a_free_once``, ``a_listed_once`` and ``a_count`` of the pool proof, for every entry where they need no search and for the watched entry where they do. RAM copies of the watched entry are counted as spill words are written and refill words return, because scanning the RAM every cycle would be too slow at 16,384 cells.
+     - The free list's offer handshake, buffer bounds and level sum, and ``a_alloc_free``, ``a_free_once``, ``a_listed_once`` and ``a_count`` of the pool proof, for every entry where they need no search and for the watched entry where they do. RAM copies of the watched entry are counted as spill words are written and refill words return, because scanning the RAM every cycle would be too slow at 16,384 cells.
    * - ``ltm_pool_release_check``
      - ``ltm_cell_pool``
      - The watched cell is freed exactly two cycles after its last release enters the release-count pipeline, and only then, never on both lanes; an egress release enters the pipeline in the next cycle and a held drop waits at most one cycle (the pool progress proof).
@@ -379,5 +400,21 @@ Each fault is a one-line change in ``formal/faults.tsv``, applied by ``make form
      - The maintenance walker never gets its turn while drops wait (``ltm_cell_pool``).
      - ``formal.pool.maint_share``
      - fails (induction step, undecided)
+   * - F11
+     - A pop of a one-packet queue that meets an append keeps the popped packet at the head (``ltm_queue_link``, the line of F3).
+     - ``formal.path.round_trip``
+     - fails (BMC counterexample, ``a_sent_queued``)
+   * - F12
+     - A port walker sends the first cell of a packet again in place of the next one (``ltm_port_walker``).
+     - ``formal.path.round_trip``
+     - fails (BMC counterexample, ``a_sent_queued``)
+   * - F13
+     - An egress release frees the next cell number in place of its own (``ltm_cell_pool``).
+     - ``formal.path.round_trip``
+     - fails (BMC counterexample, ``a_freed_returned``)
+   * - F14
+     - An append to a one-packet queue takes the head from the packet ahead of it (``ltm_queue_link``).
+     - ``formal.path.round_trip``
+     - fails (BMC counterexample, ``a_order_kept``)
 
 ``formal/vcd_rows.py`` prints chosen signals of a counterexample trace, one line per cycle, for example ``python3 formal/vcd_rows.py build/formal/pool.maint_wait/engine_0/trace.vcd u_cell_pool.maint_held u_cell_pool.grant_maint``.
