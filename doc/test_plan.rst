@@ -310,7 +310,7 @@ We tried to close the induction over this set and did not succeed. The induction
 
 The path harness needs 30 cycles for its main case. The release-count sweep takes the first 17, the first cell is allocated in cycle 17, and the tracked cell, the second cell of a packet queued behind a one-cell packet in the same queue, is pushed into the free list in cycle 29 at the earliest (``make formal-cover``, ``c_round_trip_behind``).
 
-Two attempts at an unbounded proof of the path harness failed. k-induction at k = 10 (smtbmc with bitwuzla) meets a counterexample from an unreachable state within 12 s, because the harness asserts no invariants of the queue link manager and the dequeue engine, and ABC's ``pdr`` had proved none of the three properties after 10 minutes. So ``formal.path.round_trip`` is a BMC of 30 cycles.
+Two attempts at an unbounded proof of the path harness failed. k-induction at k = 10 (smtbmc with bitwuzla) meets a counterexample from an unreachable state within 12 s, because the harness asserts no invariants of the queue link manager and the dequeue engine, and ABC's ``pdr`` had proved none of its four properties after 10 minutes. So ``formal.path.round_trip`` is a BMC of 30 cycles.
 
 The bounded depths are cycles counted from the reset cycle. In the pool harness the release-count sweep takes the first 17 cycles, so 25 cycles leave 8 cycles of traffic. The depths are where the solver time turns steep: the pool harness needed over two minutes for its 26th cycle alone, and the queue and dequeue harnesses did not finish their 9th cycle within one and six minutes, with yices, bitwuzla, btormc or ABC's ``bmc3``. ABC's ``pdr`` on the pool and queue harnesses had not converged after fifteen minutes. Longer runs are not part of any target.
 
