@@ -345,7 +345,7 @@ The same properties run as concurrent SVA in every simulation, bound in ``dv/che
      - ``ltm_queue_link``
      - The order, turn and descriptor properties of the queue ordering proof, and the count and empty properties of the occupancy proof for all 64 queues.
 
-The properties of the dequeue harness are checked in simulation by the existing per-packet cell accounting of the dequeue checker and the top-level tests, not by a checker of their own.
+The properties of the dequeue harness are checked in simulation by the existing per-packet cell accounting of the dequeue checker and the top-level tests, not by a checker of their own. The invariants that the pool harness asserts for every cell, and the four properties of the path harness, have no SVA checker either. In simulation the free-list, release and queue order checkers above cover their parts within one unit, and the top-level tests cover the way across units.
 
 Planted faults
 ~~~~~~~~~~~~~~
