@@ -267,7 +267,6 @@ module ltm_formal_path
   // Stages of the two symbolic cells, and the queue each one's packet went to
   stage_e stage      [2];
   queue_t stage_queue[2];
-  logic   behind;
 
   for (genvar which = 0; which < 2; which++) begin : g_stage
     cell_t tracked;
@@ -338,22 +337,26 @@ module ltm_formal_path
 `endif
   end
 
-  // The tracked cell's packet was appended to the queue that held the earlier packet
+  // The earlier packet's cell was still queued, in the same queue, when the tracked cell's
+  // packet was appended, and it has not left yet
+  logic ahead_waiting;
+
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      behind <= 1'b0;
+      ahead_waiting <= 1'b0;
     end else if (g_stage[0].linked_in) begin
-      behind <= stage[1] == S_QUEUED && stage_queue[1] == link.app_queue && !g_stage[1].linked_in;
-    end else if (stage[0] == S_FREE) begin
-      behind <= 1'b0;
+      ahead_waiting <= stage[1] == S_QUEUED && stage_queue[1] == link.app_queue
+          && !g_stage[1].linked_in && !g_stage[1].emitted;
+    end else if (g_stage[1].emitted) begin
+      ahead_waiting <= 1'b0;
     end
   end
 
 `ifdef PROVE_ROUND_TRIP
   // A cell of a later packet in one queue never leaves ahead of the earlier packet
   always_comb begin
-    if (rst_n && behind && g_stage[0].emitted) begin
-      a_order_kept : assert (stage[1] != S_QUEUED);
+    if (rst_n && g_stage[0].emitted) begin
+      a_order_kept : assert (!ahead_waiting);
     end
   end
 `endif
@@ -361,10 +364,16 @@ module ltm_formal_path
 `ifdef COVER
   // The tracked cell, second cell of a packet queued behind another, comes back
   logic watch_second;
+  logic behind;
 
   always_ff @(posedge clk) begin
     if (g_stage[0].beat_in) begin
       watch_second <= open_valid;
+    end
+    if (!rst_n || stage[0] == S_FREE && !g_stage[0].linked_in) begin
+      behind <= 1'b0;
+    end else if (g_stage[0].linked_in) begin
+      behind <= stage[1] == S_QUEUED && stage_queue[1] == link.app_queue && !g_stage[1].linked_in;
     end
   end
 
