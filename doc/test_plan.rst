@@ -296,7 +296,7 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
    * - ``formal.path.round_trip``
      - A tracked cell, a free constant, is handed out by the pool only while it is free, sent on the egress port only while its packet is queued and only once, and pushed into the free list only after the egress side has returned it. A second free constant picks a cell of an earlier packet. When the tracked cell's packet is appended to the queue that holds that packet, the tracked cell does not leave before it.
      - BMC, 30 cycles
-     - 3 min 30 s
+     - 2 min 31 s
 
 The pool harness also asserts the invariants that an unbounded proof of conservation needs, for all 16 cells and not only the watched one:
 
