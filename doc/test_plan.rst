@@ -298,7 +298,7 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
      - BMC, 30 cycles
      - 2 min 31 s
 
-The pool harness also asserts the invariants that an unbounded proof of conservation needs, for all 16 cells and not only the watched one:
+The pool harness also asserts the invariants we wrote for an unbounded proof of conservation, for all 16 cells and not only the watched one:
 
 * Every listed place (a live prefetch slot, a live spill slot, an entry of a RAM word inside the RAM FIFO, an entry of the refill word in flight) holds a cell that is free in the harness and whose word is below the never-used word counter, and no cell is listed at two places (``a_place_free``, ``a_listed_apart``, ``a_fresh_free``).
 * A free cell owes no release, has none in flight, is not being pushed and has a zero release count once the sweep is over. A cell that is being pushed is pushed on one lane and owes nothing more (``a_free_idle``, ``a_freeing_last``).
