@@ -57,7 +57,7 @@ Weaknesses
 - One planted fault in the queue link manager (deciding a link write on the count before a same-cycle pop) only adds a write to a word that is never read again, so no test can catch it.
 - The ownership model has no clock, so DR-2, RAM latency, forwarding and the one-in-eight shares are checked only by simulation. Credits are fixed at one per port in it, so DR-9 is not model-checked.
 - Formal proofs of ordering and the dequeue engine are bounded at 8 and 7 cycles (solver time rises steeply past them). Only occupancy and the pool's progress and share proofs are unbounded.
-- ``formal.pool.conservation`` is a BMC of 25 cycles, because an induction over the invariants that the harness asserts for every cell was not decided (k = 1, 2 and 4 with yices, bitwuzla and boolector after 5 to 8 minutes, ABC ``pdr`` after 15 minutes with 34 properties proved). The free-list place invariants are the part the solvers do not close.
+- ``formal.pool.conservation`` is a BMC of 25 cycles, because an induction over the invariants that the harness asserts for every cell was not decided (k = 1, 2 and 4 with yices, bitwuzla and boolector after 5 to 8 minutes, k = 1 with yices after 40 minutes, ABC ``pdr`` after 15 minutes with 34 properties proved). The free-list place invariants are the part the solvers do not close.
 - ``formal.path.round_trip``, the proof that follows a cell from allocation through a queue and back to the free list, is a BMC of 30 cycles, the first depth at which the second cell of a packet queued behind another packet is back in the free list. An induction at k = 10 fails from unreachable states, as the harness asserts no invariants of the queue link manager and the dequeue engine, and ABC ``pdr`` proved none of its properties in 10 minutes. The harness also keeps to port 0, unicast packets of one or two cells, and a slot with credit in every cycle.
 - The pool harness's invariants of every cell and the path harness's properties have no concurrent SVA checker in simulation, only the unit checkers that cover their parts.
 - At 7 cycles the dequeue proof does not reach a packet's later cells, so the order of a chain's later cells is checked only in simulation.

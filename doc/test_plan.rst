@@ -306,7 +306,7 @@ The pool harness also asserts the invariants we wrote for an unbounded proof of 
 * Every release in flight carries its cell's R in its tag and is counted exactly when R > 1, at most one update per cycle is counted, and a counted update reads its own cell's count as the pipeline forwards it (``a_update_count``).
 * The prefetch FIFO, spill buffer and RAM FIFO pointers differ by their levels, the bounds of the free-list checker hold, and the levels add up to ``free_count`` (``a_listed_total``). Before the sweep ends no cell is handed out and every swept count entry is zero.
 
-We tried to close the induction over this set and did not succeed. The induction step at depths of one, two and four cycles was not decided in 5 to 8 minutes with yices, bitwuzla or boolector, and ABC's ``pdr`` had proved 34 of the properties after 15 minutes. Runs that take part of the set as assumptions point at the free-list places. The level and pointer invariants alone are proved by induction in 27 s when the rest is assumed, but the listed-place invariants were not decided in 4 minutes even with ``a_listed_apart`` assumed. The invariants hold to the BMC depth, so they stay in the harness.
+We tried to close the induction over this set and did not succeed. The induction step at depths of one, two and four cycles was not decided in 5 to 8 minutes with yices, bitwuzla or boolector, nor at a depth of one cycle in 40 minutes with yices, and ABC's ``pdr`` had proved 34 of the properties after 15 minutes. Runs that take part of the set as assumptions point at the free-list places. The level and pointer invariants alone are proved by induction in 27 s when the rest is assumed, but the listed-place invariants were not decided in 4 minutes even with ``a_listed_apart`` assumed. The invariants hold to the BMC depth, so they stay in the harness.
 
 The path harness needs 30 cycles for its main case. The release-count sweep takes the first 17, the first cell is allocated in cycle 17, and the tracked cell, the second cell of a packet queued behind a one-cell packet in the same queue, is pushed into the free list in cycle 29 at the earliest (``make formal-cover``, ``c_round_trip_behind``).
 
