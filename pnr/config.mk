@@ -29,6 +29,11 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
+# Rows stop 4 um short of a macro's sides rather than the platform's 2 um. With 2 um a
+# trial column of twelve register files kept 45 router violations at the pin vias, and
+# with 4 um it routed clean.
+export MACRO_ROWS_HALO_X = 4
+export MACRO_ROWS_HALO_Y = 2
 
 # Timing repair
 export TNS_END_PERCENT   = 100

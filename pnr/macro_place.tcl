@@ -1,13 +1,13 @@
 # RAM macros in columns along the left and right core edges
 #
-# The RAM and register-file macros carry all their signal pins on one short edge (212 on
+# The RAM and register-file macros carry all their signal pins on one short edge (210 on
 # the 33.6 um edge of fakeregfile_128x64). Placed 2 um apart, a pin edge that faces the back
 # of the next macro leaves no room for the pin wires to escape, and the router cannot
 # close. We stand the macros in columns with every pin edge facing a channel or the core.
 
 set channel 14.0
 set halo 2.0
-# Macro origins on the pitch of the pin layer
+# Macro origins on the M4 pitch keep every pin row on an M4 track
 set grid 0.048
 
 set block [ord::get_db_block]
@@ -17,6 +17,25 @@ set core_lx [expr {[$core xMin] / $unit}]
 set core_ly [expr {[$core yMin] / $unit}]
 set core_ux [expr {[$core xMax] / $unit}]
 set core_uy [expr {[$core yMax] / $unit}]
+
+# The pins are 24 nm squares of M4 at the macro edge, and the macro's own M4 supply
+# stripes end 24 nm inside them. An M5 track that crosses a pin draws the router's access
+# via onto it, and that via's M4 pad reaches the stripe end (5,077 violations in a trial
+# column of twelve). We put the outer pin edge on an M5 track instead: the via there sits
+# half outside the macro, and the next track inside clears the pins.
+set access_layer [[$block getTech] findLayer M5]
+set access_grid [$block findTrackGrid $access_layer]
+lassign [$access_grid getGridPatternX 0] track_origin track_count track_step
+set track_origin [expr {$track_origin / $unit}]
+set track_step [expr {$track_step / $unit}]
+
+proc track_below {x} {
+  return [expr {floor(($x - $::track_origin) / $::track_step + 1e-6) * $::track_step + $::track_origin}]
+}
+
+proc track_above {x} {
+  return [expr {ceil(($x - $::track_origin) / $::track_step - 1e-6) * $::track_step + $::track_origin}]
+}
 
 # Macros by name, so that the tiles of one array stay together
 set macros {}
@@ -31,6 +50,8 @@ set macros [lsort -index 0 $macros]
 # edge to the right (MY) and a right column to the left (R0).
 set left_x $core_lx
 set right_x $core_ux
+set left_end $core_lx
+set right_start $core_ux
 set side left
 set column_width 0.0
 set y $core_uy
@@ -57,18 +78,20 @@ foreach entry $macros {
   set column_width [expr {max($column_width, $width)}]
 
   if {$side eq "left"} {
-    set x $left_x
+    set x [expr {[track_above [expr {$left_x + $width}]] - $width}]
     set orientation MY
+    set left_end [expr {max($left_end, $x + $width)}]
   } else {
-    set x [expr {$right_x - $width}]
+    set x [track_below [expr {$right_x - $width}]]
     set orientation R0
+    set right_start [expr {min($right_start, $x)}]
   }
   set y [expr {floor(($y - $height) / $grid) * $grid}]
-  place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orientation
+  place_macro -macro_name [$inst getName] -location [list $x $y] -orientation $orientation -exact
   $inst setPlacementStatus FIRM
   set y [expr {$y - $halo}]
 }
 
-if {$left_x + $column_width + $channel >= $right_x - $column_width - $channel} {
+if {$right_start - $left_end < 2 * $channel} {
   error "macro columns leave no room for the core"
 }
