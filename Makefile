@@ -92,18 +92,21 @@ EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
 eqcheck:
 	$(call pnr_eqcheck,$(PNR_DIR)/eqcheck,$(PNR_DIR)/synth/ref.v,$(EQ_NETLIST),$(PNR_DIR)/synth/stages) $(SYNTH_LIBS)
 
-# Top-level test and reset from X on the synthesized netlist of the reduced build, outside CI.
-# The top-level test runs on the netlist built for two states with a random start state,
-# and the reset check in four states from X.
+# Top-level test and reset from X on the netlist of the reduced build, outside CI: the routed
+# one once the layout has written it, else the synthesized one. The top-level test runs on
+# the netlist built for two states with a random start state, and the reset check in four
+# states from X.
 GLS_TEST    ?= test_throughput
 GLS_DIR     := $(BUILD)/gls
 GLS_RESULTS := $(GLS_DIR)/results
+GLS_NETLIST ?= $(firstword $(wildcard $(PNR_RESULTS)/6_final.v) $(PNR_NETLIST))
 
 .PHONY: gls gls-reset
-$(GLS_DIR)/vl/Vtop: $(VENV)/.done $(PNR_NETLIST)
+$(GLS_DIR)/vl/Vtop: $(VENV)/.done $(GLS_NETLIST)
 	rm -rf $(GLS_DIR)/vl
 	mkdir -p $(GLS_DIR)/vl
-	$(call gls_build,$(PNR_NETLIST),$(GLS_DIR)/vl) > $(GLS_DIR)/build.log 2>&1
+	@echo "gls: $(GLS_NETLIST)"
+	$(call gls_build,$(GLS_NETLIST),$(GLS_DIR)/vl) > $(GLS_DIR)/build.log 2>&1
 
 gls: $(GLS_DIR)/vl/Vtop
 	mkdir -p $(GLS_RESULTS)
@@ -115,7 +118,8 @@ gls: $(GLS_DIR)/vl/Vtop
 
 gls-reset:
 	mkdir -p $(GLS_DIR)
-	$(call sv_sim,+define+LTM_REDUCED rtl/ltm_pkg.sv dv/gls/tb_gls_reset.sv $(call gls_sources,$(PNR_NETLIST)),tb_gls_reset,$(SEED),$(GLS_DIR)/reset.log) \
+	@echo "gls-reset: $(GLS_NETLIST)"
+	$(call sv_sim,+define+LTM_REDUCED rtl/ltm_pkg.sv dv/gls/tb_gls_reset.sv $(call gls_sources,$(GLS_NETLIST)),tb_gls_reset,$(SEED),$(GLS_DIR)/reset.log) \
 	  || { tail -5 $(GLS_DIR)/reset.log; exit 1; }
 	tail -1 $(GLS_DIR)/reset.log
 
