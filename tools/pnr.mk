@@ -1,5 +1,5 @@
-# Layout of the reduced build: gatesyn and laypnr under the stock flow, eqcheck on the routed
-# netlist and Poppy on the synthesized one, included by the Makefile
+# Layout of the reduced build: gatesyn and laypnr under the stock flow, then eqcheck and Poppy
+# on the routed netlist, included by the Makefile
 
 LAYPNR  ?= laypnr
 EQCHECK ?= eqcheck
