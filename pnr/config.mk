@@ -43,6 +43,7 @@ export HOLD_SLACK_MARGIN = 5
 export PRE_FLOORPLAN_TCL  = $(PROJECT_DIR)/pnr/floorplan_pre.tcl
 export POST_FLOORPLAN_TCL = $(PROJECT_DIR)/pnr/floorplan_post.tcl
 export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/pnr/corner_report.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(PROJECT_DIR)/pnr/pin_vias.tcl
 
 # Macro columns with their pin edges toward channels, ports on the top and bottom edges
 # clear of the columns
