@@ -1,7 +1,7 @@
 # No M4 to M5 vias just inside a macro pin edge
 #
-# Between the pins and the macro's M4 obstruction lies a 100 nm strip of free M4, crossed
-# by the ends of the macro's supply stripes. Those stripes are 96 nm wide, so wide-metal
+# The macro's M4 obstruction starts 100 nm inside the pin edge, and the ends of its supply
+# stripes lie in the free strip, 48 nm inside. The stripes are 96 nm wide, so wide-metal
 # spacing (72 nm) holds around their ends. Where the channel is crowded the router drops
 # M5 wires into that strip on the M5 track 48 nm inside the edge and loses them to the
 # stripe ends. We block V4 from 300 nm to 48 nm inside every pin edge for the routers
