@@ -73,4 +73,4 @@ Run 9 shows that the wider row halo does not stand in for the pin-edge rule. In 
 Vias inside the pin edge
 ------------------------
 
-The first layout of the whole block with the two settings above (on the RTL before the counter RAM moved to five register files) still left 8,734 violations after four router iterations, 7,563 of them M4 spacing to fixed shapes. They lay at every register-file column, on the M4 tracks beside the supply stripe ends, with the wire starting 48 nm inside the pin edge. The M4 stripes are 96 nm wide, so the wide-metal spacing of 72 nm holds around their ends. In the crowded channels of the whole block the router brought wires down from M5 on the track 48 nm inside the edge, above the macro, where no via pad clears the stripe ends. We now block V4 from 300 nm to 48 nm inside every pin edge before global routing (``pnr/pin_vias.tcl``). The via on the track at the edge keeps its cut spacing of 34 nm to the blockage, and the flow deletes routing obstructions before it writes the layout. The two ``fakeram7_128x64`` columns kept 2 violations and 1 in that run, although an M5 supply strap of the core grid falls on the pin edge of one of them.
+The first layout of the whole block with the two settings above (on the RTL before the counter RAM moved to five register files) still had 8,734 violations after the fifth router iteration, where we stopped it, 7,563 of them M4 spacing to fixed shapes. They lay at every register-file column, on the M4 tracks beside the supply stripe ends, with the wire starting 48 nm inside the pin edge. The M4 stripes are 96 nm wide, so the wide-metal spacing of 72 nm holds around their ends. In the crowded channels of the whole block the router brought wires down from M5 on the track 48 nm inside the edge, above the macro, where no via pad clears the stripe ends. We now block V4 from 300 nm to 48 nm inside every pin edge before global routing (``pnr/pin_vias.tcl``). The via on the track at the edge keeps its cut spacing of 34 nm to the blockage, and the flow deletes routing obstructions before it writes the layout. The ``fakeram7_128x64`` macros, whose M4 obstruction reaches the pins, had 2 of those violations, although an M5 supply strap of the core grid falls on the pin edge of four of them.
