@@ -1,14 +1,14 @@
 Layout of the reduced build
 ===========================
 
-The reduced build is placed and routed whole on ASAP7 at 384 MHz from ``pnr/config.mk`` and ``syn/ltm_top.sdc`` (``make pnr``). Its RAMs sit in 72 macros (66 ``fakeregfile_128x64`` and 6 ``fakeram7_128x64``), which we stand in columns along the left and right core edges. A left column is mirrored (MY) so that its pin edge faces right, and a right column keeps R0 so that its pin edge faces left. Every pin edge therefore looks into a 14 um channel or into the core, never onto the pin edge of another macro. Macros in a column are 2 um apart.
+The reduced build is placed and routed whole on ASAP7 at 384 MHz from ``pnr/config.mk`` and ``syn/ltm_top.sdc`` (``make pnr``). Its RAMs sit in 68 macros (62 ``fakeregfile_128x64`` and 6 ``fakeram7_128x64``), which we stand in columns along the left and right core edges. A left column is mirrored (MY) so that its pin edge faces right, and a right column keeps R0 so that its pin edge faces left. Every pin edge therefore looks into a 14 um channel or into the core, never onto the pin edge of another macro. Macros in a column are 2 um apart.
 
 Pin edge of the macros
 ----------------------
 
 Both macro types carry every signal pin on one short edge, as 24 nm squares of M4 at 144 nm pitch (210 pins on the 33.6 um edge of the register file). Over the rest of the macro M1 to M3 are blocked, and M4 is blocked from 100 nm inside the edge. The macro's own M4 supply stripes run across it and end 48 nm inside the edge, which is 24 nm past the inner side of the pins. A pin can be reached only by an M4 wire from outside or by a via up to M5.
 
-The router enters most pins with a via to M5 on an M5 track (48 nm pitch, 12 nm offset from the die origin). The via's M4 pad is 46 nm long, so where the track crosses the pin the pad reaches to within 13 nm of the stripe end, against a spacing of 24 nm. Which track the via takes depends only on the macro's x position. We therefore put the outer pin edge exactly on an M5 track: the via there sits half outside the macro and covers the pin, and the next track inside lies 48 nm in, past the pin. The y origin of every macro is a multiple of 48 nm, which keeps each pin row on an M4 track.
+The router enters most pins with a via to M5 on an M5 track (48 nm pitch, 12 nm offset from the die origin). The via's M4 pad is 46 nm long, so where the track crosses the pin the pad reaches to within 13 nm of the stripe end, closer than the spacing rules allow. Which track the via takes depends only on the macro's x position. We therefore put the outer pin edge exactly on an M5 track: the via there sits half outside the macro and covers the pin, and the next track inside lies 48 nm in, past the pin. The y origin of every macro is a multiple of 48 nm, which keeps each pin row on an M4 track.
 
 We also stop the standard-cell rows 4 um from the sides of a macro (``MACRO_ROWS_HALO_X``), where the platform uses 2 um. The extra width gives the M5 wires that leave the pin vias room to spread before they meet the cells. Finally, V4 is blocked for the routers in a strip just inside every pin edge, as described below.
 
