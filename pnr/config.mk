@@ -31,7 +31,8 @@ export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
 # Rows stop 4 um short of a macro's sides rather than the platform's 2 um. With 2 um a
 # trial column of twelve register files kept 45 router violations at the pin vias, and
-# with 4 um it routed clean.
+# with 4 um it routed clean, also with 10 um channels or at placement density 0.70. The
+# V4 blockage of pin_vias.tcl closes the same column at 2 um, so the two leave a margin.
 export MACRO_ROWS_HALO_X = 4
 export MACRO_ROWS_HALO_Y = 2
 
