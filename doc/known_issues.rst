@@ -11,7 +11,7 @@ Failing tests
 Checks not in CI yet
 --------------------
 
-- ``make pnr`` does not pass: the detailed router does not close on the reduced build. The best of four attempts left 1,095 violations and one open net, nearly all on M4 at the single pin edge (212 pins on 33.6 um) of the ``fakeregfile_128x64`` columns, where pins are hemmed in by the 2 um halo and the supply straps. Timing is met up to global routing (slow corner setup +163.9 ps, fast corner hold +15.4 ps). The committed settings are those of the best attempt, which ran on an earlier RTL.
+- ``make pnr`` closed in one whole-block run on the current RTL (no router violation, slow corner setup +139.6 ps, fast corner hold +15.2 ps), and no second run or other placement seed has been tried. The router needed the pin-edge settings of the layout notes (Layout of the reduced build, Pin edge of the macros) to close, so a change of macro count, channel width or core size should be taken through a full run before it is trusted.
 - The equivalence proof covers the netlist after global routing, written by hand from that step, because no routed netlist exists. Detailed routing changes no logic, but the proof is not of the final netlist. It takes the reference's unknown values (a RAM read meeting a write of the same entry) as don't-care.
 - The gate-level top-level test (``make gls``) runs the netlist in two-state simulation from a random start state, because four-state simulation with cocotb runs about one cycle a second on 400,000 cells. The four-state check from unknown values is the reset testbench of ``make gls-reset``.
 - The fast corner's extra unconditional XOR and XNOR arcs are skipped by the timer. The conditional arcs of those cells are still timed for hold.

@@ -74,3 +74,41 @@ Vias inside the pin edge
 ------------------------
 
 The first layout of the whole block with the two settings above (on the RTL before the counter RAM moved to five register files) still had 8,734 violations after the fifth router iteration, where we stopped it, 7,563 of them M4 spacing to fixed shapes. They lay at every register-file column, on the M4 tracks beside the supply stripe ends, with the wire starting 48 nm inside the pin edge. The M4 stripes are 96 nm wide, so the wide-metal spacing of 72 nm holds around their ends. In the crowded channels of the whole block the router brought wires down from M5 on the track 48 nm inside the edge, above the macro, where no via pad clears the stripe ends. We now block V4 from 300 nm to 48 nm inside every pin edge before global routing (``pnr/pin_vias.tcl``). The via on the track at the edge keeps its cut spacing of 34 nm to the blockage, and the flow deletes routing obstructions before it writes the layout. The ``fakeram7_128x64`` macros, whose M4 obstruction reaches the pins, had 2 of those violations, although an M5 supply strap of the core grid falls on the pin edge of four of them.
+
+Whole block
+-----------
+
+The table gives the two layouts of the whole reduced build with these settings. Both ran on four threads or fewer on a shared machine. The second is the current RTL and passes ``make pnr``: synthesis took 171 s and the layout about 22 minutes, of which detailed routing took 6.4 minutes and closed after six iterations (31,819, 4,923, 1,153, 474, 257 and then 0 violations).
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Settings
+     - Macros
+     - Router violations
+     - Unrouted nets
+     - Setup slack, slow corner
+     - Hold slack, fast corner
+     - Cells
+     - Area
+   * - 1
+     - pin edge on an M5 track, rows 4 um from the macros
+     - 72
+     - 8,734 when stopped after the fifth iteration
+     - not reached
+     - +178.8 ps after global routing
+     - not reached
+     - not reached
+     - not reached
+   * - 2
+     - as run 1, and V4 blocked inside the pin edges
+     - 68
+     - 0
+     - 0
+     - +139.6 ps
+     - +15.2 ps
+     - 495,736
+     - 82,760 um2
+
+The cells and area of run 2 leave out fillers and tap cells, and the area includes the macros. Setup slack at the fast corner was +754.3 ps and hold slack at the slow corner +42.2 ps.
