@@ -112,3 +112,5 @@ The table gives the two layouts of the whole reduced build with these settings. 
      - 82,760 um2
 
 The cells and area of run 2 leave out fillers and tap cells, and the area includes the macros. Setup slack at the fast corner was +754.3 ps and hold slack at the slow corner +42.2 ps.
+
+The routed netlist of run 2 (``6_final.v``) was proved equal to the RTL of the reduced build (``make eqcheck``, 5 minutes on four threads). From unknown values it leaves reset with every control output known, from the first cycle after reset through cycle 2,248, and raises ``init_done`` 2,048 cycles after reset (``make gls-reset``).
