@@ -29,6 +29,12 @@ export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN       = 2
 export PLACE_DENSITY     = 0.55
 export MACRO_PLACE_HALO  = 2 2
+# Rows stop 4 um short of a macro's sides rather than the platform's 2 um. With 2 um a
+# trial column of twelve register files kept 45 router violations at the pin vias, and
+# with 4 um it routed clean, also with 10 um channels or at placement density 0.70. The
+# V4 blockage of pin_vias.tcl closes the same column at 2 um, so the two leave a margin.
+export MACRO_ROWS_HALO_X = 4
+export MACRO_ROWS_HALO_Y = 2
 
 # Timing repair
 export TNS_END_PERCENT   = 100
@@ -38,6 +44,7 @@ export HOLD_SLACK_MARGIN = 5
 export PRE_FLOORPLAN_TCL  = $(PROJECT_DIR)/pnr/floorplan_pre.tcl
 export POST_FLOORPLAN_TCL = $(PROJECT_DIR)/pnr/floorplan_post.tcl
 export POST_FINAL_REPORT_TCL = $(PROJECT_DIR)/pnr/corner_report.tcl
+export PRE_GLOBAL_ROUTE_TCL  = $(PROJECT_DIR)/pnr/pin_vias.tcl
 
 # Macro columns with their pin edges toward channels, ports on the top and bottom edges
 # clear of the columns
