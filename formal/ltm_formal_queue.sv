@@ -29,6 +29,15 @@ module ltm_formal_queue
 
   typedef logic [OCC_TALLY_W-1:0] tally_t;
 
+  // The ordering shadow FIFOs hold eight packets, which keeps the pairwise uniqueness
+  // checks small. No run of 8 cycles or fewer appends more, and node ids still range
+  // over all NUM_NODES.
+`ifdef PROVE_ORDERING
+  localparam int unsigned QUEUED_LIMIT = 8;
+`else
+  localparam int unsigned QUEUED_LIMIT = NUM_NODES;
+`endif
+
   // Queues 0, 1, 8 and 9: classes 0 and 1 of ports 0 and 1
   function automatic queue_t queue_of(input logic port_bit, input logic class_bit);
     return {2'b00, port_bit, 2'b00, class_bit};
@@ -83,7 +92,7 @@ module ltm_formal_queue
 
   // Nodes in some queue, from their append to their popped answer
   logic   [NUM_NODES-1:0] queued;
-  tally_t                 occupancy   [USED_QUEUES];
+  tally_t [USED_QUEUES-1:0] occupancy;
   node_t                  first_held;
   node_t                  second_held;
   logic   [          1:0] watch_held;
@@ -105,7 +114,7 @@ module ltm_formal_queue
     end
   end
 
-  // Interface rules: unique node ids, at most NUM_NODES packets in the queues, pops of a
+  // Interface rules: unique node ids, at most QUEUED_LIMIT packets in the queues, pops of a
   // queue that holds a packet, two cycles apart
   always_comb begin
     if (rst_n) begin
@@ -116,7 +125,7 @@ module ltm_formal_queue
       if (app_valid) begin
         assume (app_node < node_t'(NUM_NODES));
         assume (!queued[app_node]);
-        assume (occupancy_total < tally_t'(NUM_NODES));
+        assume (occupancy_total < tally_t'(QUEUED_LIMIT));
       end
       if (pop_valid) begin
         assume (!queue.empty[pop_queue]);
@@ -196,11 +205,42 @@ module ltm_formal_queue
     end
   end
 
+  // Shadow FIFO of each queue, head first
+  node_t  [USED_QUEUES-1:0][QUEUED_LIMIT-1:0] entry;
+  logic   [            1:0]                   app_index;
+  logic   [            1:0]                   pop_index;
+  logic   [            1:0]                   watch_index;
+  tally_t                                     app_slot;
+  node_t                                      turn_node;
+
+  assign app_index = {app_port, app_class};
+  assign pop_index = {pop_port, pop_class};
+  assign watch_index = {watch_port, watch_class};
+  assign app_slot = occupancy[app_index] - tally_t'(pop_valid && pop_index == app_index);
+
+  always_ff @(posedge clk) begin
+    for (int unsigned index = 0; index < USED_QUEUES; index++) begin
+      for (int unsigned slot = 0; slot < QUEUED_LIMIT; slot++) begin
+        if (pop_valid && pop_index == 2'(index) && slot + 1 < QUEUED_LIMIT) begin
+          entry[index][slot] <= entry[index][slot+1];
+        end
+        if (app_valid && app_index == 2'(index) && app_slot == tally_t'(slot)) begin
+          entry[index][slot] <= app_node;
+        end
+      end
+    end
+
+    if (pop_valid) begin
+      turn_node <= entry[pop_index][0];
+    end
+  end
+
 `ifdef PROVE_ORDERING
   // A packet leaves its queue exactly at its turn, with its descriptor, and never
   // ahead of a packet appended before it
   always_comb begin
     if (rst_n && queue.done_valid) begin
+      a_popped_turn : assert (queue.done_node == turn_node);
       a_first_turn : assert ((queue.done_node == first_node && first_in) == expect_first);
       if (expect_first) begin
         a_first_queue : assert (queue.done_queue == watch_queue);
@@ -212,6 +252,210 @@ module ltm_formal_queue
       a_popped_queued : assert (queued[queue.done_node]);
     end
   end
+
+`ifdef PROVE_STATE
+  // Pops still ahead of the second watched packet
+  tally_t second_ahead;
+  logic   expect_second;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      expect_second <= 1'b0;
+    end else begin
+      expect_second <= watch_pop && second_in && second_ahead == '0;
+    end
+
+    if (second_app) begin
+      second_ahead <= watch_occupancy - tally_t'(watch_pop);
+    end else if (watch_pop && second_ahead != '0) begin
+      second_ahead <= second_ahead - 1'b1;
+    end
+  end
+
+  // Internal state against the shadow FIFOs: the queue table, the refill and link-write
+  // pipelines and the link RAM words of queued packets
+  localparam int unsigned DESC_W = $bits(desc_t);
+
+  node_t [NUM_NODES-1:0] link_node;
+  desc_t [NUM_NODES-1:0] link_desc;
+  logic  [          1:0] table_index;
+
+  for (genvar node = 0; node < NUM_NODES; node++) begin : g_link_word
+    assign link_node[node] = u_queue_link.u_packet_link.g_flops.mem[node][DESC_W+:NODE_W];
+    assign link_desc[node] = u_queue_link.u_packet_link.g_flops.mem[node][DESC_W-1:0];
+  end
+
+  // Queue of the append that moves into the table, and so of the link write behind it
+  always_ff @(posedge clk) begin
+    table_index <= {u_queue_link.app_queue[3], u_queue_link.app_queue[0]};
+  end
+
+  function automatic logic used_queue(input queue_t queue_id);
+    return queue_id[QUEUE_W-1:4] == '0 && queue_id[2:1] == '0;
+  endfunction
+
+  always_comb begin
+    if (rst_n) begin
+      a_done_pipe : assert (queue.done_valid == last_pop);
+      a_total : assert (occupancy_total <= tally_t'(QUEUED_LIMIT));
+      if (last_pop) begin
+        a_done_queue : assert (queue.done_queue == last_pop_queue);
+        a_turn_queued : assert (turn_node < node_t'(NUM_NODES) && queued[turn_node]);
+      end
+      if (u_queue_link.app_valid) begin
+        a_staged_used : assert (used_queue(u_queue_link.app_queue));
+      end
+      if (u_queue_link.read_valid) begin
+        a_read_pipe : assert (last_pop && last_pop_queue == u_queue_link.read_queue);
+        a_read_used : assert (used_queue(u_queue_link.read_queue));
+      end
+      if (u_queue_link.fill_valid) begin
+        a_fill_gap : assert (!(last_pop && last_pop_queue == u_queue_link.fill_queue));
+        a_fill_used : assert (used_queue(u_queue_link.fill_queue));
+      end
+      if (expect_first) begin
+        a_expect_first : assert (queue.done_valid && turn_node == first_node && first_in
+            && last_pop_queue == watch_queue);
+      end
+      if (expect_second) begin
+        a_expect_second : assert (queue.done_valid && turn_node == second_node && second_in
+            && !first_in && last_pop_queue == watch_queue);
+      end
+      if (first_in && !expect_first) begin
+        a_first_place : assert (first_ahead < watch_occupancy
+            && entry[watch_index][first_ahead] == first_node);
+      end
+      if (second_in && !expect_second) begin
+        a_second_place : assert (second_ahead < watch_occupancy
+            && entry[watch_index][second_ahead] == second_node);
+      end
+      if (first_in && second_in && !expect_first && !expect_second) begin
+        a_second_behind : assert (first_ahead < second_ahead);
+      end
+    end
+  end
+
+  // Every queued node sits in one shadow slot, or is the pop being answered
+  for (genvar slot = 0; slot < USED_QUEUES * QUEUED_LIMIT; slot++) begin : g_unique
+    localparam int unsigned INDEX = slot / QUEUED_LIMIT;
+    localparam int unsigned PLACE = slot % QUEUED_LIMIT;
+
+    logic valid;
+
+    assign valid = tally_t'(PLACE) < occupancy[INDEX];
+
+    always_comb begin
+      if (rst_n && valid && queue.done_valid) begin
+        a_turn_unique : assert (entry[INDEX][PLACE] != turn_node);
+      end
+    end
+
+    for (genvar other = slot + 1; other < USED_QUEUES * QUEUED_LIMIT; other++) begin : g_other
+      always_comb begin
+        if (rst_n && valid && tally_t'(other % QUEUED_LIMIT) < occupancy[other/QUEUED_LIMIT]) begin
+          a_unique : assert (entry[INDEX][PLACE] != entry[other/QUEUED_LIMIT][other%QUEUED_LIMIT]);
+        end
+      end
+    end
+  end
+
+  for (genvar index = 0; index < USED_QUEUES; index++) begin : g_table
+    localparam queue_t Q = queue_of(index[1], index[0]);
+
+    logic   staged;
+    logic   reading;
+    logic   filling;
+    logic   writing;
+    tally_t table_count;
+
+    assign staged = u_queue_link.app_valid && u_queue_link.app_queue == Q;
+    assign reading = u_queue_link.read_valid && u_queue_link.read_queue == Q;
+    assign filling = u_queue_link.fill_valid && u_queue_link.fill_queue == Q;
+    assign writing = u_queue_link.write_valid && table_index == 2'(index);
+    assign table_count = tally_t'(u_queue_link.count[Q]);
+
+    always_comb begin
+      if (rst_n) begin
+        a_table_count : assert (table_count + tally_t'(staged) == occupancy[index]);
+        if (staged) begin
+          a_staged : assert (u_queue_link.app_packet.node == entry[index][table_count]);
+        end
+        if (table_count != '0) begin
+          a_head : assert (u_queue_link.head[Q].node == entry[index][0]);
+          a_tail : assert (u_queue_link.tail[Q] == entry[index][table_count-1]);
+        end
+        if (table_count >= tally_t'(2) && !reading && !filling) begin
+          a_second : assert (u_queue_link.second[Q].node == entry[index][1]);
+        end
+        if (reading || filling) begin
+          a_refill_count : assert (table_count >= tally_t'(2));
+          a_refill_once : assert (!(reading && filling));
+        end
+        if (reading) begin
+          a_read_node : assert (u_queue_link.read_node == entry[index][0]);
+        end
+        if (filling) begin
+          a_fill_node : assert (u_queue_link.fill_packet.node == entry[index][1]);
+        end
+        if (writing) begin
+          a_write : assert (table_count >= tally_t'(3)
+              && u_queue_link.write_node == entry[index][table_count-2]
+              && u_queue_link.write_packet.node == entry[index][table_count-1]);
+        end
+      end
+    end
+
+    for (genvar slot = 0; slot < QUEUED_LIMIT; slot++) begin : g_slot
+      node_t node;
+      logic  watched;
+      logic  linked;
+
+      assign node = entry[index][slot];
+      assign watched = first_in && !expect_first && node == first_node;
+      assign linked = slot + 1 < QUEUED_LIMIT && tally_t'(slot + 1) < table_count
+          && (slot != 0 || reading) && !(writing && tally_t'(slot + 2) == table_count);
+
+      always_comb begin
+        if (rst_n && tally_t'(slot) < occupancy[index]) begin
+          a_slot_node : assert (node < node_t'(NUM_NODES) && queued[node]);
+        end
+        if (rst_n && linked) begin
+          a_link : assert (link_node[node] == entry[index][(slot+1)%QUEUED_LIMIT]);
+        end
+      end
+
+      // Descriptor of the watched first packet wherever it sits
+      always_comb begin
+        if (rst_n && watched && tally_t'(slot) < occupancy[index]) begin
+          if (tally_t'(slot) == table_count) begin
+            a_staged_desc : assert (u_queue_link.app_packet.desc == first_desc);
+          end
+          if (slot == 0 && table_count != '0) begin
+            a_head_desc : assert (u_queue_link.head[Q].desc == first_desc);
+          end
+          if (slot == 1 && table_count >= tally_t'(2) && !reading && !filling) begin
+            a_second_desc : assert (u_queue_link.second[Q].desc == first_desc);
+          end
+          if (slot == 1 && filling) begin
+            a_fill_desc : assert (u_queue_link.fill_packet.desc == first_desc);
+          end
+          if (writing && tally_t'(slot + 1) == table_count) begin
+            a_write_desc : assert (u_queue_link.write_packet.desc == first_desc);
+          end
+        end
+      end
+
+      if (slot > 0) begin : g_pred
+        always_comb begin
+          if (rst_n && watched && tally_t'(slot) < table_count && (slot != 1 || reading)
+              && !(writing && tally_t'(slot + 1) == table_count)) begin
+            a_link_desc : assert (link_desc[entry[index][slot-1]] == first_desc);
+          end
+        end
+      end
+    end
+  end
+`endif
 `endif
 
 `ifdef PROVE_OCCUPANCY
