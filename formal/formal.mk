@@ -1,7 +1,7 @@
 # Formal proofs of the buffer core, one result per proof: formal.<harness>.<task>
 FORMAL_BUILD   := $(BUILD)/formal
-FORMAL_PROOFS  := pool.conservation pool.progress pool.maint_wait pool.maint_share queue.ordering \
-  queue.occupancy deq.conservation deq.progress
+FORMAL_PROOFS  := pool.conservation pool.progress pool.maint_wait pool.maint_share queue.ordering queue.state \
+  queue.occupancy deq.conservation deq.progress deq.order
 FORMAL_CHECKS  := $(addprefix formal.,$(FORMAL_PROOFS))
 FORMAL_TIMEOUT ?= 900
 

@@ -219,6 +219,23 @@ module ltm_formal_deq
     end
   end
 
+`ifdef CHAIN_ORDER
+  // Chain-order runs: unicast packets of at most CHAIN_LIMIT cells to ports that stay up,
+  // and no maintenance work, so that a packet's later cell behind another packet of its
+  // queue falls within the depth
+  localparam int unsigned CHAIN_LIMIT = 2;
+
+  always_comb begin
+    if (rst_n) begin
+      assume (!beat_fail && !beat_mcast && !replica_go && !pick_maint && !flush_in);
+      assume (up_in == 2'b11);
+      if (beat_valid) begin
+        assume (beat_cells <= PKT_CELLS_W'(CHAIN_LIMIT));
+      end
+    end
+  end
+`endif
+
   // Appends to the queue link manager. A multicast packet is appended as two replicas,
   // on port 0 at its last beat and on port 1 in a later cycle, each under its own id.
   logic                 replica_valid;
@@ -498,6 +515,25 @@ module ltm_formal_deq
         track_index[p] <= track_index[p] + 1'b1;
       end
     end
+
+`ifdef COVER
+    // Packets of each class that have left this port
+    logic [1:0] class_sent;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        class_sent <= '0;
+      end else if (sent && egr_eop) begin
+        class_sent[egr_tc[0]] <= 1'b1;
+      end
+    end
+
+    always_comb begin
+      if (rst_n) begin
+        c_later_behind : cover (sent && watch_emit && watch_index != '0 && class_sent[egr_tc[0]]);
+      end
+    end
+`endif
 
 `ifdef PROVE_CONSERVATION
     always_comb begin
