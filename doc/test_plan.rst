@@ -223,7 +223,7 @@ SymbiYosys proves the buffer core at 16 cells. The build define ``LTM_FORMAL`` s
 
 Properties are written over a symbolic cell or symbolic packets, free constants that the solver picks, with a small shadow in the harness that follows where the watched item is. Because yosys takes only immediate assertions or a one-expression ``assert property``, the harnesses use immediate assertions. The properties of the pool and queue proofs also run as concurrent SVA in every simulation (see Checkers below).
 
-``make formal`` runs the eight proofs, one result each (``formal.<harness>.<proof>``), and is part of ``make check``. A proof that fails, is undecided or runs past 15 minutes is a failure. ``make formal-cover`` shows which of the harnesses' main events the depths reach, and ``make formal-faults`` runs the planted faults below. Neither is part of CI.
+``make formal`` runs the proofs below, one result each (``formal.<harness>.<proof>``), and is part of ``make check``. A proof that fails, is undecided or runs past 15 minutes is a failure. ``make formal-cover`` shows which of the harnesses' main events the depths reach, and ``make formal-faults`` runs the planted faults below. Neither is part of CI.
 
 Harnesses
 ~~~~~~~~~
@@ -240,7 +240,7 @@ Harnesses
      - The ingress and egress sides and the two internal sources. Each allocated cell is given a number of releases R (1 to 8) and gets exactly R, on the egress port with its tag, as a drop (R = 1, uncharged) or from the maintenance walker (charged, or uncharged for R = 1). At most one egress release per cycle, and the internal sources hold an offer until it is taken.
    * - ``ltm_formal_queue``
      - ``ltm_queue_link``
-     - Appends of unique node ids (at most ``NUM_NODES`` packets queued) and pops of a queue that holds a packet, never in two consecutive cycles.
+     - Appends of unique node ids (at most ``NUM_NODES`` packets queued, eight in the ordering and state tasks) and pops of a queue that holds a packet, never in two consecutive cycles.
    * - ``ltm_formal_deq``
      - ``ltm_queue_link``, ``ltm_dequeue`` (port walkers, maintenance walker, partial chains)
      - Admission, the cell pool, the replicator, the scheduler and the calendar. Packets are built from cells that are free, one beat per cycle, with cell-link writes for every non-first cell. A packet is appended unicast, appended as multicast with two replicas (port 0 at its last beat, port 1 later, each under a free replica id), or handed over as a partial chain. Pops follow the rules above, a non-maintenance pop only while the port's committed cells and the pops in flight are fewer than 4, a maintenance pop only with ``maint_room``. Slots, credits, port state, flush commands and the maintenance walker's release handshake are free. The egress side returns each address once per copy with its tag, and a released cell is used again five cycles after its last release at the earliest.
@@ -248,7 +248,7 @@ Harnesses
 Proofs
 ~~~~~~
 
-Times are the elapsed time of each proof in one ``make formal`` run with one job at a time, which took 3 min 15 s in all, model building included, before ``formal.pool.maint_share`` was added (measured alone).
+Times are the elapsed time of each proof in one ``make formal`` run with one job at a time, which took 3 min 15 s in all, model building included, before ``formal.pool.maint_share`` was added (measured alone). The times of ``formal.queue.ordering``, ``formal.queue.state``, ``formal.deq.conservation`` and ``formal.deq.order`` were also measured alone, after the harness changes for them.
 
 .. list-table::
    :header-rows: 1
@@ -275,23 +275,56 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
      - k-induction, unbounded (k = 22)
      - 8 s
    * - ``formal.queue.ordering``
-     - Two symbolic packets appended to one queue in that order leave it in that order, and the first leaves exactly at its turn (the pop that finds no packet ahead of it returns it, with the descriptor it was appended with). Every popped node was queued. The one-packet queue with an append and a pop in one cycle is among the traces. This is also the queue's progress bound: a packet with k packets ahead of it leaves at the (k + 1)-th pop of its queue, so within 2k + 2 cycles when a pop is offered every other cycle.
+     - Every pop returns the packet at the head of its queue in the harness's shadow FIFOs. Two symbolic packets appended to one queue in that order leave it in that order, and the first leaves exactly at its turn, with the descriptor it was appended with. Every popped node was queued. The one-packet queue with an append and a pop in one cycle is among the traces. This is also the queue's progress bound: a packet with k packets ahead of it leaves at the (k + 1)-th pop of its queue, so within 2k + 2 cycles when a pop is offered every other cycle.
      - BMC, 8 cycles
-     - 71 s
+     - 63 s
+   * - ``formal.queue.state``
+     - The state checks below hold in every cycle, together with the properties of ``formal.queue.ordering``.
+     - BMC, 6 cycles
+     - 158 s
    * - ``formal.queue.occupancy``
      - Each queue's packet count, plus an append in its staging register, equals the shadow count of its appends minus its pops, and the empty flags follow it.
      - k-induction, unbounded (k = 8)
      - 25 s
    * - ``formal.deq.conservation``
-     - A symbolic cell is sent on the egress port or released by the maintenance walker only while its packet is queued or being sent, at most once per replica (R = 1 or 2), and each port sends it exactly at its place in the packet's chain.
-     - BMC, 7 cycles
-     - 32 s
+     - A symbolic cell is sent on the egress port or released by the maintenance walker only while its packet is queued or being sent, at most once per replica (R = 1 or 2), and each port sends it exactly at its place in the packet's chain. Nine cycles reach the second cell of a packet (cover ``c_sent_later_cell``, cycle 8).
+     - BMC, 9 cycles (bitwuzla)
+     - 86 s
    * - ``formal.deq.progress``
      - A port that is up, holds committed cells and gets its slot with credit sends a cell within three such slots.
      - BMC, 7 cycles
      - 27 s
+   * - ``formal.deq.order``
+     - The assertions of ``formal.deq.conservation`` over unicast packets of one or two cells, ports that stay up and no maintenance work (no failed packets, flushes or maintenance pops). Ten cycles let the second cell of a packet leave its port behind an earlier packet of its queue (cover ``c_later_behind``, cycle 9), so the chain-order assertions are exercised on later cells.
+     - BMC, 10 cycles (bitwuzla)
+     - 86 s
 
-The bounded depths are cycles counted from the reset cycle. In the pool harness the release-count sweep takes the first 17 cycles, so 25 cycles leave 8 cycles of traffic. The depths are where the solver time turns steep: the pool harness needed over two minutes for its 26th cycle alone, and the queue and dequeue harnesses did not finish their 9th cycle within one and six minutes, with yices, bitwuzla, btormc or ABC's ``bmc3``. ABC's ``pdr`` on the pool and queue harnesses had not converged after fifteen minutes. Longer runs are not part of any target.
+The queue harness keeps one shadow FIFO per queue, head first, holding up to eight packets, which no run of 8 cycles exceeds. ``formal.queue.state`` checks the queue link manager's state against it in every cycle, as listed in the table below. A wrong table entry or link write fails that proof in the cycle it is written, not only when the packet behind it reaches a pop. For example, a link word written behind the head instead of the tail (F11 below) fails it in cycle 5, while ``formal.queue.ordering`` passes with that fault, because the packet that would read the word does not leave within 8 cycles. Each cycle of these checks costs far more solver time than the ordering properties alone (cycle 5 takes close to two minutes), so the state run stops at 6 cycles. The link RAM words and refill reads that it checks are first written and read in cycle 6, so only their checks of pending writes and of the table flops are reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - State
+     - Must hold
+   * - Counts and the staged append
+     - The count plus a staged append equals the shadow length. A staged append carries the node of the slot at the count.
+   * - Head, second and tail flops
+     - The head holds slot 0 of a queue that is not empty, the tail holds the last slot in the table, and the second holds slot 1 unless a refill is in flight.
+   * - Refill
+     - A refill read in flight names the node of slot 0, and the returning word holds slot 1. A refill follows its pop by one cycle and never meets a second refill of the same queue.
+   * - Link write
+     - A pending link write goes from the node of the second-to-last slot to the last one, with three packets or more in the table.
+   * - Link RAM
+     - The word of every slot from 1 up, and of slot 0 during a refill read, holds the node of the next slot, unless the write of that word is pending.
+   * - Watched packets
+     - The first and second watched packets sit in the slots that their pops-ahead counts give, the first ahead of the second. Wherever the first sits (staged, head, second, refill, link write or link word), its descriptor is the one it was appended with.
+   * - Uniqueness
+     - No node is in two slots, every node in a slot is marked queued, and the node being answered is in no slot.
+
+We tried to make these checks an induction proof of ordering (the ``state_induct`` task, ``mode prove``, outside CI). The base case passes, and the counterexamples of the induction step showed three missing invariants within two minutes each. With the set above the step had not returned after 5 to 10 minutes, with yices at k = 1 and 2, bitwuzla at k = 1, ABC's ``pdr``, and with the shadow cut to four packets. So both queue proofs stay bounded.
+
+The bounded depths are cycles counted from the reset cycle. In the pool harness the release-count sweep takes the first 17 cycles, so 25 cycles leave 8 cycles of traffic. The depths are where the solver time turns steep: the pool harness needed over two minutes for its 26th cycle alone, and the queue harness did not finish its 9th cycle within one minute, with yices, bitwuzla, btormc or ABC's ``bmc3``. The dequeue depths are discussed below. ABC's ``pdr`` on the pool and queue harnesses had not converged after fifteen minutes. Longer runs are not part of any target.
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -299,7 +332,7 @@ What the proofs leave out
 * The multicast replicator is not in any harness. At 16 cells it does not elaborate: its id arithmetic needs ``$clog2(NUM_REPLICAS + 1)`` to exceed the 6-bit id delta, which takes at least 64 replica ids, while a replica node keeps its id in ``CELL_W`` bits, which allows at most ``NUM_CELLS`` ids. The dequeue harness appends the two replicas itself and takes the ids back from the dequeue engine.
 * Admission, the scheduler, the port calendar, registers, aging and the watchdog are replaced by free inputs. Reset is applied once at the start, never in mid-traffic.
 * Conservation across the whole core is split at the cell pool's ports: the pool harness proves the free list and the release counts against any legal release order, and the dequeue harness proves that the cells it sends and walks are the queued ones. No single proof follows a cell from allocation through a queue back to the free list.
-* At 7 cycles the dequeue harness reaches the first cell of a packet on a port, a replica and a maintenance release, but not a later cell of a packet, which goes out in the ninth cycle at the earliest. So the chain-order property is exercised only for first cells (see ``make formal-cover``). Simulation checks the later cells.
+* A later cell of a packet goes out in cycle 8 at the earliest, and the second cell of a packet that follows another packet of its queue through the same port in cycle 9. ``formal.deq.conservation`` runs 9 cycles with bitwuzla, which reaches the first case. With yices, cycle 8 alone had not finished after five minutes. The second case needs 10 cycles, and with the full harness bitwuzla had not finished cycle 9 after six minutes. So ``formal.deq.order`` runs the same assertions for 10 cycles in a narrowed harness (packets of at most two cells, no multicast, maintenance work or down ports). ``make formal-deq.order_cover`` shows what the narrowed harness reaches. Its replica and maintenance covers stay unreached, so that cover run ends as a failure. ``formal.deq.progress`` stays at 7 cycles.
 * ``formal.pool.maint_wait`` fails, as the specification now states. A counted maintenance release (a flushed or aged replica) is not eligible while a counted egress release is in the same cycle, because the release counts take one update per cycle, and the turn counter advances only on granted drops. In the counterexample the walker's release of a cell with R = 8 waits eight cycles behind seven egress releases of the same cell and one drop. While the egress side returns multicast addresses in every cycle the wait has no bound. ``formal.pool.maint_share`` proves the bound that remains. The simulation checkers carry neither property.
 
 Checkers
@@ -379,5 +412,13 @@ Each fault is a one-line change in ``formal/faults.tsv``, applied by ``make form
      - The maintenance walker never gets its turn while drops wait (``ltm_cell_pool``).
      - ``formal.pool.maint_share``
      - fails (induction step, undecided)
+   * - F11
+     - The link word of an append is written behind the head instead of the tail (``ltm_queue_link``).
+     - ``formal.queue.state``
+     - fails (BMC counterexample, cycle 5)
+   * - F12
+     - A later cell is sent from the address after the cell before it instead of its link (``ltm_port_walker``).
+     - ``formal.deq.order``
+     - fails (BMC counterexample)
 
 ``formal/vcd_rows.py`` prints chosen signals of a counterexample trace, one line per cycle, for example ``python3 formal/vcd_rows.py build/formal/pool.maint_wait/engine_0/trace.vcd u_cell_pool.maint_held u_cell_pool.grant_maint``.
