@@ -14,13 +14,13 @@ order_cover: depth 10
 conservation: mode bmc
 conservation: depth 9
 progress: mode bmc
-progress: depth 7
+progress: depth 16
 order: mode bmc
 order: depth 10
 
 [engines]
 conservation: smtbmc bitwuzla
-progress: smtbmc yices
+progress: smtbmc bitwuzla
 order: smtbmc bitwuzla
 order_cover: smtbmc yices
 cover: smtbmc yices
