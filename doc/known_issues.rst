@@ -59,7 +59,7 @@ Weaknesses
 - Formal proofs of conservation, ordering and the dequeue engine are bounded at 25, 8 and 7 to 10 cycles (solver time rises steeply past them). Only occupancy and the pool's progress and share proofs are unbounded. No single proof follows a cell from allocation through a queue and back to the free list.
 - ``formal.queue.ordering`` and ``formal.queue.state`` are bounded at 8 and 6 cycles, because the induction step over the shadow FIFO invariants had not returned after 10 minutes with any solver tried. The state checks cost minutes per cycle from cycle 5.
 - The shadow FIFO properties of the queue harness (every pop returns its queue's head, and the state checks of ``formal.queue.state``) have no concurrent SVA counterpart in simulation yet. ``ltm_queue_order_check`` carries only the two watched packets.
-- The dequeue proofs are bounded (conservation at 9 cycles, progress at 7, chain order at 10) and were not tried by induction, because their harness has no shadow of the port walkers and the cell chains. A later cell that follows another packet of its queue out of the port is reached only in ``formal.deq.order``, with unicast packets of at most two cells, ports that stay up and no maintenance work.
+- The dequeue proofs are bounded (conservation at 9 cycles, progress at 16, chain order at 10), because their harness has no shadow of the port walkers and the cell chains to make an induction step hold. Progress by k-induction at k = 16 fails in the step. A later cell that follows another packet of its queue out of the port is reached only in ``formal.deq.order``, with unicast packets of at most two cells, ports that stay up and no maintenance work.
 - The multicast replicator is in no proof, because it does not elaborate at 16 cells (a replica node holds its id in ``CELL_W`` bits).
 - Multicast egress free checks use the egress free count one cycle of departures behind the exact count, so near the limit a packet can keep fewer replicas than an exact count would.
 - While admission stalls, the ECN ramp's count stays at its value from the first stage, and only the draw is taken in the decision cycle. The interface states it.

@@ -248,7 +248,7 @@ Harnesses
 Proofs
 ~~~~~~
 
-Times are the elapsed time of each proof in one ``make formal`` run with one job at a time, which took 3 min 15 s in all, model building included, before ``formal.pool.maint_share`` was added (measured alone). The times of ``formal.queue.ordering``, ``formal.queue.state``, ``formal.deq.conservation`` and ``formal.deq.order`` were also measured alone, after the harness changes for them.
+Times are the elapsed time of each proof in one ``make formal`` run with one job at a time, which took 3 min 15 s in all, model building included, before ``formal.pool.maint_share`` was added (measured alone). The times of ``formal.queue.ordering``, ``formal.queue.state`` and the three dequeue proofs were also measured alone, after the harness changes for them.
 
 .. list-table::
    :header-rows: 1
@@ -292,8 +292,8 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
      - 86 s
    * - ``formal.deq.progress``
      - A port that is up, holds committed cells and gets its slot with credit sends a cell within three such slots.
-     - BMC, 7 cycles
-     - 27 s
+     - BMC, 16 cycles (bitwuzla)
+     - 70 s
    * - ``formal.deq.order``
      - The assertions of ``formal.deq.conservation`` over unicast packets of one or two cells, ports that stay up and no maintenance work (no failed packets, flushes or maintenance pops). Ten cycles let the second cell of a packet leave its port behind an earlier packet of its queue (cover ``c_later_behind``, cycle 9), so the chain-order assertions are exercised on later cells.
      - BMC, 10 cycles (bitwuzla)
@@ -332,7 +332,7 @@ What the proofs leave out
 * The multicast replicator is not in any harness. At 16 cells it does not elaborate: its id arithmetic needs ``$clog2(NUM_REPLICAS + 1)`` to exceed the 6-bit id delta, which takes at least 64 replica ids, while a replica node keeps its id in ``CELL_W`` bits, which allows at most ``NUM_CELLS`` ids. The dequeue harness appends the two replicas itself and takes the ids back from the dequeue engine.
 * Admission, the scheduler, the port calendar, registers, aging and the watchdog are replaced by free inputs. Reset is applied once at the start, never in mid-traffic.
 * Conservation across the whole core is split at the cell pool's ports: the pool harness proves the free list and the release counts against any legal release order, and the dequeue harness proves that the cells it sends and walks are the queued ones. No single proof follows a cell from allocation through a queue back to the free list.
-* A later cell of a packet goes out in cycle 8 at the earliest, and the second cell of a packet that follows another packet of its queue through the same port in cycle 9. ``formal.deq.conservation`` runs 9 cycles with bitwuzla, which reaches the first case. With yices, cycle 8 alone had not finished after five minutes. The second case needs 10 cycles, and with the full harness bitwuzla had not finished cycle 9 after six minutes. So ``formal.deq.order`` runs the same assertions for 10 cycles in a narrowed harness (packets of at most two cells, no multicast, maintenance work or down ports). ``make formal-deq.order_cover`` shows what the narrowed harness reaches. Its replica and maintenance covers stay unreached, so that cover run ends as a failure. ``formal.deq.progress`` stays at 7 cycles.
+* A later cell of a packet goes out in cycle 8 at the earliest, and the second cell of a packet that follows another packet of its queue through the same port in cycle 9. ``formal.deq.conservation`` runs 9 cycles with bitwuzla, which reaches the first case. With yices, cycle 8 alone had not finished after five minutes. The second case needs 10 cycles, and with the full harness bitwuzla had not finished cycle 9 after six minutes. So ``formal.deq.order`` runs the same assertions for 10 cycles in a narrowed harness (packets of at most two cells, no multicast, maintenance work or down ports). ``make formal-deq.order_cover`` shows what the narrowed harness reaches. Its replica and maintenance covers stay unreached, so that cover run ends as a failure. ``formal.deq.progress`` runs 16 cycles with bitwuzla. Its k-induction at k = 16, without strengthening invariants, fails in the induction step on a state that reset does not reach.
 * ``formal.pool.maint_wait`` fails, as the specification now states. A counted maintenance release (a flushed or aged replica) is not eligible while a counted egress release is in the same cycle, because the release counts take one update per cycle, and the turn counter advances only on granted drops. In the counterexample the walker's release of a cell with R = 8 waits eight cycles behind seven egress releases of the same cell and one drop. While the egress side returns multicast addresses in every cycle the wait has no bound. ``formal.pool.maint_share`` proves the bound that remains. The simulation checkers carry neither property.
 
 Checkers
