@@ -289,11 +289,11 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
    * - ``formal.deq.conservation``
      - A symbolic cell is sent on the egress port or released by the maintenance walker only while its packet is queued or being sent, at most once per replica (R = 1 or 2), and each port sends it exactly at its place in the packet's chain. Nine cycles reach the second cell of a packet (cover ``c_sent_later_cell``, cycle 8).
      - BMC, 9 cycles (bitwuzla)
-     - 86 s
+     - 112 s
    * - ``formal.deq.progress``
      - A port that is up, holds committed cells and gets its slot with credit sends a cell within three such slots.
      - BMC, 16 cycles (bitwuzla)
-     - 70 s
+     - 62 s
    * - ``formal.deq.order``
      - The assertions of ``formal.deq.conservation`` over unicast packets of one or two cells, ports that stay up and no maintenance work (no failed packets, flushes or maintenance pops). Ten cycles let the second cell of a packet leave its port behind an earlier packet of its queue (cover ``c_later_behind``, cycle 9), so the chain-order assertions are exercised on later cells.
      - BMC, 10 cycles (bitwuzla)
