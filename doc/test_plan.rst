@@ -252,7 +252,7 @@ Harnesses
      - The egress side and the two internal sources, with four assumptions. A multicast address is returned only after it was sent, and once, so the returns never outnumber the sends. No multicast cell is sent while the hold is up, which is the dequeue engine's side of the hold and is proved by ``formal.hold.emission``. The internal sources hold an offer until it is taken. Drops are uncharged, as admission sends them. Tags, cells, allocation and the walker's offers are otherwise free. The count of multicast cells sent and not yet returned is 10 bits wide, and the harness sends none past 1,023.
    * - ``ltm_formal_queue``
      - ``ltm_queue_link``
-     - Appends of unique node ids (at most ``NUM_NODES`` packets queued) and pops of a queue that holds a packet, never in two consecutive cycles.
+     - Appends of unique node ids (at most ``NUM_NODES`` packets queued, eight in the ordering and state tasks) and pops of a queue that holds a packet, never in two consecutive cycles.
    * - ``ltm_formal_path``
      - ``ltm_cell_pool``, ``ltm_queue_link``, ``ltm_dequeue``
      - Admission, the scheduler and the calendar, on port 0 with queues 0 and 1 only. Each beat takes the cell that the pool offers, and packets are unicast with one or two cells. Pops follow the rules of the dequeue harness, without maintenance pops. Port 0 gets a slot with credit in every cycle, because free slots and credits took the 30-cycle run to 13 minutes, and the dequeue harness covers the stalls. The egress side returns each address once with the tag it was sent with, at any later cycle. There are no drops, partial chains or flushes, so the maintenance walker stays idle.
@@ -272,7 +272,7 @@ Harnesses
 Proofs
 ~~~~~~
 
-Times are the elapsed time of each proof in one ``make formal`` run with one job at a time, which took 3 min 15 s in all, model building included, before ``formal.pool.maint_share``, ``formal.adm.fits`` and the replicator proofs were added (each measured alone with ``make formal-<harness>.<proof>``, the replicator proofs while other proofs ran on the machine). Most of the 85 s of ``formal.adm.fits`` is the reading of admission at full size. The times of ``formal.pool.conservation`` and ``formal.path.round_trip`` come from ``make formal-pool.conservation`` and ``make formal-path.round_trip``, run one after the other while other work loaded the machine.
+Times are the elapsed time of each proof in one ``make formal`` run with one job at a time, which took 3 min 15 s in all, model building included, before ``formal.pool.maint_share``, ``formal.adm.fits`` and the replicator proofs were added (each measured alone with ``make formal-<harness>.<proof>``, the replicator proofs while other proofs ran on the machine). Most of the 85 s of ``formal.adm.fits`` is the reading of admission at full size. The times of ``formal.pool.conservation`` and ``formal.path.round_trip`` come from ``make formal-pool.conservation`` and ``make formal-path.round_trip``, run one after the other while other work loaded the machine. The times of ``formal.queue.ordering``, ``formal.queue.state`` and the three dequeue proofs were also measured alone, after the harness changes for them.
 
 .. list-table::
    :header-rows: 1
@@ -299,21 +299,30 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
      - k-induction, unbounded (k = 22)
      - 8 s
    * - ``formal.queue.ordering``
-     - Two symbolic packets appended to one queue in that order leave it in that order, and the first leaves exactly at its turn (the pop that finds no packet ahead of it returns it, with the descriptor it was appended with). Every popped node was queued. The one-packet queue with an append and a pop in one cycle is among the traces. This is also the queue's progress bound: a packet with k packets ahead of it leaves at the (k + 1)-th pop of its queue, so within 2k + 2 cycles when a pop is offered every other cycle.
+     - Every pop returns the packet at the head of its queue in the harness's shadow FIFOs. Two symbolic packets appended to one queue in that order leave it in that order, and the first leaves exactly at its turn, with the descriptor it was appended with. Every popped node was queued. The one-packet queue with an append and a pop in one cycle is among the traces. This is also the queue's progress bound: a packet with k packets ahead of it leaves at the (k + 1)-th pop of its queue, so within 2k + 2 cycles when a pop is offered every other cycle.
      - BMC, 8 cycles
-     - 71 s
+     - 63 s
+   * - ``formal.queue.state``
+     - The state checks below hold in every cycle, together with the properties of ``formal.queue.ordering``.
+     - BMC, 6 cycles
+     - 158 s
    * - ``formal.queue.occupancy``
      - Each queue's packet count, plus an append in its staging register, equals the shadow count of its appends minus its pops, and the empty flags follow it.
      - k-induction, unbounded (k = 8)
      - 25 s
    * - ``formal.deq.conservation``
-     - A symbolic cell is sent on the egress port or released by the maintenance walker only while its packet is queued or being sent, at most once per replica (R = 1 or 2), and each port sends it exactly at its place in the packet's chain.
-     - BMC, 7 cycles
-     - 32 s
+     - A symbolic cell is sent on the egress port or released by the maintenance walker only while its packet is queued or being sent, at most once per replica (R = 1 or 2), and each port sends it exactly at its place in the packet's chain. Nine cycles reach the second cell of a packet (cover ``c_sent_later_cell``, cycle 8).
+     - BMC, 9 cycles (bitwuzla)
+     - 112 s
    * - ``formal.deq.progress``
      - A port that is up, holds committed cells and gets its slot with credit sends a cell within three such slots.
-     - BMC, 7 cycles
-     - 27 s
+     - BMC, 16 cycles (bitwuzla)
+     - 62 s
+   * - ``formal.deq.order``
+     - The assertions of ``formal.deq.conservation`` over unicast packets of one or two cells, ports that stay up and no maintenance work (no failed packets, flushes or maintenance pops). Ten cycles let the second cell of a packet leave its port behind an earlier packet of its queue (cover ``c_later_behind``, cycle 9), so the chain-order assertions are exercised on later cells.
+     - BMC, 10 cycles (bitwuzla)
+     - 86 s
+
    * - ``formal.adm.fits``
      - From the third cycle after reset, a queue check of S2 that passes on any port means that the egress pool takes one replica (``replica_fits[0]``), whether the beat is valid or not, and before that cycle S2 holds no valid beat. Both compare the packet's cells with the same free count, and the first replica count equals the cells in S1 and S2, which is proved beside it and makes the step inductive. A valid beat first reaches S2 in cycle 6, within the depth (``make formal-cover``).
      - k-induction, unbounded (k = 8)
@@ -353,7 +362,32 @@ The path harness needs 30 cycles for its main case. The release-count sweep take
 
 Two attempts at an unbounded proof of the path harness failed. k-induction at k = 10 (smtbmc with bitwuzla) meets a counterexample from an unreachable state within 12 s, because the harness asserts no invariants of the queue link manager and the dequeue engine, and ABC's ``pdr`` had proved none of its four properties after 10 minutes. So ``formal.path.round_trip`` is a BMC of 30 cycles.
 
-The bounded depths are cycles counted from the reset cycle. In the pool harness the release-count sweep takes the first 17 cycles, so 25 cycles leave 8 cycles of traffic. The replicator proofs carry lemmas that tie the harness counts to the replicator's own state: the packets of the side FIFO in order (stage, the RAM read in flight, the RAM), the replicas each still owes, where the watched packet and cell sit in it, and each of the 8 ids in exactly one place (on loan, in the prefetch FIFO, in a never-used word or in the word being refilled). With them the induction step already closes at length 1. The proofs run base case and step at 8 cycles, which is enough for each planted fault below to show as a counterexample from reset. The lemmas were written after BMC with yices had reached only 11 cycles in 90 seconds and ABC's ``pdr`` only its tenth frame in three minutes. The replicator proofs use bitwuzla, where yices took over four minutes on one induction step. For the other harnesses the depths are where the solver time turns steep: the pool harness needed over two minutes for its 26th cycle alone, and the queue and dequeue harnesses did not finish their 9th cycle within one and six minutes, with yices, bitwuzla, btormc or ABC's ``bmc3``. ABC's ``pdr`` on the pool and queue harnesses had not converged after fifteen minutes. Longer runs are not part of any target.
+The queue harness keeps one shadow FIFO per queue, head first, holding up to eight packets, which no run of 8 cycles exceeds. ``formal.queue.state`` checks the queue link manager's state against it in every cycle, as listed in the table below. A wrong table entry or link write fails that proof in the cycle it is written, not only when the packet behind it reaches a pop. For example, a link word written behind the head instead of the tail (F19 below) fails it in cycle 5, while ``formal.queue.ordering`` passes with that fault, because the packet that would read the word does not leave within 8 cycles. Each cycle of these checks costs far more solver time than the ordering properties alone (cycle 5 takes close to two minutes), so the state run stops at 6 cycles. The link RAM words and refill reads that it checks are first written and read in cycle 6, so only their checks of pending writes and of the table flops are reached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - State
+     - Must hold
+   * - Counts and the staged append
+     - The count plus a staged append equals the shadow length. A staged append carries the node of the slot at the count.
+   * - Head, second and tail flops
+     - The head holds slot 0 of a queue that is not empty, the tail holds the last slot in the table, and the second holds slot 1 unless a refill is in flight.
+   * - Refill
+     - A refill read in flight names the node of slot 0, and the returning word holds slot 1. A refill follows its pop by one cycle and never meets a second refill of the same queue.
+   * - Link write
+     - A pending link write goes from the node of the second-to-last slot to the last one, with three packets or more in the table.
+   * - Link RAM
+     - The word of every slot from 1 up, and of slot 0 during a refill read, holds the node of the next slot, unless the write of that word is pending.
+   * - Watched packets
+     - The first and second watched packets sit in the slots that their pops-ahead counts give, the first ahead of the second. Wherever the first sits (staged, head, second, refill, link write or link word), its descriptor is the one it was appended with.
+   * - Uniqueness
+     - No node is in two slots, every node in a slot is marked queued, and the node being answered is in no slot.
+
+We tried to make these checks an induction proof of ordering (the ``state_induct`` task, ``mode prove``, outside CI). The base case passes, and the counterexamples of the induction step showed three missing invariants within two minutes each. With the set above the step had not returned after 5 to 10 minutes, with yices at k = 1 and 2, bitwuzla at k = 1, ABC's ``pdr``, and with the shadow cut to four packets. So both queue proofs stay bounded.
+
+The bounded depths are cycles counted from the reset cycle. In the pool harness the release-count sweep takes the first 17 cycles, so 25 cycles leave 8 cycles of traffic. The replicator proofs carry lemmas that tie the harness counts to the replicator's own state: the packets of the side FIFO in order (stage, the RAM read in flight, the RAM), the replicas each still owes, where the watched packet and cell sit in it, and each of the 8 ids in exactly one place (on loan, in the prefetch FIFO, in a never-used word or in the word being refilled). With them the induction step already closes at length 1. The proofs run base case and step at 8 cycles, which is enough for each planted fault below to show as a counterexample from reset. The lemmas were written after BMC with yices had reached only 11 cycles in 90 seconds and ABC's ``pdr`` only its tenth frame in three minutes. The replicator proofs use bitwuzla, where yices took over four minutes on one induction step. For the other harnesses the depths are where the solver time turns steep: the pool harness needed over two minutes for its 26th cycle alone, and the queue harness did not finish its 9th cycle within one minute, with yices, bitwuzla, btormc or ABC's ``bmc3``. The dequeue depths are discussed below. ABC's ``pdr`` on the pool and queue harnesses had not converged after fifteen minutes. Longer runs are not part of any target.
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -363,7 +397,7 @@ What the proofs leave out
 * Admission, the scheduler, the port calendar, registers, aging and the watchdog are replaced by free inputs. Reset is applied once at the start, never in mid-traffic.
 * The admission proof covers only the property that the M45 equivalence proof needs. Thresholds, replica ids and decisions are checked by the admission testbench, not by a proof.
 * Conservation across the whole core is split at the cell pool's ports: the pool harness proves the free list and the release counts against any legal release order, and the dequeue harness proves that the cells it sends and walks are the queued ones. The path harness follows a cell from allocation through a queue back to the free list, but only for unicast packets of up to two cells on one port, without drops, flushes, partial chains or the maintenance walker, and only to 30 cycles.
-* At 7 cycles the dequeue harness reaches the first cell of a packet on a port, a replica and a maintenance release, but not a later cell of a packet, which goes out in the ninth cycle at the earliest. So the chain-order property is exercised only for first cells (see ``make formal-cover``). Simulation checks the later cells.
+* A later cell of a packet goes out in cycle 8 at the earliest, and the second cell of a packet that follows another packet of its queue through the same port in cycle 9. ``formal.deq.conservation`` runs 9 cycles with bitwuzla, which reaches the first case. With yices, cycle 8 alone had not finished after five minutes. The second case needs 10 cycles, and with the full harness bitwuzla had not finished cycle 9 after six minutes. So ``formal.deq.order`` runs the same assertions for 10 cycles in a narrowed harness (packets of at most two cells, no multicast, maintenance work or down ports). ``make formal-deq.order_cover`` shows what the narrowed harness reaches. Its replica and maintenance covers stay unreached, so that cover run ends as a failure. ``formal.deq.progress`` runs 16 cycles with bitwuzla. Its k-induction at k = 16, without strengthening invariants, fails in the induction step on a state that reset does not reach.
 * ``formal.maint.wait`` takes the dequeue engine's side of the multicast hold (no multicast cell sent while it is up) as an assumption, and ``formal.hold.emission`` proves it on the dequeue engine alone. The two proofs are joined by reading ``ltm_top``, where the hold comes from the pool's flop and the engine's emission goes straight to the ports, not by a proof of the two units together. ``ltm_maint_wait_check`` asserts the same property at the top in every simulation. With the hold taken out of the dequeue engine's emission on a copy of the tree, ``top.test_maint_release`` (its first three cases) fails every case on ``a_no_mcast_in_hold`` and on the bound ``a_wait_hold``. An earlier proof of the pool harness asked for a wait of at most eight cycles, which no design with one count update per cycle and an egress port that is never stalled can meet. It was replaced by ``formal.maint.wait``.
 
 Checkers
@@ -501,5 +535,13 @@ The faults are deliberate test bugs. Each is a one-line change in ``formal/fault
      - An append to a one-packet queue takes the head from the packet ahead of it (``ltm_queue_link``).
      - ``formal.path.round_trip``
      - fails (BMC counterexample, ``a_order_kept``)
+   * - F19
+     - The link word of an append is written behind the head instead of the tail (``ltm_queue_link``).
+     - ``formal.queue.state``
+     - fails (BMC counterexample, cycle 5)
+   * - F20
+     - A later cell is sent from the address after the cell before it instead of its link (``ltm_port_walker``).
+     - ``formal.deq.order``
+     - fails (BMC counterexample)
 
 ``formal/vcd_rows.py`` prints chosen signals of a counterexample trace, one line per cycle, for example ``python3 formal/vcd_rows.py build/formal/faults/M1/run/engine_0/trace.vcd u_cell_pool.maint_held u_cell_pool.grant_maint``.

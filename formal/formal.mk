@@ -2,7 +2,7 @@
 FORMAL_BUILD   := $(BUILD)/formal
 FORMAL_PROOFS  := pool.conservation pool.progress maint.wait pool.maint_share queue.ordering \
   queue.occupancy deq.conservation deq.progress adm.fits repl.ids repl.order repl.release hold.emission \
-  path.round_trip
+  path.round_trip queue.state deq.order
 FORMAL_CHECKS  := $(addprefix formal.,$(FORMAL_PROOFS))
 FORMAL_TIMEOUT ?= 900
 
