@@ -9,7 +9,7 @@ Failing tests
 Checks not in CI yet
 --------------------
 
-- ``make pnr`` closed in one whole-block run on the current RTL (no router violation, slow corner setup +139.6 ps, fast corner hold +15.2 ps), and no second run or other placement seed has been tried. The router needed the pin-edge settings of the layout notes (Layout of the reduced build, Pin edge of the macros) to close, so a change of macro count, channel width or core size should be taken through a full run before it is trusted.
+- ``make pnr`` passes on the current RTL in one whole-block run (no router violation, slow corner setup +138.1 ps, fast corner hold +15.4 ps), and on an earlier RTL in one other run with the same settings. No other placement seed has been tried. The router needed the pin-edge settings of the layout notes (Layout of the reduced build, Pin edge of the macros) to close, so a change of macro count, channel width or core size should be taken through a full run before it is trusted.
 - The equivalence proof of the routed netlist (``make eqcheck``, about 5 minutes) takes the reference's unknown values (a RAM read meeting a write of the same entry) as don't-care and compares the 68 macros at their pins only, because the macros have no logic view. It lets the reference start in whatever state matches, so the start state is left to the reset check of ``make gls-reset``.
 - The gate-level top-level test (``make gls``) runs the netlist in two-state simulation from a random start state, because four-state simulation with cocotb runs about one cycle a second on 400,000 cells. The four-state check from unknown values is the reset testbench of ``make gls-reset``.
 - The fast corner's extra unconditional XOR and XNOR arcs are skipped by the timer. The conditional arcs of those cells are still timed for hold.

@@ -78,7 +78,7 @@ The first layout of the whole block with the two settings above (on the RTL befo
 Whole block
 -----------
 
-The table gives the two layouts of the whole reduced build with these settings. Both ran on four threads or fewer on a shared machine. The second is the current RTL and passes ``make pnr``: synthesis took 171 s and the layout about 22 minutes, of which detailed routing took 6.4 minutes and closed after six iterations (31,819, 4,923, 1,153, 474, 257 and then 0 violations).
+The table gives the three layouts of the whole reduced build with these settings, on a shared machine. The first two ran on four threads or fewer. The second passed ``make pnr`` on an earlier RTL: synthesis took 171 s and the layout about 22 minutes, of which detailed routing took 6.4 minutes and closed after six iterations (31,819, 4,923, 1,153, 474, 257 and then 0 violations). The third is the current RTL, with the multicast hold and the split replica id path, on six threads: synthesis took 101 s and the layout about 13 minutes, of which detailed routing took 2.8 minutes.
 
 .. list-table::
    :header-rows: 1
@@ -110,7 +110,16 @@ The table gives the two layouts of the whole reduced build with these settings. 
      - +15.2 ps
      - 495,736
      - 82,760 um2
+   * - 3
+     - as run 2, current RTL
+     - 68
+     - 0
+     - 0
+     - +138.1 ps
+     - +15.4 ps
+     - 475,391
+     - 81,260 um2
 
-The cells and area of run 2 leave out fillers and tap cells, and the area includes the macros. Setup slack at the fast corner was +754.3 ps and hold slack at the slow corner +42.2 ps.
+The cells and area leave out fillers and tap cells, and the area includes the macros. Setup slack at the fast corner was +754.3 ps in run 2 and +733.1 ps in run 3, and hold slack at the slow corner +42.2 ps and +44.9 ps.
 
 The routed netlist of run 2 (``6_final.v``) was proved equal to the RTL of the reduced build (``make eqcheck``, 5 minutes on four threads). From unknown values it leaves reset with every control output known, from the first cycle after reset through cycle 2,248, and raises ``init_done`` 2,048 cycles after reset (``make gls-reset``).
