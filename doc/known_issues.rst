@@ -81,7 +81,7 @@ Weaknesses
 - Failed packets queue in the maintenance walker behind flushed multicast cells, so under a multicast hold ``enq_ready`` can stay low for about M cycles once admission's hand-off is full, because partial chains are walked in order with the other work (``top.test_maint_release`` saw 554 cycles with M near 587).
 - The aging bound of 512 cycles (interface, Aging) does not count the multicast hold. An aged head that waits for room in the maintenance walker's work queue behind multicast cells of a flush can wait up to 24 + M cycles longer per such cell. ``top.test_maint_release`` ages four heads inside a hold and checks them together against 4 x 512 cycles plus the walker's work, so no test measures one head past 512 cycles.
 - ``formal.hold.emission`` proves the dequeue engine's side of the multicast hold, but the two proofs are joined only by reading ``ltm_top``, which connects the pool's hold flop to the dequeue engine and the engine's emission straight to the ports. No proof runs the pool and the dequeue engine as one model.
-- ``formal.deq.progress`` leaves the multicast hold free, yet a hold stops a ready multicast cell for as long as it lasts (the hold harness covers such a cell). It passes at 7 cycles, we think because no multicast cell can wait three slots that early, and a deeper run would need the hold cycles left out of its count. This comes from reading the harness and was not run.
+- The dequeue harness leaves the multicast hold undriven, which the proof front end takes as a free value, yet a hold stops a ready multicast cell for as long as it lasts (the hold harness covers such a cell). ``formal.deq.progress`` still passes at its new depth of 16 cycles. Why the hold never breaks its three-slot bound within that depth was not examined, and the hold should be an explicit free input with its cycles left out of the count.
 - The assumptions of ``formal.maint.wait`` on admission (a drop offer held until taken, drops uncharged) and on the egress side (a multicast address returned only after it was sent, with the tag it left with) are not proved. Admission's are asserted in every simulation by ``ltm_admission_check``, and the egress side's is a rule for the block's user.
 - ``test_maint_release`` sees the multicast hold only as a run of cycles without an emitted multicast cell (at least 3, or 6 in 8x25G beside its unicast ports), so a shorter hold adds nothing to the sum of M in its bound, and its bound adds a maintenance pop, 24 cycles and a link read per cell rather than overlapping them. Its check is therefore looser than the interface's bound, and the table's figures for an egress side that returns no later than its credit are checked by no test.
 - The egress side and the walker releasing one cell in consecutive cycles is reached once per run of ``test_maint_release``, for the first flushed cell inside the first hold. The walker's release is not visible at the ports, so the test shows the order only through the stated mechanism and conservation, and no other offset between the two releases is swept.
