@@ -122,4 +122,4 @@ The table gives the three layouts of the whole reduced build with these settings
 
 The cells and area leave out fillers and tap cells, and the area includes the macros. Setup slack at the fast corner was +754.3 ps in run 2 and +733.1 ps in run 3, and hold slack at the slow corner +42.2 ps and +44.9 ps.
 
-The routed netlist of run 2 (``6_final.v``) was proved equal to the RTL of the reduced build (``make eqcheck``, 5 minutes on four threads). From unknown values it leaves reset with every control output known, from the first cycle after reset through cycle 2,248, and raises ``init_done`` 2,048 cycles after reset (``make gls-reset``).
+The routed netlists of runs 2 and 3 (``6_final.v``) were each proved equal to the RTL they were built from (``make eqcheck``, 5 and 7.4 minutes on four threads). From unknown values each leaves reset with every control output known, from the first cycle after reset through cycle 2,248, and raises ``init_done`` 2,048 cycles after reset (``make gls-reset``).
