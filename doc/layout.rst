@@ -123,3 +123,5 @@ The table gives the three layouts of the whole reduced build with these settings
 The cells and area leave out fillers and tap cells, and the area includes the macros. Setup slack at the fast corner was +754.3 ps in run 2 and +733.1 ps in run 3, and hold slack at the slow corner +42.2 ps and +44.9 ps.
 
 The routed netlists of runs 2 and 3 (``6_final.v``) were each proved equal to the RTL they were built from (``make eqcheck``, 5 and 7.4 minutes on four threads). From unknown values each leaves reset with every control output known, from the first cycle after reset through cycle 2,248, and raises ``init_done`` 2,048 cycles after reset (``make gls-reset``).
+
+The throughput test passes on the routed netlist of run 3 in two-state simulation from a random start state, at 1.0000 beats and cells per cycle in every breakout mode (``make gls``, about 18 minutes with the model's build).
