@@ -6,12 +6,17 @@ from pathlib import Path
 
 
 def known_failures(path):
-    """Test names listed as known failures: lines of the form ``name``: reason."""
+    """Test names of the Failing tests section: lines of the form ``name``: reason."""
     names = set()
     if Path(path).exists():
-        for line in Path(path).read_text().splitlines():
+        lines = Path(path).read_text().splitlines()
+        in_section = False
+        for line, underline in zip(lines, lines[1:] + [""]):
+            if underline and set(underline) <= set("-=~") and len(underline) >= len(line) > 0:
+                in_section = line.strip() == "Failing tests"
+                continue
             match = re.match(r"^\s*[-*]\s+``([\w.\-:]+)``", line)
-            if match:
+            if in_section and match:
                 names.add(match.group(1))
     return names
 
