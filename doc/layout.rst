@@ -124,4 +124,4 @@ The cells and area leave out fillers and tap cells, and the area includes the ma
 
 The routed netlists of runs 2 and 3 (``6_final.v``) were each proved equal to the RTL they were built from (``make eqcheck``, 5 and 7.4 minutes on four threads). From unknown values each leaves reset with every control output known, from the first cycle after reset through cycle 2,248, and raises ``init_done`` 2,048 cycles after reset (``make gls-reset``).
 
-The throughput test passes on the routed netlist of run 3 in two-state simulation from a random start state, at 1.0000 beats and cells per cycle in every breakout mode (``make gls``, about 18 minutes with the model's build).
+The throughput test passes on the routed netlists of runs 2 and 3 in two-state simulation from a random start state, at 1.0000 enqueue beats and cells emitted per cycle over 20,000 cycles in every breakout mode (``make gls``, 13 and 18 minutes with the model's build).
