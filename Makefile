@@ -19,7 +19,10 @@ UNITS     := $(notdir $(wildcard dv/unit/*))
 TOP_TESTS := $(basename $(notdir $(wildcard dv/top/test_*.py)))
 
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) dv/lint_waivers.vlt
-SLANG_LINT := slang --top $(TOP) -Weverything -Werror
+# The package holds the sizes and helpers of both the one-lane and the two-lane build, and each
+# build uses only its own
+SLANG_LINT := slang --top $(TOP) -Weverything -Werror -Wno-unused-package-parameter \
+  -Wno-unused-package-subroutine
 
 .PHONY: all check lint test elab model venv clean unit unit-reduced top-tests coverage
 all: check

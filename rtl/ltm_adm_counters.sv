@@ -109,7 +109,7 @@ module ltm_adm_counters
     output occ_t                 stat_g_watermark
 );
 
-  localparam int unsigned LANES = 2;
+  localparam int unsigned REL_PORTS = 2;
   localparam int unsigned DIFF_W = OCC_W + 1;
 
   typedef logic [PKT_CELLS_W:0] leave_t;
@@ -135,9 +135,9 @@ module ltm_adm_counters
   logic   pop_valid;
   queue_t pop_queue;
   cells_t pop_cells;
-  logic   lane_valid [     LANES];
-  group_t lane_group [     LANES];
-  logic   lane_resv  [     LANES];
+  logic   lane_valid [     REL_PORTS];
+  group_t lane_group [     REL_PORTS];
+  logic   lane_resv  [     REL_PORTS];
 
   logic   charge_on;
   logic   reverse_on;
@@ -148,7 +148,7 @@ module ltm_adm_counters
       lane_valid <= '{default: 1'b0};
     end else begin
       pop_valid <= queue.done_valid;
-      for (int unsigned l = 0; l < LANES; l++) begin
+      for (int unsigned l = 0; l < REL_PORTS; l++) begin
         lane_valid[l] <= discharge.valid[l];
       end
     end
@@ -157,7 +157,7 @@ module ltm_adm_counters
   always_ff @(posedge clk) begin
     pop_queue <= queue.done_queue;
     pop_cells <= cells_of_len(queue.done_desc.len);
-    for (int unsigned l = 0; l < LANES; l++) begin
+    for (int unsigned l = 0; l < REL_PORTS; l++) begin
       lane_group[l] <= {discharge.tag[l].src_port, discharge.tag[l].pri};
       lane_resv[l]  <= discharge.tag[l].resv;
     end
@@ -165,7 +165,7 @@ module ltm_adm_counters
 
   // The same departures one-hot by entry, so no decode sits in front of the counter sums
   logic [NUM_QUEUES-1:0] pop_onehot;
-  logic [NUM_GROUPS-1:0] lane_onehot[LANES];
+  logic [NUM_GROUPS-1:0] lane_onehot[REL_PORTS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -176,7 +176,7 @@ module ltm_adm_counters
       if (queue.done_valid) begin
         pop_onehot[queue.done_queue] <= 1'b1;
       end
-      for (int unsigned l = 0; l < LANES; l++) begin
+      for (int unsigned l = 0; l < REL_PORTS; l++) begin
         lane_onehot[l] <= '0;
         if (discharge.valid[l]) begin
           lane_onehot[l][{discharge.tag[l].src_port, discharge.tag[l].pri}] <= 1'b1;
@@ -472,14 +472,14 @@ module ltm_adm_counters
   always_comb begin
     for (int unsigned with_reverse = 0; with_reverse < 2; with_reverse++) begin
       logic   rev_on;
-      logic   lane_on     [LANES];
-      logic   lane_to_rev [LANES];
+      logic   lane_on     [REL_PORTS];
+      logic   lane_to_rev [REL_PORTS];
       logic   lane1_to_0;
       leave_t rev_cells;
       leave_t lane0_cells;
       leave_t lane1_cells;
       rev_on = with_reverse != 0 && reverse_valid;
-      for (int unsigned l = 0; l < LANES; l++) begin
+      for (int unsigned l = 0; l < REL_PORTS; l++) begin
         lane_on[l] = lane_valid[l] && !lane_resv[l];
         lane_to_rev[l] = lane_on[l] && rev_on && lane_group[l] == reverse_group;
       end

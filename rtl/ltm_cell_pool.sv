@@ -22,7 +22,7 @@ module ltm_cell_pool
            ltm_cfg_if.pool       cfg
 );
 
-  localparam int unsigned LANES = 2;
+  localparam int unsigned REL_PORTS = 2;
   localparam int unsigned EGRESS = 0;
   localparam int unsigned INTERNAL = 1;
   localparam int unsigned SHARE_W = 3;
@@ -72,15 +72,15 @@ module ltm_cell_pool
   logic                mcast_hold;
 
   // Release-count lanes and freed cells
-  logic  [  LANES-1:0] lane_valid;
-  logic  [  LANES-1:0] lane_counted;
-  cell_t               lane_cell      [LANES];
-  tag_t                lane_tag       [LANES];
-  logic  [  LANES-1:0] lane_charged;
-  logic  [  LANES-1:0] free_valid;
-  cell_t               free_cell      [LANES];
-  tag_t                free_tag       [LANES];
-  logic  [  LANES-1:0] free_charged;
+  logic  [  REL_PORTS-1:0] lane_valid;
+  logic  [  REL_PORTS-1:0] lane_counted;
+  cell_t               lane_cell      [REL_PORTS];
+  tag_t                lane_tag       [REL_PORTS];
+  logic  [  REL_PORTS-1:0] lane_charged;
+  logic  [  REL_PORTS-1:0] free_valid;
+  cell_t               free_cell      [REL_PORTS];
+  tag_t                free_tag       [REL_PORTS];
+  logic  [  REL_PORTS-1:0] free_charged;
 
   // Egress release port
   always_ff @(posedge clk) begin
@@ -233,7 +233,7 @@ module ltm_cell_pool
   assign cfg.pool_empty = init_done && !offer_valid;
   assign cfg.rel_early = rel_early;
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_discharge
+  for (genvar lane = 0; lane < REL_PORTS; lane++) begin : g_discharge
     assign discharge.valid[lane] = free_valid[lane] && free_charged[lane];
     assign discharge.tag[lane]   = free_tag[lane];
   end

@@ -242,7 +242,7 @@ module ltm_csr
     write_ok = 1'b0;
     case (kind)
       REG_MODE: begin
-        write_ok = pwdata[APB_DATA_W-1:2] == '0 && ports_of_mode(new_mode) != '0 &&
+        write_ok = pwdata[APB_DATA_W-1:2] == '0 && mode_legal(new_mode) &&
             (new_mode == mode_q || (mode_ports & ~cfg.drained) == '0);
       end
       REG_PORT_ENABLE: write_ok = (turned_on & ~cfg.drained) == '0;
@@ -371,7 +371,7 @@ module ltm_csr
   // Register writes at the end of the access phase
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      mode_q         <= MODE_2X100G;
+      mode_q         <= RESET_MODE;
       port_enable_q  <= '0;
       quantum_q      <= QUANTUM_W'(MIN_QUANTUM);
       credit_depth_q <= '{default: CREDIT_RESET};

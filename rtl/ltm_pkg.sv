@@ -28,6 +28,17 @@ package ltm_pkg;
   localparam int unsigned REPLICA_BASE = 2 ** (NODE_W - 1);
   localparam int unsigned NUM_NODES = REPLICA_BASE + NUM_REPLICAS;
 
+  // Enqueue lanes and dequeue halves. The two-lane build (400G port group) takes two
+  // enqueues and makes two dequeues per cycle. Ingress port p enqueues on lane p mod 2,
+  // and egress port p with its queues belongs to dequeue half p mod 2.
+`ifdef LTM_TWO_LANE
+  localparam int unsigned LANES = 2;
+`else
+  localparam int unsigned LANES = 1;
+`endif
+  localparam int unsigned HALVES = LANES;
+  localparam int unsigned LANE_W = 1;
+
   // Ports, classes, queues and priority groups
   localparam int unsigned NUM_PORTS = 8;
   localparam int unsigned PORT_W = 3;
@@ -39,6 +50,8 @@ package ltm_pkg;
   localparam int unsigned QUEUE_W = PORT_W + CLASS_W;
   localparam int unsigned NUM_GROUPS = NUM_PORTS * NUM_PRIS;
   localparam int unsigned GROUP_W = PORT_W + PRI_W;
+  localparam int unsigned HALF_PORTS = NUM_PORTS / HALVES;
+  localparam int unsigned HALF_QUEUES = NUM_QUEUES / HALVES;
 
   // Packets
   localparam int unsigned CELL_BYTES = 256;
@@ -93,6 +106,8 @@ package ltm_pkg;
   typedef logic [OCC_W-1:0] occ_t;
   typedef logic [IDS_W-1:0] ids_t;
   typedef logic [GROUP_W-1:0] group_t;
+  typedef logic [LANE_W-1:0] lane_t;
+  typedef logic [LANE_W-1:0] half_t;
   typedef logic [ALPHA_W-1:0] alpha_t;
   typedef logic [PROB_W-1:0] prob_t;
   typedef logic [RATE_W-1:0] rate_t;
@@ -103,6 +118,12 @@ package ltm_pkg;
     MODE_4X50G  = 2'd1,
     MODE_8X25G  = 2'd2
   } breakout_e;
+
+  // The two-lane build runs the same codes at twice the port speed: 4x100G and 8x50G.
+  // Code 0 is refused there.
+  localparam breakout_e MODE_4X100G = MODE_4X50G;
+  localparam breakout_e MODE_8X50G = MODE_8X25G;
+  localparam breakout_e RESET_MODE = LANES > 1 ? MODE_4X100G : MODE_2X100G;
 
   // Tier of a pop, carried from pick to the popped descriptor
   typedef enum logic [2:0] {
@@ -189,6 +210,35 @@ package ltm_pkg;
 
   function automatic port_t port_of_queue(input queue_t queue);
     return port_t'(queue >> CLASS_W);
+  endfunction
+
+  function automatic logic mode_legal(input breakout_e mode);
+    if (LANES > 1) return mode == MODE_4X100G || mode == MODE_8X50G;
+    return mode == MODE_2X100G || mode == MODE_4X50G || mode == MODE_8X25G;
+  endfunction
+
+  // Enqueue lane of an ingress port
+  function automatic lane_t lane_of_port(input port_t port);
+    return LANES > 1 ? lane_t'(port[0]) : '0;
+  endfunction
+
+  // Dequeue half of an egress port and of a queue
+  function automatic half_t half_of_port(input port_t port);
+    return HALVES > 1 ? half_t'(port[0]) : '0;
+  endfunction
+
+  function automatic half_t half_of_queue(input queue_t queue);
+    return half_of_port(port_of_queue(queue));
+  endfunction
+
+  // Halves that a port mask reaches
+  function automatic logic [HALVES-1:0] halves_of_mask(input logic [NUM_PORTS-1:0] mask);
+    logic [HALVES-1:0] halves;
+    halves = '0;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      if (mask[p]) halves[half_of_port(port_t'(p))] = 1'b1;
+    end
+    return halves;
   endfunction
 
   // Packet node of a replica

@@ -35,7 +35,7 @@ module ltm_port_calendar
   // Slot sequence, starting at port 0 once init_done is up
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      active_mode     <= MODE_2X100G;
+      active_mode     <= RESET_MODE;
       slot.slot_valid <= 1'b0;
       slot.slot_port  <= '0;
     end else if (!cfg.init_done) begin

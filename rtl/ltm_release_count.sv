@@ -7,20 +7,20 @@
 module ltm_release_count
   import ltm_pkg::*;
 #(
-    localparam int unsigned LANES = 2
+    localparam int unsigned REL_PORTS = 2
 ) (
     input  logic              clk,
     input  logic              rst_n,
     output logic              swept,
-    input  logic  [LANES-1:0] in_valid,
-    input  logic  [LANES-1:0] in_counted,
-    input  cell_t             in_cell     [LANES],
-    input  tag_t              in_tag      [LANES],
-    input  logic  [LANES-1:0] in_charged,
-    output logic  [LANES-1:0] free_valid,
-    output cell_t             free_cell   [LANES],
-    output tag_t              free_tag    [LANES],
-    output logic  [LANES-1:0] free_charged
+    input  logic  [REL_PORTS-1:0] in_valid,
+    input  logic  [REL_PORTS-1:0] in_counted,
+    input  cell_t             in_cell     [REL_PORTS],
+    input  tag_t              in_tag      [REL_PORTS],
+    input  logic  [REL_PORTS-1:0] in_charged,
+    output logic  [REL_PORTS-1:0] free_valid,
+    output cell_t             free_cell   [REL_PORTS],
+    output tag_t              free_tag    [REL_PORTS],
+    output logic  [REL_PORTS-1:0] free_charged
 );
 
   typedef logic [RCOUNT_W-1:0] count_t;
@@ -34,11 +34,11 @@ module ltm_release_count
   count_t             read_data;
 
   // Update stage
-  logic   [LANES-1:0] update_valid;
-  logic   [LANES-1:0] update_counted;
-  logic   [LANES-1:0] update_charged;
-  cell_t              update_cell      [LANES];
-  tag_t               update_tag       [LANES];
+  logic   [REL_PORTS-1:0] update_valid;
+  logic   [REL_PORTS-1:0] update_counted;
+  logic   [REL_PORTS-1:0] update_charged;
+  cell_t              update_cell      [REL_PORTS];
+  tag_t               update_tag       [REL_PORTS];
   logic               update_read;
   cell_t              update_addr;
   count_t             update_limit;
@@ -107,7 +107,7 @@ module ltm_release_count
     end else begin
       update_valid <= in_valid;
       update_read  <= read_valid;
-      free_valid   <= update_valid & (~update_counted | {LANES{complete}});
+      free_valid   <= update_valid & (~update_counted | {REL_PORTS{complete}});
       write_valid  <= update_read;
     end
   end

@@ -5,42 +5,42 @@ module ltm_top
     input logic clk,
     input logic rst_n,
 
-    // Allocation
-    output logic              alloc_valid,
-    input  logic              alloc_ready,
-    output logic [CELL_W-1:0] alloc_cell,
+    // Allocation, one stream per lane
+    output logic  [LANES-1:0] alloc_valid,
+    input  logic  [LANES-1:0] alloc_ready,
+    output cell_t [LANES-1:0] alloc_cell,
 
-    // Enqueue
-    input  logic                 enq_valid,
-    output logic                 enq_ready,
-    input  logic [   CELL_W-1:0] enq_cell,
-    input  logic                 enq_sop,
-    input  logic                 enq_eop,
-    input  logic [    LEN_W-1:0] enq_len,
-    input  logic [   PORT_W-1:0] enq_src_port,
-    input  logic [    PRI_W-1:0] enq_pri,
-    input  logic [  CLASS_W-1:0] enq_tc,
-    input  logic [NUM_PORTS-1:0] enq_port_mask,
-    input  logic                 enq_ect,
-    input  logic                 enq_discard,
+    // Enqueue, one beat per lane
+    input  logic [LANES-1:0]                enq_valid,
+    output logic [LANES-1:0]                enq_ready,
+    input  cell_t [LANES-1:0]               enq_cell,
+    input  logic [LANES-1:0]                enq_sop,
+    input  logic [LANES-1:0]                enq_eop,
+    input  logic [LANES-1:0][    LEN_W-1:0] enq_len,
+    input  logic [LANES-1:0][   PORT_W-1:0] enq_src_port,
+    input  logic [LANES-1:0][    PRI_W-1:0] enq_pri,
+    input  logic [LANES-1:0][  CLASS_W-1:0] enq_tc,
+    input  logic [LANES-1:0][NUM_PORTS-1:0] enq_port_mask,
+    input  logic [LANES-1:0]                enq_ect,
+    input  logic [LANES-1:0]                enq_discard,
 
-    // Read address
-    output logic [NUM_PORTS-1:0] egr_valid,
-    output logic [   CELL_W-1:0] egr_cell,
-    output logic                 egr_sop,
-    output logic                 egr_eop,
-    output logic [    LEN_W-1:0] egr_len,
-    output logic [  CLASS_W-1:0] egr_tc,
-    output logic                 egr_ce,
-    output logic [    TAG_W-1:0] egr_tag,
+    // Read address, at most one port of each half per cycle
+    output logic  [ NUM_PORTS-1:0]             egr_valid,
+    output cell_t [HALVES-1:0]                 egr_cell,
+    output logic  [HALVES-1:0]                 egr_sop,
+    output logic  [HALVES-1:0]                 egr_eop,
+    output logic  [HALVES-1:0][    LEN_W-1:0]  egr_len,
+    output logic  [HALVES-1:0][  CLASS_W-1:0]  egr_tc,
+    output logic  [HALVES-1:0]                 egr_ce,
+    output logic  [HALVES-1:0][    TAG_W-1:0]  egr_tag,
 
     // Credit
     input logic [NUM_PORTS-1:0] egr_credit,
 
-    // Release
-    input logic              rel_valid,
-    input logic [CELL_W-1:0] rel_cell,
-    input logic [ TAG_W-1:0] rel_tag,
+    // Release, one per lane
+    input logic  [LANES-1:0]             rel_valid,
+    input cell_t [LANES-1:0]             rel_cell,
+    input logic  [LANES-1:0][ TAG_W-1:0] rel_tag,
 
     // PFC out, bit port * 8 + priority
     output logic [NUM_PORTS*NUM_PRIS-1:0] pfc_xoff,

@@ -2,7 +2,7 @@
 module ltm_cell_pool_check
   import ltm_pkg::*;
 #(
-    localparam int unsigned LANES = 2
+    localparam int unsigned REL_PORTS = 2
 ) (
     input logic              clk,
     input logic              rst_n,
@@ -24,10 +24,10 @@ module ltm_cell_pool_check
     input cell_t             maint_cell,
     input tag_t              maint_tag,
     input logic              maint_charged,
-    input logic  [LANES-1:0] lane_valid,
-    input logic  [LANES-1:0] lane_counted,
-    input logic  [LANES-1:0] free_valid,
-    input cell_t             free_cell    [LANES]
+    input logic  [REL_PORTS-1:0] lane_valid,
+    input logic  [REL_PORTS-1:0] lane_counted,
+    input logic  [REL_PORTS-1:0] free_valid,
+    input cell_t             free_cell    [REL_PORTS]
 );
 
   // Cells handed out and not yet back in the free list
@@ -42,7 +42,7 @@ module ltm_cell_pool_check
       if (alloc_valid && alloc_ready) begin
         owned[alloc_cell] <= 1'b1;
       end
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned lane = 0; lane < REL_PORTS; lane++) begin
         if (free_valid[lane]) begin
           owned[free_cell[lane]] <= 1'b0;
         end

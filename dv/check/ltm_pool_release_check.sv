@@ -2,31 +2,31 @@
 module ltm_pool_release_check
   import ltm_pkg::*;
 #(
-    localparam int unsigned LANES = 2
+    localparam int unsigned REL_PORTS = 2
 ) (
     input logic              clk,
     input logic              rst_n,
     input logic              init_done,
     input logic              rel_valid,
     input cell_t             rel_cell,
-    input logic  [LANES-1:0] lane_valid,
-    input logic  [LANES-1:0] lane_counted,
-    input cell_t             lane_cell   [LANES],
-    input tag_t              lane_tag    [LANES],
+    input logic  [REL_PORTS-1:0] lane_valid,
+    input logic  [REL_PORTS-1:0] lane_counted,
+    input cell_t             lane_cell   [REL_PORTS],
+    input tag_t              lane_tag    [REL_PORTS],
     input logic              drop_held,
     input logic              grant_drop,
-    input logic  [LANES-1:0] free_valid,
-    input cell_t             free_cell   [LANES]
+    input logic  [REL_PORTS-1:0] free_valid,
+    input cell_t             free_cell   [REL_PORTS]
 );
 
   // Watched cell, drawn at reset, and its counted releases since it was last freed
   cell_t                watch;
   logic  [RCOUNT_W-1:0] seen;
-  logic  [   LANES-1:0] arrive;
-  logic  [   LANES-1:0] final_arrive;
-  logic  [   LANES-1:0] watch_freed;
+  logic  [   REL_PORTS-1:0] arrive;
+  logic  [   REL_PORTS-1:0] final_arrive;
+  logic  [   REL_PORTS-1:0] watch_freed;
 
-  for (genvar lane = 0; lane < LANES; lane++) begin : g_lane
+  for (genvar lane = 0; lane < REL_PORTS; lane++) begin : g_lane
     assign arrive[lane] = lane_valid[lane] && lane_cell[lane] == watch;
     assign final_arrive[lane] = arrive[lane]
         && (!lane_counted[lane] || seen == lane_tag[lane].rcount_m1);

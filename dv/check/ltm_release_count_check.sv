@@ -2,13 +2,13 @@
 module ltm_release_count_check
   import ltm_pkg::*;
 #(
-    localparam int unsigned LANES = 2
+    localparam int unsigned REL_PORTS = 2
 ) (
     input logic                clk,
     input logic                rst_n,
     input logic                swept,
-    input logic [   LANES-1:0] in_valid,
-    input logic [   LANES-1:0] in_counted,
+    input logic [   REL_PORTS-1:0] in_valid,
+    input logic [   REL_PORTS-1:0] in_counted,
     input logic                update_read,
     input logic [RCOUNT_W-1:0] old_count,
     input logic [RCOUNT_W-1:0] update_limit

@@ -2,10 +2,10 @@
 interface ltm_discharge_if;
   import ltm_pkg::*;
 
-  localparam int unsigned LANES = 2;
+  localparam int unsigned REL_PORTS = 2;
 
-  logic [LANES-1:0] valid;
-  tag_t             tag   [LANES];
+  logic [REL_PORTS-1:0] valid;
+  tag_t             tag   [REL_PORTS];
 
   modport pool(output valid, output tag);
 

@@ -1,0 +1,2 @@
++define+LTM_TWO_LANE
+-f rtl/ltm_full.f

@@ -1,0 +1,3 @@
++define+LTM_TWO_LANE
++define+LTM_REDUCED
+-f rtl/ltm_full.f
