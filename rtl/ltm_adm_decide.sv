@@ -349,6 +349,7 @@ module ltm_adm_decide
     if (commit) begin
       link.link_cell <= rec_prev;
       link.link_next <= beat_cell;
+      link.link_halves <= '1;
       link.app_queue <= beat_sop ? kept_queue : rec_queue;
       link.app_node  <= {1'b0, append_desc.head};
       link.app_desc  <= append_desc;

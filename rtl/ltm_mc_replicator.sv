@@ -243,6 +243,7 @@ module ltm_mc_replicator
   assign link.link_valid = adm_link.link_valid;
   assign link.link_cell = adm_link.link_cell;
   assign link.link_next = adm_link.link_next;
+  assign link.link_halves = adm_link.link_halves;
   assign link.app_valid = in_unicast || replica_go;
   assign link.app_queue = in_unicast ? adm_link.app_queue : {head_port, head.tc};
   assign link.app_node = in_unicast ? adm_link.app_node : replica_node(id_entry);

@@ -6,6 +6,8 @@ interface ltm_link_if;
   logic                   link_valid;
   cell_t                  link_cell;
   cell_t                  link_next;
+  // Halves whose cell link RAMs take this write
+  logic   [   HALVES-1:0] link_halves;
 
   // Append of one packet (or replica) at the tail of a queue
   logic                   app_valid;
@@ -27,6 +29,7 @@ interface ltm_link_if;
       output link_valid,
       output link_cell,
       output link_next,
+      output link_halves,
       output app_valid,
       output app_queue,
       output app_node,
@@ -39,6 +42,7 @@ interface ltm_link_if;
       input link_valid,
       input link_cell,
       input link_next,
+      input link_halves,
       input app_valid,
       input app_queue,
       input app_node,
