@@ -12,11 +12,15 @@ RESULTS := $(BUILD)/results
 
 FULL_F    := rtl/ltm_full.f
 REDUCED_F := rtl/ltm_reduced.f
+TWO_LANE_F         := rtl/ltm_two_lane.f
+TWO_LANE_REDUCED_F := rtl/ltm_two_lane_reduced.f
 SIM_F     := dv/sim.f
 TOP       := ltm_top
 
 UNITS     := $(notdir $(wildcard dv/unit/*))
-TOP_TESTS := $(basename $(notdir $(wildcard dv/top/test_*.py)))
+# Modules test_tl_* are the two-lane build's top-level tests, the others the one-lane build's
+TL_TESTS  := $(basename $(notdir $(wildcard dv/top/test_tl_*.py)))
+TOP_TESTS := $(filter-out $(TL_TESTS),$(basename $(notdir $(wildcard dv/top/test_*.py))))
 
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) dv/lint_waivers.vlt
 # The package holds the sizes and helpers of both the one-lane and the two-lane build, and each
@@ -187,6 +191,15 @@ TOP_SIM_OPTS_test_reset = $(call random_state,$(SEED),$(TOP))
 # was running as failed.
 COCOTB_ENV = COCOTB_TOPLEVEL=$(TOP) COCOTB_RANDOM_SEED=$(SEED) PYGPI_PYTHON_BIN=$(PYTHON) \
   GPI_USERS="$$($(PYTHON) -m cocotb_tools.config --libpython);$$($(PYTHON) -m cocotb_tools.config --pygpi-entry-point)"
+
+# Two-lane top-level tests on the simulator, full two-lane build
+top-tl: $(addprefix top-tl-,$(TL_TESTS))
+top-tl-%: venv
+	mkdir -p $(RESULTS) $(BUILD)/top-tl
+	rm -f $(RESULTS)/top-tl.$*.xml
+	COCOTB_TEST_MODULES=$* COCOTB_RESULTS_FILE=$(RESULTS)/top-tl.$*.xml PYTHONPATH=dv/top $(COCOTB_ENV) \
+	  $(call cocotb_sim,-f $(TWO_LANE_F) -f $(SIM_F) -f dv/top/tb.f $(TOP_SIM_OPTS_$*),$(TOP),$(BUILD)/top-tl/$*.log) || true
+	$(PYTHON) dv/top/sim_errors.py $(BUILD)/top-tl/$*.log $(RESULTS)/top-tl.$*.xml
 
 top-tests: $(addprefix top-,$(TOP_TESTS))
 top-%: venv
