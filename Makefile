@@ -37,19 +37,26 @@ $(VENV)/.done: dv/requirements.txt
 	$(VENV)/bin/pip install -q -r dv/requirements.txt
 	touch $@
 
-# Lint: each shipped build with both front ends
-lint:
-	mkdir -p $(RESULTS)
-	$(VERILATOR_LINT) -f $(FULL_F) -f $(SIM_F) && echo pass > $(RESULTS)/lint.verilator.full.status || echo fail > $(RESULTS)/lint.verilator.full.status
-	$(VERILATOR_LINT) -f $(REDUCED_F) -f $(SIM_F) && echo pass > $(RESULTS)/lint.verilator.reduced.status || echo fail > $(RESULTS)/lint.verilator.reduced.status
-	$(SLANG_LINT) -f $(FULL_F) -f $(SIM_F) && echo pass > $(RESULTS)/lint.slang.full.status || echo fail > $(RESULTS)/lint.slang.full.status
-	$(SLANG_LINT) -f $(REDUCED_F) -f $(SIM_F) && echo pass > $(RESULTS)/lint.slang.reduced.status || echo fail > $(RESULTS)/lint.slang.reduced.status
+# The four shipped builds and their file lists
+BUILDS := full reduced two_lane two_lane_reduced
+BUILD_F.full             = $(FULL_F)
+BUILD_F.reduced          = $(REDUCED_F)
+BUILD_F.two_lane         = $(TWO_LANE_F)
+BUILD_F.two_lane_reduced = $(TWO_LANE_REDUCED_F)
+CI_BUILDS := full reduced
 
-# Elab: synthesis front end over the whole design, both builds
-elab:
+# Lint: each shipped build with both front ends
+lint: $(addprefix lint-,$(CI_BUILDS))
+lint-%:
 	mkdir -p $(RESULTS)
-	$(call elab_check,-f $(FULL_F),$(TOP),$(BUILD)/elab.full.log) && echo pass > $(RESULTS)/elab.full.status || echo fail > $(RESULTS)/elab.full.status
-	$(call elab_check,-f $(REDUCED_F),$(TOP),$(BUILD)/elab.reduced.log) && echo pass > $(RESULTS)/elab.reduced.status || echo fail > $(RESULTS)/elab.reduced.status
+	$(VERILATOR_LINT) -f $(BUILD_F.$*) -f $(SIM_F) && echo pass > $(RESULTS)/lint.verilator.$*.status || echo fail > $(RESULTS)/lint.verilator.$*.status
+	$(SLANG_LINT) -f $(BUILD_F.$*) -f $(SIM_F) && echo pass > $(RESULTS)/lint.slang.$*.status || echo fail > $(RESULTS)/lint.slang.$*.status
+
+# Elab: synthesis front end over the whole design, each build
+elab: $(addprefix elab-,$(CI_BUILDS))
+elab-%:
+	mkdir -p $(RESULTS)
+	$(call elab_check,-f $(BUILD_F.$*),$(TOP),$(BUILD)/elab.$*.log) && echo pass > $(RESULTS)/elab.$*.status || echo fail > $(RESULTS)/elab.$*.status
 
 # Synthesis of the full build at the slow corner, netlist and reports in $(BUILD)/synth.
 # It fails on negative setup slack.
@@ -144,6 +151,14 @@ unit-reduced-%:
 	$(call sv_sim,-f $(REDUCED_F) -f $(SIM_F) -f dv/unit/$*/tb.f,tb_$*,$(SEED),$(BUILD)/unit/$*.reduced.log) \
 	  && echo pass > $(RESULTS)/unit-reduced.$*.status || echo fail > $(RESULTS)/unit-reduced.$*.status
 
+# The unit testbenches that have two-lane cases, on the full two-lane build
+TL_UNITS :=
+unit-tl: $(addprefix unit-tl-,$(TL_UNITS))
+unit-tl-%:
+	mkdir -p $(RESULTS) $(BUILD)/unit
+	$(call sv_sim,-f $(TWO_LANE_F) -f $(SIM_F) -f dv/unit/$*/tb.f,tb_$*,$(SEED),$(BUILD)/unit/$*.two_lane.log) \
+	  && echo pass > $(RESULTS)/unit-tl.$*.status || echo fail > $(RESULTS)/unit-tl.$*.status
+
 # Admission runs cocotb against its own model, from a random start state of its flops.
 # These rules take the place of the pattern rules for this unit.
 ADM_TB = -f dv/unit/admission/tb.f $(call random_state,$(SEED),ltm_admission)
@@ -166,6 +181,14 @@ unit-reduced-admission: venv
 	  $(call cocotb_sim,-f $(REDUCED_F) -f $(SIM_F) $(ADM_TB),tb_admission,$(BUILD)/unit/admission.reduced.log) || true
 	$(PYTHON) dv/top/sim_errors.py $(BUILD)/unit/admission.reduced.log $(RESULTS)/unit-reduced.admission.xml
 	$(PYTHON) dv/unit/admission/status.py $(RESULTS)/unit-reduced.admission.xml $(RESULTS)/unit-reduced.admission.status
+
+unit-tl-admission: venv
+	mkdir -p $(RESULTS) $(BUILD)/unit
+	rm -f $(RESULTS)/unit-tl.admission.xml
+	COCOTB_RESULTS_FILE=$(RESULTS)/unit-tl.admission.xml $(ADM_ENV) \
+	  $(call cocotb_sim,-f $(TWO_LANE_F) -f $(SIM_F) $(ADM_TB),tb_admission,$(BUILD)/unit/admission.two_lane.log) || true
+	$(PYTHON) dv/top/sim_errors.py $(BUILD)/unit/admission.two_lane.log $(RESULTS)/unit-tl.admission.xml
+	$(PYTHON) dv/unit/admission/status.py $(RESULTS)/unit-tl.admission.xml $(RESULTS)/unit-tl.admission.status
 
 # The same admission testbench under Verilator (outside CI), with VL_COVERAGE as for the
 # top-level tests
@@ -255,8 +278,8 @@ include formal/formal.mk
 
 TESTS  := $(addprefix unit.,$(UNITS)) $(addprefix unit-reduced.,$(UNITS)) \
   $(addprefix top.,$(TOP_TESTS)) $(addprefix top-vl.,$(TOP_TESTS))
-CHECKS := lint.verilator.full lint.verilator.reduced lint.slang.full lint.slang.reduced \
-  elab.full elab.reduced $(TESTS) coverage $(addprefix mutant.,$(MUTANT_IDS)) $(FORMAL_CHECKS)
+CHECKS := $(addprefix lint.verilator.,$(CI_BUILDS)) $(addprefix lint.slang.,$(CI_BUILDS)) \
+  $(addprefix elab.,$(CI_BUILDS)) $(TESTS) coverage $(addprefix mutant.,$(MUTANT_IDS)) $(FORMAL_CHECKS)
 
 test:
 	rm -rf $(RESULTS)/unit.* $(RESULTS)/unit-reduced.* $(RESULTS)/top.* $(RESULTS)/top-vl.*
