@@ -185,7 +185,8 @@ unit-reduced-admission: venv
 unit-tl-admission: venv
 	mkdir -p $(RESULTS) $(BUILD)/unit
 	rm -f $(RESULTS)/unit-tl.admission.xml
-	COCOTB_RESULTS_FILE=$(RESULTS)/unit-tl.admission.xml $(ADM_ENV) \
+	COCOTB_RESULTS_FILE=$(RESULTS)/unit-tl.admission.xml \
+	  $(subst COCOTB_TEST_MODULES=test_admission,COCOTB_TEST_MODULES=test_admission_two_lane,$(ADM_ENV)) \
 	  $(call cocotb_sim,-f $(TWO_LANE_F) -f $(SIM_F) $(ADM_TB),tb_admission,$(BUILD)/unit/admission.two_lane.log) || true
 	$(PYTHON) dv/top/sim_errors.py $(BUILD)/unit/admission.two_lane.log $(RESULTS)/unit-tl.admission.xml
 	$(PYTHON) dv/unit/admission/status.py $(RESULTS)/unit-tl.admission.xml $(RESULTS)/unit-tl.admission.status
