@@ -347,7 +347,18 @@ class AdmissionBench:
         self.contexts[cycle] = Context(self.live, self.port_up, self.storm, available)
         self.contexts.pop(cycle - 64, None)
 
-        # Enqueue
+        self._drive_offer()
+
+        # Backpressure of the free port and the chain hand-over
+        drive["drop_ready"].set(int(self.rng.random() < self.drop_ready_rate))
+        drive["chain_ready"].set(int(self.rng.random() < self.chain_ready_rate))
+
+        self._drive_pops()
+        self._drive_releases()
+
+    def _drive_offer(self):
+        cycle = self.cycle
+        drive = self.drive
         if self.offer is None and self.beats:
             beat = self.beats[0]
             if beat.at is not None and cycle < beat.at:
@@ -371,11 +382,9 @@ class AdmissionBench:
             drive["enq_ect"].set(beat.ect)
             drive["enq_discard"].set(beat.discard)
 
-        # Backpressure of the free port and the chain hand-over
-        drive["drop_ready"].set(int(self.rng.random() < self.drop_ready_rate))
-        drive["chain_ready"].set(int(self.rng.random() < self.chain_ready_rate))
-
-        # Pops
+    def _drive_pops(self):
+        cycle = self.cycle
+        drive = self.drive
         entry = self.model.entry(cycle)
         queues = list(self.scheduled_pops.pop(cycle, []))
         if not queues and self.pop_rate and self.rng.random() < self.pop_rate:
@@ -397,7 +406,11 @@ class AdmissionBench:
             drive["done_node"].set(popped.desc["head"])
             drive["done_tier"].set(TIER_DWRR)
 
-        # Releases, up to one per lane
+    def _drive_releases(self):
+        """Releases, up to one per lane."""
+        cycle = self.cycle
+        drive = self.drive
+        entry = self.model.entry(cycle)
         tags = list(self.scheduled_releases.pop(cycle, []))
         while len(tags) < 2 and self.releasable and self.release_rate and self.rng.random() < self.release_rate:
             tags.append(self.releasable.pop(self.rng.randrange(len(self.releasable))))
@@ -541,7 +554,7 @@ class AdmissionBench:
             self.stats[EVENT_NAMES[event]] += 1
         if verdict.mcast:
             self.stats["mcast_" + ("kept%d" % bin(verdict.kept).count("1"))] += 1
-        self.model.entry(decision).charge = verdict.charge
+        self.model.set_charge(decision, verdict.charge)
         if TRACE and TRACE[0] <= decision <= TRACE[1]:
             self.log.info("trace: decision %d of %s: %s masks %s charge %s; %s", decision, self._describe(beat, accept),
                           [EVENT_NAMES[e] for e in verdict.events], self._masks(verdict.masks()), verdict.charge,
@@ -593,6 +606,7 @@ class AdmissionBench:
         before = {model.ingress_used(), entry.ingress_for_limit if entry and entry.ingress_for_limit is not None
                   else model.ingress_used()}
         added = 0 if charge.headroom else charge.cells - charge.resv
+        before = self._arrival_uses(decision, before)
         for used in {value + extra for value in before for extra in (0, added)}:
             limit = alpha_limit(settings.g_alpha[group], max(0, settings.ingress_pool - used))
             limits.add((1 << self.occ_w) - 1 if limit is None else min(limit, (1 << self.occ_w) - 1))
@@ -609,6 +623,10 @@ class AdmissionBench:
             self.error(f"PFC arrival ids of group {group}: expected shared {high_shared} headroom {high_headroom} "
                        f"or up to {high_shared + high_headroom - low_shared - low_headroom} fewer, seen {seen_ids}")
 
+    def _arrival_uses(self, decision, uses):
+        """Ingress pool uses that the limit of an arrival report may be formed from."""
+        return uses
+
     def _fail_report(self, cycle):
         if not self.fail_charges:
             self.error("failure report without a failed packet")
@@ -621,7 +639,7 @@ class AdmissionBench:
         if seen != expected:
             self.error(f"failure report of {self._describe(open_packet.first, open_packet.accept)}: expected "
                        f"class/ports/len {expected}, seen {seen}")
-        self.model.entry(cycle).reversal = verdict.charge
+        self.model.set_reversal(cycle, verdict.charge)
         if verdict.charge is not None and verdict.charge.ids:
             self.cancels.append((verdict.charge.ids, cycle))
             self.id_changes.append((cycle + 2, verdict.charge.ids))

@@ -25,10 +25,11 @@ EV_LOSSLESS = 10
 EV_ECN_MARK = 11
 EV_ECN_DROP = 12
 EV_WD_DROP = 13
-NUM_EVENTS = 14
+EV_WRONG_LANE = 14
+NUM_EVENTS = 15
 
 EVENT_NAMES = ["ADMIT", "NO_SOP", "SOP_INSIDE", "CELL_COUNT", "BAD_LEN", "EMPTY_MASK", "PORT_DOWN",
-               "DISCARD", "MCAST", "THRESHOLD", "LOSSLESS", "ECN_MARK", "ECN_DROP", "WD_DROP"]
+               "DISCARD", "MCAST", "THRESHOLD", "LOSSLESS", "ECN_MARK", "ECN_DROP", "WD_DROP", "WRONG_LANE"]
 
 # A decision in cycle D sees the id returns of pops up to cycle D - 3. We read the documents'
 # "pops in the last three cycles" as D, D - 1 and D - 2, since a pop is registered before it
@@ -43,7 +44,8 @@ RELEASE_DELAY = int(os.environ.get("ADM_RELEASE_DELAY", "1"))
 TRACE_GROUP = int(os.environ["ADM_TRACE_GROUP"]) if os.environ.get("ADM_TRACE_GROUP") else None
 
 # ECN draws: Galois LFSR x -> (x >> 1) ^ (0xB400 if x & 1), 0x0001 in the first cycle after
-# reset, one lane per egress port, lane p 8,192 steps ahead of lane 0.
+# reset, one lane per egress port, lane p 8,192 steps ahead of lane 0. The two-lane build steps
+# every LFSR twice per cycle, and its lane 1 decisions take the second value.
 LFSR_TAPS = 0xB400
 LFSR_PERIOD = 65535
 LFSR_LANE_STEP = 8192
@@ -166,11 +168,30 @@ class Verdict:
 
 
 @dataclass
+class Ahead:
+    """Largest charge of lane 0's packet, as lane 1's decision of the same cycle counts it."""
+    queues: dict = field(default_factory=dict)
+    resv_queue: int = None
+    resv: int = 0
+    ingress: int = 0
+    group: int = None
+    ids: int = 0
+
+    @property
+    def egress(self):
+        return sum(self.queues.values())
+
+
+@dataclass
 class CycleLog:
     pops: list = field(default_factory=list)
     discharges: list = field(default_factory=list)
     charge: Charge = None
     reversal: Charge = None
+    # Lane 1's charge and reversal in the two-lane build
+    charge_lane1: Charge = None
+    reversal_lane1: Charge = None
+    ahead: Ahead = None
     egress_for_limit: int = None
     ingress_for_limit: int = None
     queue_counts: list = None
@@ -192,9 +213,12 @@ class AdmissionModel:
     D - 2 and D - 1.
     """
 
-    def __init__(self, num_cells, num_replicas):
+    def __init__(self, num_cells, num_replicas, lanes=1):
         self.num_cells = num_cells
         self.num_replicas = num_replicas
+        self.lanes = lanes
+        # Lane of the decision or failure being reported
+        self.lane = 0
         self.q_resv = [0] * NUM_QUEUES
         self.q_shared = [0] * NUM_QUEUES
         self.g_resv = [0] * NUM_GROUPS
@@ -260,16 +284,19 @@ class AdmissionModel:
         departure takes headroom or shared by the counts before the cycle's charge."""
         entry = self.log.get(cycle) or CycleLog()
         self.log[cycle] = entry
-        charge = entry.charge
-        if charge is not None and entry.reversal is charge:
-            # A packet that fails at its own first beat: charged and reversed in one cycle
-            charge = None
-            entry.reversal = None
+        charges, reversals = [], []
+        for charge, reversal in ((entry.charge, entry.reversal), (entry.charge_lane1, entry.reversal_lane1)):
+            if charge is not None and reversal is charge:
+                # A packet that fails at its own first beat: charged and reversed in one cycle
+                continue
+            if charge is not None:
+                charges.append(charge)
+            if reversal is not None:
+                reversals.append(reversal)
         egress_before, ingress_before = self.egress_used(), self.ingress_used()
         group_before = (list(self.g_shared), list(self.g_headroom))
         view_shared, view_headroom = list(self.id_shared), list(self.id_headroom)
-        reversal = entry.reversal
-        if reversal is not None:
+        for reversal in reversals:
             for queue in reversal.queues:
                 self._queue_depart(queue, reversal.cells)
             self._group_depart(reversal.group, reversal.resv, reversal.cells)
@@ -285,12 +312,14 @@ class AdmissionModel:
         # ahead of the give-backs and the charge
         while self.id_returns and self.id_returns[0][0] <= cycle + 2 - ID_RETURN_LAG:
             self._ids_back(self.id_returns.popleft()[1], 1)
-        if reversal is not None and reversal.ids:
+        for reversal in reversals:
+            if not reversal.ids:
+                continue
             self._ids_back(reversal.group, reversal.ids)
             view_shared[reversal.group], view_headroom[reversal.group] = return_ids(
                 view_shared[reversal.group], view_headroom[reversal.group], reversal.ids)
         egress_charge = ingress_charge = 0
-        if charge is not None:
+        for charge in charges:
             for queue in charge.queues:
                 resv = charge.resv if len(charge.queues) == 1 else 0
                 self.q_resv[queue] += resv
@@ -303,7 +332,7 @@ class AdmissionModel:
             else:
                 self.g_shared[charge.group] += charge.cells - charge.resv
                 group_before[0][charge.group] += charge.cells - charge.resv
-                ingress_charge = charge.cells - charge.resv
+                ingress_charge += charge.cells - charge.resv
             if charge.id_headroom:
                 self.id_headroom[charge.group] += charge.ids
                 view_headroom[charge.group] += charge.ids
@@ -317,15 +346,15 @@ class AdmissionModel:
         entry.group_counts = group_before
         if TRACE_GROUP is not None:
             group = TRACE_GROUP
-            touched = ((charge is not None and charge.group == group) or (reversal is not None and reversal.group == group)
+            touched = (any(item.group == group for item in charges + reversals)
                        or any(group_of(t["src_port"], t["pri"]) == group for t in releases.discharges))
             if touched:
                 print(f"commit {cycle}: group {group} resv {self.g_resv[group]} shared {self.g_shared[group]} "
-                      f"headroom {self.g_headroom[group]}; charge {charge if charge and charge.group == group else None} "
-                      f"reversal {reversal if reversal and reversal.group == group else None} releases "
+                      f"headroom {self.g_headroom[group]}; charges {[c for c in charges if c.group == group]} "
+                      f"reversals {[r for r in reversals if r.group == group]} releases "
                       f"{[t for t in releases.discharges if group_of(t['src_port'], t['pri']) == group]}")
         entry.queue_counts = [self.q_resv[queue] + self.q_shared[queue] for queue in range(NUM_QUEUES)]
-        if charge is not None:
+        for charge in charges:
             for queue in charge.queues:
                 self.q_peak[queue] = max(self.q_peak[queue], entry.queue_counts[queue])
             group = charge.group
@@ -333,6 +362,18 @@ class AdmissionModel:
                                      self.g_resv[group] + self.g_shared[group] + self.g_headroom[group])
         self.committed = cycle
         self.log.pop(cycle - 16, None)
+
+    def set_charge(self, cycle, charge):
+        if self.lane:
+            self.entry(cycle).charge_lane1 = charge
+        else:
+            self.entry(cycle).charge = charge
+
+    def set_reversal(self, cycle, charge):
+        if self.lane:
+            self.entry(cycle).reversal_lane1 = charge
+        else:
+            self.entry(cycle).reversal = charge
 
     # Decisions
 
@@ -346,12 +387,73 @@ class AdmissionModel:
         """ECN draw of a packet to a port decided in a cycle, or None before the origin is known."""
         if self.lfsr_origin is None:
             return None
-        return LFSR_VALUES[(cycle - self.lfsr_origin + LFSR_LANE_STEP * port) % LFSR_PERIOD]
+        step = (cycle - self.lfsr_origin) * self.lanes + self.lane
+        return LFSR_VALUES[(step + LFSR_LANE_STEP * port) % LFSR_PERIOD]
 
     def decide(self, beat, context, decision_cycle, accept_cycle, storm_state):
         """Decision of a first beat in decision_cycle, on the state committed through the
         cycle before it, with the settings and port states of its first stage and the storms
-        of the cycle before the decision."""
+        of the cycle before the decision. In the two-lane build a lane 1 decision also counts
+        lane 0's packet of the same cycle at its largest charge."""
+        if self.lanes == 1:
+            return self._decide(beat, context, decision_cycle, accept_cycle, storm_state)
+        if beat.src_port % self.lanes != self.lane:
+            return Verdict(events=[EV_WRONG_LANE], down=beat.mask & ~context.port_up & 0xFF,
+                           stream=beat.mask & context.port_up & 0xFF)
+        if self.lane == 0:
+            verdict = self._decide(beat, context, decision_cycle, accept_cycle, storm_state)
+            self.entry(decision_cycle).ahead = self.largest_charge(beat, context, storm_state, verdict)
+            return verdict
+        entry = self.log.get(decision_cycle)
+        ahead = entry.ahead if entry is not None else None
+        if ahead is None or not (ahead.queues or ahead.ids):
+            return self._decide(beat, context, decision_cycle, accept_cycle, storm_state)
+        saved = (list(self.q_shared), list(self.q_resv), list(self.g_shared), list(self.view_shared))
+        previous = self.log.get(decision_cycle - 1)
+        limits = (previous.egress_for_limit, previous.ingress_for_limit) if previous is not None else None
+        for queue, cells in ahead.queues.items():
+            self.q_shared[queue] += cells
+        if ahead.resv_queue is not None:
+            self.q_resv[ahead.resv_queue] += ahead.resv
+        self.g_shared[ahead.group] += ahead.ingress
+        self.view_shared[ahead.group] += ahead.ids
+        if previous is not None and previous.egress_for_limit is not None:
+            previous.egress_for_limit += ahead.egress
+            previous.ingress_for_limit += ahead.ingress
+        try:
+            return self._decide(beat, replace(context, available=max(0, context.available - ahead.ids)),
+                                decision_cycle, accept_cycle, storm_state)
+        finally:
+            self.q_shared, self.q_resv, self.g_shared, self.view_shared = saved
+            if previous is not None:
+                previous.egress_for_limit, previous.ingress_for_limit = limits
+
+    def largest_charge(self, beat, context, storm_state, verdict):
+        """Lane 0's packet at the largest charge it can take: every queue left after the first
+        stage's checks at its shared cells, the reserved part only when it was admitted, and
+        the replica ids of all its candidate ports."""
+        ahead = Ahead(group=group_of(beat.src_port, beat.pri))
+        up = beat.mask & context.port_up & 0xFF
+        if beat.length == 0 or beat.length > MAX_PKT_BYTES or not up or beat.discard:
+            return ahead
+        left = [port for port in ports_of(up) if not (storm_state >> queue_of(port, beat.tc)) & 1]
+        if not left:
+            return ahead
+        cells = cells_of_len(beat.length)
+        if bin(up).count("1") == 1:
+            queue = queue_of(left[0], beat.tc)
+            resv = min(cells, max(0, context.settings.q_min[queue] - self.q_resv[queue]))
+            ahead.queues = {queue: cells - resv}
+            ahead.ingress = cells - resv
+            if verdict.charge is not None:
+                ahead.resv_queue, ahead.resv = queue, resv
+            return ahead
+        ahead.queues = {queue_of(port, beat.tc): cells for port in left}
+        ahead.ingress = cells
+        ahead.ids = len(left) if len(left) >= 2 else 0
+        return ahead
+
+    def _decide(self, beat, context, decision_cycle, accept_cycle, storm_state):
         if self.committed is not None and self.committed != decision_cycle - 1:
             raise ModelError(f"decision in cycle {decision_cycle} on a state committed through {self.committed}")
         self.near = []
