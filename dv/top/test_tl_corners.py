@@ -95,8 +95,7 @@ async def pointer_exhaustion_with_headroom(dut):
 
     env.ingress.stats.clear()
     for index in range(env.num_cells // 36 + 8):
-        env.ingress.send(factory.packet(MAX_PKT_BYTES, port=1, tc=index % 8, src_port=index % 6,
-                                        pri=0))
+        env.ingress.send(factory.packet(MAX_PKT_BYTES, port=1, tc=index % 8, src_port=index % 6, pri=0))
         if index % 100 == 99:
             env.ingress.send(factory.packet(MAX_PKT_BYTES, port=0, tc=3, src_port=src_port, pri=pri))
     await env.wait_until(lambda: env.ingress.stats.alloc_idle > 200, 60_000, "pointer exhaustion")

@@ -127,8 +127,9 @@ async def run_case(env, admission, monitor, counter, metres):
     running["on"] = False
     await poller
     hold_classes(env, [TARGET_PORT], on=False, classes=[TARGET_TC])
+    target = queue_of(TARGET_PORT, TARGET_TC)
     await env.wait_until(lambda: env.ingress.idle() and env.egress.idle()
-                         and model.in_progress[TARGET_PORT] is None and not model.pending[queue_of(TARGET_PORT, TARGET_TC)],
+                         and model.in_progress[TARGET_PORT] is None and not model.pending[target],
                          200_000, f"{name}: target queue drained")
     await admission.quiet(drain=False, queues="all", groups="all", limit=120_000)
 

@@ -257,6 +257,7 @@ class TwoLaneBench(AdmissionBench):
                 stalled = True
         if stalled:
             self.stall_cycles.add(cycle)
+            self.stats["stall cycles"] += 1
         self.stall_cycles.discard(cycle - 200)
 
         for lane in range(LANES):

@@ -127,20 +127,19 @@ async def test_tl_reserved_split(dut):
     exactly."""
     bench = await bring_up(dut, name="tl_reserved_split")
     queue = 2 * 8
+    # The ramp with ECN_KMIN and ECN_KMAX at 0 always drops lane 0's non-ECT packet, so lane 1
+    # keeps all 4 reserved cells
     await apply(bench, settings_with(bench, q_min={queue: 4}, egress_pool=1, ecn_drop={queue: 1}))
-    # A ramp that is always on drops lane 0's non-ECT packet, so lane 1 keeps all 4 reserved
-    bench.settings.ecn_kmin[queue] = 0
-    bench.settings.ecn_kmax[queue] = 0
-    await apply(bench, bench.settings.copy())
     verdicts = await pair(bench, [["ECN_DROP"], ["ADMIT"]],
-                          [dict(length=3 * 256, src_port=0, mask=0x04, ect=0), dict(length=3 * 256, src_port=1, mask=0x04, ect=1)],
+                          [dict(length=3 * 256, src_port=0, mask=0x04, ect=0),
+                           dict(length=3 * 256, src_port=1, mask=0x04, ect=1)],
                           note="lane 0 dropped, lane 1 reserved in full")
     if verdicts and verdicts[1].charge is not None and verdicts[1].charge.resv != 3:
         bench.error(f"lane 1 charged {verdicts[1].charge.resv} reserved cells, the case expects 3")
     await bench.empty_queues()
-    verdicts = await pair(bench, [["ADMIT"], ["THRESHOLD"]],
-                          [dict(length=3 * 256, src_port=0, mask=0x04, ect=1), dict(length=3 * 256, src_port=1, mask=0x04, ect=1)],
-                          note="lane 0 admitted with 3 reserved, lane 1 gets 1 and needs 2 shared")
+    await pair(bench, [["ADMIT"], ["THRESHOLD"]],
+               [dict(length=3 * 256, src_port=0, mask=0x04, ect=1), dict(length=3 * 256, src_port=1, mask=0x04, ect=1)],
+               note="lane 0 admitted with 3 reserved, lane 1 gets 1 and needs 2 shared")
     await bench.empty_queues()
     await finish(bench)
 
@@ -188,7 +187,7 @@ async def test_tl_stalls_hold_both(dut):
             await bench.empty_queues()
     await bench.drain()
     bench.chain_ready_rate = bench.drop_ready_rate = 1.0
-    if not bench.stall_cycles:
+    if not bench.stats["stall cycles"]:
         bench.error("no stall was seen, so the case did not test what it names")
     await finish(bench)
 
