@@ -151,7 +151,7 @@ def two_lane_section():
 Two-lane build
 ^^^^^^^^^^^^^^
 
-The two-lane build runs 4x100G and 8x50G, and H follows the same formula at the port's rate. We keep the reaction at 8 cycles, because a packet on lane 1 is decided in the same cycle as one accepted beside it on lane 0. The in-flight term of the partition counts both lanes. It holds one 36-cell packet under reception per ingress port as before, and we take the uncounted beats and dropped cells as 9 per lane, 18 in all. That leaves {free_for_headroom(4, TWO_LANES):,} cells for headroom in 4x100G and {free:,} in 8x50G. The columns are those of the first table. "7:1 at 50G" is the headroom of the seven 50G source groups of a 7:1 incast into one lossless class in 8x50G, and "Pool" is the ingress shared pool that is left for it ({incast_in_flight(TWO_LANES)} cells in flight).
+The two-lane build runs 4x100G and 8x50G, and H follows the same formula at the port's rate. We keep the reaction at 8 cycles, which holds while the two-lane admission keeps the pipeline depth of the one-lane build, since a packet on lane 1 is decided in the same cycle as one accepted beside it on lane 0. The in-flight term of the partition counts both lanes. It holds one 36-cell packet under reception per ingress port as before, and we take the uncounted beats and dropped cells as 9 per lane, 18 in all. That leaves {free_for_headroom(4, TWO_LANES):,} cells for headroom in 4x100G and {free:,} in 8x50G. The columns are those of the first table. "7:1 at 50G" is the headroom of the seven 50G source groups of a 7:1 incast into one lossless class in 8x50G, and "Pool" is the ingress shared pool that is left for it ({incast_in_flight(TWO_LANES)} cells in flight).
 
 {cells}
 

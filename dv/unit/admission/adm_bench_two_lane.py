@@ -1,4 +1,4 @@
-"""Admission testbench of the two-lane build: two enqueue lanes, two pop halves, four discharge slots."""
+"""Admission testbench of the two-lane build, on the one-lane bench's checks."""
 from collections import deque
 from contextlib import contextmanager
 
