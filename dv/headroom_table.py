@@ -21,6 +21,8 @@ TWO_LANES = 2
 MODES = [(100, 2), (50, 4), (25, 8)]
 TWO_LANE_MODES = [(100, 4), (50, 8)]
 INCAST_SOURCES = 7
+# Partner MAC response that the top-level incast tests add to the cable
+TEST_RESPONSE_NS = 1000.0
 CABLES = [(1, "1 m"), (100, "100 m"), (1000, "1 km"), (10000, "10 km")]
 FRAMES = [64, MAX_FRAME]
 
@@ -136,8 +138,17 @@ def two_lane_section():
     large = longest_incast_cable(50, MAX_FRAME, TWO_LANES)
     delay_small, delay_large = delay_cycles(small), delay_cycles(large)
 
+    cables = [1, 100] + list(range(1000, 10001, 1000))
+    same_with_response = all(
+        (INCAST_SOURCES * headroom(50, MAX_FRAME, delay_cycles(metres)) <= free)
+        == (INCAST_SOURCES * headroom(50, MAX_FRAME, delay_cycles(metres, TEST_RESPONSE_NS)) <= free)
+        for metres in cables)
+    response = ("A partner response of 1 us, which the test adds to every cable, leaves the same cables inside."
+                if same_with_response else
+                "A partner response of 1 us, which the test adds to every cable, changes which cables fit, so the "
+                "test computes its own list.")
     incast_rows = []
-    for metres in [1, 100] + list(range(1000, 10001, 1000)):
+    for metres in cables:
         delay = delay_cycles(metres)
         group = headroom(50, MAX_FRAME, delay)
         total = INCAST_SOURCES * group
@@ -155,7 +166,7 @@ The two-lane build runs 4x100G and 8x50G, and H follows the same formula at the 
 
 {cells}
 
-In 8x50G a 7:1 incast fits the buffer up to {small:,} m of cable with 64-byte frames (d = {delay_small:,} cycles, {INCAST_SOURCES * headroom(50, 64, delay_small):,} cells) and up to {large:,} m with 9,216-byte frames (d = {delay_large:,} cycles, {INCAST_SOURCES * headroom(50, MAX_FRAME, delay_large):,} cells). At 10 km it needs {INCAST_SOURCES * headroom(50, 64, delay_cycles(10000)):,} and {INCAST_SOURCES * headroom(50, MAX_FRAME, delay_cycles(10000)):,} cells, more than the {free:,} that are left, so 10 km is out of reach in 8x50G as it is in 8x25G (DR-13). The table below gives the incast of 9,216-byte frames at each kilometre, the frame size the top-level incast test sends and programs its headroom for. The test runs every cable in it that fits.
+In 8x50G a 7:1 incast fits the buffer up to {small:,} m of cable with 64-byte frames (d = {delay_small:,} cycles, {INCAST_SOURCES * headroom(50, 64, delay_small):,} cells) and up to {large:,} m with 9,216-byte frames (d = {delay_large:,} cycles, {INCAST_SOURCES * headroom(50, MAX_FRAME, delay_large):,} cells). At 10 km it needs {INCAST_SOURCES * headroom(50, 64, delay_cycles(10000)):,} and {INCAST_SOURCES * headroom(50, MAX_FRAME, delay_cycles(10000)):,} cells, more than the {free:,} that are left, so 10 km is out of reach in 8x50G as it is in 8x25G (DR-13). The table below gives the incast of 9,216-byte frames at each kilometre, the frame size the top-level incast test sends and programs its headroom for. The test runs every cable in it that fits. {response}
 
 {incast}"""
 
