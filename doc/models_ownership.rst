@@ -5,6 +5,8 @@ Cell ownership
 
 Besides the block's own state, the model keeps a ghost count of the owners every cell should have: one from allocation, R while it belongs to a multicast packet of R replicas, and zero once free. Multicast is modelled as planned, with a side FIFO for the replicas after the first. Cells and ports are scalarsets, so rumur folds states that differ only by a renaming.
 
+Counted releases go through the two-lane release counts cycle by cycle. The egress side returns a multicast address on either of two release lanes, at most one per lane and cycle, and the maintenance walker's counted release waits until count lane 0 is free of egress lane 0. A clock rule then runs one cycle of the pipeline: the update stage of both count lanes in lane order, the reads of the new releases, and the writes of the partial counts. Each count lane reads both partial counts and writes only its own, and a read of an entry that is written in the same cycle returns an undefined value, which the update stage may only use once it has been replaced by a forwarded one. The ghost count decides at the update stage whether a release is the last one, and the model checks that the partial counts free the cell at exactly that release.
+
 Size and result
 ^^^^^^^^^^^^^^^
 
@@ -14,7 +16,7 @@ Size and result
    * - Item
      - Modelled
    * - Cells
-     - 3
+     - 2
    * - Ports and queues
      - 2 ports, one queue each
    * - Packets
@@ -29,8 +31,12 @@ Size and result
      - 1
    * - Block resets
      - 1, at any point
+   * - Release lanes
+     - 2 egress lanes and the walker on count lane 0
+   * - Partial counts
+     - modulo 2, so a packet of R = 2 wraps them as R = 8 does with 3-bit counts
 
-The run finds no error in 1,078,863 states, with 6,966,695 rules fired, in 77 s of search on the shared build machine. With four cells the search had covered 3.67 million states without an error when it hit the five-minute limit, so the model stays at three.
+The run finds no error in 613,503 states, with 1,629,713 rules fired, in 118 s of search on the shared build machine. With three cells and the release lanes the search had covered 1.65 million states without an error when it hit the five-minute limit, so the model runs with two. Two cells are enough for every collision of the release counts: both replicas of one cell on the two lanes in one cycle, a replica returned by egress beside one freed by the walker, and a freed cell used again while its last partial-count write is in flight.
 
 Messages and checks
 ^^^^^^^^^^^^^^^^^^^
@@ -59,11 +65,14 @@ Messages and checks
    * - Release (egress, drop, flush)
      - egress side or maintenance walker to the free list
      - cell not free, tag replica count, ``charged`` and ``resv`` match the cell
+   * - Release-count clock
+     - a counted release from its lane to the free list
+     - a read that collided with a write is forwarded, the cell is freed at exactly its R-th release
    * - Reset
      - every pointer outside the block becomes void
      - nothing returned before ``init_done`` is used
 
-The invariants are that every cell is in exactly one place, or, for a multicast cell, that its references plus its release count equal R. Every chain is linked, each queue count equals the cells of its packets, and the group's reserved and other counts equal the charged cells. Liveness requires that every cell can reach the free list again from any state. Rumur's default deadlock check also runs.
+The invariants are that every cell is in exactly one place, or, for a multicast cell, that its references plus its release count equal R, and that the two partial counts of every cell, with writes in flight, add up to the releases taken modulo the count range. Every chain is linked, each queue count equals the cells of its packets, and the group's reserved and other counts equal the charged cells. Liveness requires that every cell can reach the free list again from any state. Rumur's default deadlock check also runs.
 
 We take only one reset. The block is in the same state after every reset, and a second one would let every state reach an empty buffer through it, which would hide a lost cell from the liveness check.
 
@@ -84,6 +93,10 @@ These rules are not all stated elsewhere, and the RTL must keep them.
 * Aging pops only a queue with no pops in flight (DR-3). A queue flush may pop while picks are in flight, because the scheduler's backlog counts both kinds of pop.
 * A port's flush stays armed while the port is down (DR-7).
 * On a reset the ingress side drops its pointers, and the egress side returns nothing after ``init_done``. Releases before ``init_done`` are ignored (DR-8).
+* Two counted releases of one cell in one cycle act as lane 0, then lane 1. Lane 1 takes lane 0's new partial count in the same cycle, so exactly one of them frees the cell.
+* The lane that frees a cell writes its own partial count as minus the other one, so the sum is back to zero and the other lane's RAMs need no write. A zero instead leaves the sum at the other lane's count, and the cell's next use is freed early or never.
+* An update reads each partial count from, in this order: lane 0's update of the same cycle, the write in flight, the write of the cycle in which the RAM was read, and only then the RAM.
+* The walker's counted release uses count lane i of its own internal port, and only in a cycle without a counted release on egress lane i. The sweep clears every copy of both partial counts.
 
 Counterexamples
 ^^^^^^^^^^^^^^^
@@ -122,11 +135,26 @@ Each case is the error rumur reports when a copy of the model breaks one rule, s
      - The first cell of a two-cell packet is emitted and returned by the egress side before the walker reads its link.
      - The cell is free, so the rest of the packet can be reached only through a free cell's link, which a new packet can rewrite. The test returns every cell in the cycle after its emission, with the free list nearly empty, and checks the packets that follow.
 
+   * - Release counts: no forward within a cycle
+     - A single-cell packet to ports 0 and 1. Port 1 goes down and its replica is flushed, and the walker's release and egress lane 1's release of the port 0 replica meet in one clock.
+     - Both lanes read sum 0 and neither frees the cell, which is lost. The test sends the walker's and egress lane 1's releases of one cell in one cycle and checks the free count.
+   * - Release counts: no forward from the write stage
+     - As above, but the walker's release waits one cycle behind egress lane 0's release of the same cell on count lane 0.
+     - The walker's update misses the first release and the cell is not freed. The test sends both in one cycle and with gaps of one to three cycles.
+   * - Release counts: no forward of the colliding write
+     - Egress lane 0 releases the cell, and the walker's release is read two cycles later, in the cycle of the first release's write.
+     - The update uses an undefined count. The same directed test covers it with a gap of two cycles.
+   * - Release counts: freeing lane writes zero
+     - Two single-cell packets to both ports. One cell's replicas are returned by egress lane 1 and by the walker in one cycle, and lane 1 frees it.
+     - The partial counts keep a sum of one, so the cell's next multicast use would be freed at its first release. The test completes a cell that way, allocates it again from a dry pool and checks that its first release leaves it owned.
+
 A copy that never hands partial chains to the maintenance walker also ends in a deadlock, so lost cells do not pass unnoticed.
 
 Left out of the ownership model
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-The model has no clock. One rule is one message, so it does not check the two frees per cycle of DR-2, RAM latency and forwarding, the release-count read-modify-write of one cell in back-to-back cycles, or the one-in-eight shares of the maintenance walker.
+Apart from the release counts the model has no clock. One rule is one message, so it does not check the frees per cycle of DR-2, the free list's latency or the one-in-eight shares of the maintenance walker. While a counted release is in the release-count pipeline only releases and the clock rule fire, which keeps the rest of the block's interleavings out of the pipeline's cycles. A cell freed by the release counts is therefore not allocated again before the pipeline is empty. In the block the free list takes longer than that anyway, and the forwarding is checked with the cell used again in the next cycle. Unicast releases and drops skip the pipeline, as they never touch the counts.
+
+The model has one maintenance walker, walker 0 on count lane 0. Walker 1 on count lane 1 is the same case with the lanes swapped, except that lane 1 comes second in a cycle, which the unit testbench covers. The multicast hold is not modelled, so the model shows only that a walker waiting behind egress releases can reach the free list, not how long it waits. Each partial count is kept once, because its copies for the two reading lanes receive the same writes. The model does not size the RAM copies or their macros.
 
 Credits are fixed at one per port, so DR-9 is not checked. Replica ids are not modelled, and admission thresholds appear only as a drop on the first beat. The group's headroom and shared counts are one count, and the queue count is not split into reserved and shared. Breakout modes appear only as ports that are down. Aging is a free choice of the maintenance popper, without timestamps. The never-used counter is a set, so its cells may leave in any order, which includes the counter's own.

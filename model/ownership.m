@@ -1,7 +1,7 @@
 -- Cell ownership protocol of Ludza-TM, one rule per message
 
 const
-  NUM_CELLS: 3;
+  NUM_CELLS: 2;
   NUM_PORTS: 2;
   MAX_LEN: 2;
   MAX_REPLICAS: 2;
@@ -10,6 +10,9 @@ const
   MAX_POPS: 2;
   COUNT_MAX: 8;
   REFS_MAX: 8;
+  LANES: 2;
+  -- Partial counts wrap at the largest replica count, as 3-bit counts do at R = 8
+  PART_MOD: MAX_REPLICAS;
 
 type
   cell_t: scalarset(NUM_CELLS);
@@ -25,6 +28,8 @@ type
   depth_t: 0..NUM_CELLS;
   count_t: 0..COUNT_MAX;
   refs_t: 0..REFS_MAX;
+  lane_t: 0..LANES-1;
+  part_t: 0..PART_MOD-1;
 
   -- Only the fields that decide ownership and charge
   desc_t: record
@@ -102,6 +107,21 @@ type
     cells: len_t;
   end;
 
+  -- Counted release on its way through the release-count pipeline
+  rel_t: record
+    valid: boolean;
+    cell: cell_t;
+    replicas: replicas_t;
+    resv: boolean;
+    charge: boolean;
+  end;
+
+  write_t: record
+    valid: boolean;
+    cell: cell_t;
+    value: part_t;
+  end;
+
 var
   -- Cell pool. The never-used counter is kept as a set, so its cells leave in any
   -- order, which covers the counter's own order and lets cells be symmetric.
@@ -125,6 +145,18 @@ var
   -- Dequeue engine and egress side
   port: array [port_t] of port_state_t;
   maint: maint_t;
+
+  -- Release counts. Egress lane r and, in cycles that lane leaves free, the
+  -- walker use count lane r. Each count lane reads both partial counts and writes
+  -- its own one. Copies of a partial count per reading lane always hold the same
+  -- value, so the model keeps one.
+  rel_in: array [lane_t] of rel_t;
+  walk_in: rel_t;
+  upd: array [lane_t] of rel_t;
+  upd_read: array [lane_t] of array [lane_t] of part_t;
+  wr: array [lane_t] of write_t;
+  last: array [lane_t] of write_t;
+  part: array [lane_t] of array [cell_t] of part_t;
 
   -- Occupancy, one ingress group
   queue_cells: array [port_t] of count_t;
@@ -264,7 +296,27 @@ begin
   if maint.state = MAINT_BUSY then
     r := r + CountChain(c, maint.job.current, maint.job.desc.len - maint.job.index);
   end;
+  for l: lane_t do
+    if rel_in[l].valid & rel_in[l].cell = c then
+      r := r + 1;
+    end;
+    if upd[l].valid & upd[l].cell = c then
+      r := r + 1;
+    end;
+  end;
+  if walk_in.valid & walk_in.cell = c then
+    r := r + 1;
+  end;
   return r;
+end;
+
+-- Partial count of lane w as the next read will see it once forwarded
+function Part(w: lane_t; c: cell_t): part_t;
+begin
+  if wr[w].valid & wr[w].cell = c then
+    return wr[w].value;
+  end;
+  return part[w][c];
 end;
 
 function ChainsLinked(): boolean;
@@ -633,6 +685,48 @@ begin
   maint.state := MAINT_IDLE;
   group_resv := 0;
   group_other := 0;
+
+  -- The sweep clears every copy before init_done
+  undefine rel_in;
+  undefine walk_in;
+  undefine upd;
+  undefine upd_read;
+  undefine wr;
+  undefine last;
+  for l: lane_t do
+    rel_in[l].valid := false;
+    upd[l].valid := false;
+    wr[l].valid := false;
+    last[l].valid := false;
+    for c: cell_t do
+      part[l][c] := 0;
+    end;
+  end;
+  walk_in.valid := false;
+end;
+
+-- While a counted release is in the pipeline only releases and the clock
+-- move, which keeps the interleavings of the rest of the block out of the
+-- pipeline's cycles
+function Busy(): boolean;
+begin
+  return walk_in.valid | exists l: lane_t do
+    rel_in[l].valid | upd[l].valid | wr[l].valid | last[l].valid
+  end;
+end;
+
+function Counted(replicas: replicas_t; charge: boolean): boolean;
+begin
+  return replicas > 1 & charge;
+end;
+
+procedure Hold(var r: rel_t; c: cell_t; replicas: replicas_t; resv: boolean; charge: boolean);
+begin
+  r.valid := true;
+  r.cell := c;
+  r.replicas := replicas;
+  r.resv := resv;
+  r.charge := charge;
 end;
 
 procedure ClearEntry(p: port_t);
@@ -670,7 +764,7 @@ begin
 end;
 
 rule "initialisation ends"
-  !init_done & forall p: port_t do !port[p].egress.valid end
+  !Busy() & !init_done & forall p: port_t do !port[p].egress.valid end
 ==>
 begin
   init_done := true;
@@ -680,7 +774,7 @@ end;
 
 ruleset c: cell_t do
   rule "allocate a cell"
-    init_done & PoolFree(c)
+    !Busy() & init_done & PoolFree(c)
   ==>
   begin
     assert !held[c] & owners[c] = 0 "free cell is owned";
@@ -696,7 +790,7 @@ end;
 ruleset c: cell_t; eop: boolean; len: len_t; first: port_t; second: port_t;
         resv: 0..1 do
   rule "ingress sends a first beat"
-    init_done & held[c] & resv <= len & (resv = 0 | Replicas(first, second) = 1)
+    !Busy() & init_done & held[c] & resv <= len & (resv = 0 | Replicas(first, second) = 1)
     & ChainRoom(true, eop)
   ==>
   begin
@@ -708,7 +802,7 @@ end;
 -- Bad length, empty mask, discard or a threshold
 ruleset c: cell_t; eop: boolean do
   rule "ingress sends a first beat that admission drops"
-    init_done & held[c] & ChainRoom(true, eop)
+    !Busy() & init_done & held[c] & ChainRoom(true, eop)
   ==>
   begin
     held[c] := false;
@@ -719,7 +813,7 @@ end;
 -- The failing beat's own cell goes into the chain or straight to release
 ruleset c: cell_t; eop: boolean; own: boolean do
   rule "ingress sends a later beat"
-    init_done & held[c] & ChainRoom(false, eop) & (!own | open.state = OPEN_ADMIT)
+    !Busy() & init_done & held[c] & ChainRoom(false, eop) & (!own | open.state = OPEN_ADMIT)
   ==>
   begin
     held[c] := false;
@@ -728,7 +822,7 @@ ruleset c: cell_t; eop: boolean; own: boolean do
 end;
 
 rule "replicator appends a waiting replica"
-  side_count > 0
+  !Busy() & side_count > 0
 ==>
 begin
   Append(side[0].desc, side[0].port);
@@ -745,21 +839,21 @@ end;
 
 ruleset p: port_t do
   rule "port enabled"
-    init_done & !port[p].up & Drained(p)
+    !Busy() & init_done & !port[p].up & Drained(p)
   ==>
   begin
     port[p].up := true;
   end;
 
   rule "port disabled"
-    port[p].up
+    !Busy() & port[p].up
   ==>
   begin
     port[p].up := false;
   end;
 
   rule "scheduler picks a queue"
-    port[p].up & queue[p].count > queue[p].pops & queue[p].pops < MAX_POPS
+    !Busy() & port[p].up & queue[p].count > queue[p].pops & queue[p].pops < MAX_POPS
     & port[p].fifo_count + Picks(p) < FIFO_DEPTH
   ==>
   begin
@@ -769,7 +863,7 @@ ruleset p: port_t do
 
   -- Port down, or a queue flush on a port that is up
   rule "maintenance flushes a queue"
-    maint.state = MAINT_IDLE & queue[p].count > queue[p].pops & queue[p].pops < MAX_POPS
+    !Busy() & maint.state = MAINT_IDLE & queue[p].count > queue[p].pops & queue[p].pops < MAX_POPS
   ==>
   begin
     queue[p].pop[queue[p].pops].kind := POP_FLUSH;
@@ -779,7 +873,7 @@ ruleset p: port_t do
 
   -- Aging acts only on a queue with no pops in flight (DR-3)
   rule "maintenance pops an aged head"
-    port[p].up & maint.state = MAINT_IDLE & queue[p].count > 0 & queue[p].pops = 0
+    !Busy() & port[p].up & maint.state = MAINT_IDLE & queue[p].count > 0 & queue[p].pops = 0
   ==>
   begin
     queue[p].pop[0].kind := POP_AGE;
@@ -789,7 +883,7 @@ ruleset p: port_t do
   end;
 
   rule "pop reaches the queue table"
-    queue[p].pops > 0
+    !Busy() & queue[p].pops > 0
   ==>
   var pop: pop_t;
   var node: desc_t;
@@ -835,7 +929,7 @@ ruleset p: port_t do
   end;
 
   rule "walker takes a descriptor"
-    port[p].up & !port[p].walking & port[p].fifo_count > 0
+    !Busy() & port[p].up & !port[p].walking & port[p].fifo_count > 0
   ==>
   begin
     port[p].walking := true;
@@ -853,7 +947,7 @@ ruleset p: port_t do
 
   -- The next cell's link is read in the slot that emits the cell
   rule "walker issues a read address"
-    port[p].up & port[p].walking & !port[p].egress.valid
+    !Busy() & port[p].up & port[p].walking & !port[p].egress.valid
   ==>
   begin
     port[p].egress.valid := true;
@@ -872,23 +966,35 @@ ruleset p: port_t do
   end;
 
   rule "egress side returns an address"
-    port[p].egress.valid & !port[p].egress.stale
+    !Busy() & port[p].egress.valid & !port[p].egress.stale & !Counted(port[p].egress.replicas, true)
   ==>
   begin
     Release(port[p].egress.cell, port[p].egress.replicas, port[p].egress.resv, true);
     ClearEntry(p);
   end;
 
+  -- Any multicast address on either lane, one release per lane and cycle
+  ruleset l: lane_t do
+    rule "egress side returns a multicast address"
+      port[p].egress.valid & !port[p].egress.stale & Counted(port[p].egress.replicas, true)
+      & !rel_in[l].valid
+    ==>
+    begin
+      Hold(rel_in[l], port[p].egress.cell, port[p].egress.replicas, port[p].egress.resv, true);
+      ClearEntry(p);
+    end;
+  end;
+
   -- Returned on the release port before init_done, where it is ignored, or discarded
   rule "egress side drops a pre-reset entry"
-    port[p].egress.valid & port[p].egress.stale
+    !Busy() & port[p].egress.valid & port[p].egress.stale
   ==>
   begin
     ClearEntry(p);
   end;
 
   rule "maintenance takes a descriptor of a port that is down"
-    !port[p].up & port[p].fifo_count > 0 & maint.state = MAINT_IDLE
+    !Busy() & !port[p].up & port[p].fifo_count > 0 & maint.state = MAINT_IDLE
   ==>
   begin
     maint.state := MAINT_BUSY;
@@ -907,7 +1013,7 @@ ruleset p: port_t do
 
   -- The walker hands over its place in the packet, not just the next cell
   rule "maintenance takes the rest of a half-sent packet"
-    !port[p].up & port[p].walking & maint.state = MAINT_IDLE
+    !Busy() & !port[p].up & port[p].walking & maint.state = MAINT_IDLE
   ==>
   begin
     maint.state := MAINT_BUSY;
@@ -921,7 +1027,7 @@ end;
 -- Maintenance walker
 
 rule "maintenance takes a partial chain"
-  chain.valid & maint.state = MAINT_IDLE
+  !Busy() & chain.valid & maint.state = MAINT_IDLE
 ==>
 begin
   maint.state := MAINT_BUSY;
@@ -938,7 +1044,7 @@ end;
 
 -- The link is read before the cell is freed
 rule "maintenance frees a cell"
-  maint.state = MAINT_BUSY
+  maint.state = MAINT_BUSY & !walk_in.valid
 ==>
 var c: cell_t;
 var replicas: replicas_t;
@@ -957,7 +1063,101 @@ begin
     undefine maint;
     maint.state := MAINT_IDLE;
   end;
-  Release(c, replicas, resv, charge);
+  if Counted(replicas, charge) then
+    Hold(walk_in, c, replicas, resv, charge);
+  else
+    Release(c, replicas, resv, charge);
+  end;
+end;
+
+-- One clock edge of the release-count pipeline: update stage in lane order,
+-- then the reads of the new inputs, then the RAM writes.
+rule "release counts clock"
+  Busy()
+==>
+var next_wr: array [lane_t] of write_t;
+var next_upd: array [lane_t] of rel_t;
+var next_read: array [lane_t] of array [lane_t] of part_t;
+var old: array [lane_t] of part_t;
+var c: cell_t;
+var complete: boolean;
+begin
+  undefine next_wr;
+  undefine next_upd;
+  undefine next_read;
+
+  -- Update stage, lane 0 first
+  for r: lane_t do
+    next_wr[r].valid := false;
+    if upd[r].valid then
+      c := upd[r].cell;
+      for w: lane_t do
+        if w < r & upd[w].valid & upd[w].cell = c then
+          old[w] := next_wr[w].value;
+        elsif wr[w].valid & wr[w].cell = c then
+          old[w] := wr[w].value;
+        elsif last[w].valid & last[w].cell = c then
+          old[w] := last[w].value;
+        else
+          assert !isundefined(upd_read[r][w]) "count read collided with its write and was not forwarded";
+          old[w] := upd_read[r][w];
+        end;
+      end;
+      complete := (old[0] + old[1]) % PART_MOD = (upd[r].replicas - 1) % PART_MOD;
+      next_wr[r].valid := true;
+      next_wr[r].cell := c;
+      if complete then
+        next_wr[r].value := (PART_MOD - old[1 - r]) % PART_MOD;
+      else
+        next_wr[r].value := (old[r] + 1) % PART_MOD;
+      end;
+      Release(c, upd[r].replicas, upd[r].resv, upd[r].charge);
+      assert PoolFree(c) = complete "release count frees a cell at the wrong release";
+    end;
+  end;
+
+  -- Read stage. The walker takes count lane 0 when egress lane 0 leaves it free.
+  for r: lane_t do
+    next_upd[r].valid := false;
+    if rel_in[r].valid then
+      next_upd[r] := rel_in[r];
+    elsif r = 0 & walk_in.valid then
+      next_upd[r] := walk_in;
+      undefine walk_in;
+      walk_in.valid := false;
+    end;
+    if next_upd[r].valid then
+      for w: lane_t do
+        if !(wr[w].valid & wr[w].cell = next_upd[r].cell) then
+          next_read[r][w] := part[w][next_upd[r].cell];
+        end;
+      end;
+    end;
+  end;
+
+  -- Write stage
+  for w: lane_t do
+    if wr[w].valid then
+      part[w][wr[w].cell] := wr[w].value;
+    end;
+  end;
+
+  last := wr;
+  wr := next_wr;
+  upd := next_upd;
+  upd_read := next_read;
+  undefine rel_in;
+  for l: lane_t do
+    rel_in[l].valid := false;
+    if !wr[l].valid then
+      undefine wr[l];
+      wr[l].valid := false;
+    end;
+    if !last[l].valid then
+      undefine last[l];
+      last[l].valid := false;
+    end;
+  end;
 end;
 
 -- Properties
@@ -968,6 +1168,12 @@ invariant "every cell is in exactly one place"
     & (!PoolFree(c) -> (owners[c] > 0 & Refs(c) + released[c] = owners[c]))
     & (released[c] > 0 -> owners[c] > 1)
     & !(listed[c] & fresh[c])
+  end;
+
+-- Releases still in the update stage are not yet taken
+invariant "partial counts add up to the releases taken"
+  forall c: cell_t do
+    (Part(0, c) + Part(1, c)) % PART_MOD = released[c] % PART_MOD
   end;
 
 invariant "every chain is linked"
