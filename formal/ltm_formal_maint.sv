@@ -35,8 +35,8 @@ module ltm_formal_maint
     rst_n <= 1'b1;
   end
 
-  ltm_release_if drop_rel ();
-  ltm_release_if maint_rel ();
+  ltm_release_if drop_rel[LANES] ();
+  ltm_release_if maint_rel[HALVES] ();
   ltm_discharge_if discharge ();
   ltm_cfg_if cfg ();
 
@@ -52,8 +52,8 @@ module ltm_formal_maint
       .rel_valid  (return_valid),
       .rel_cell   (return_cell),
       .rel_tag    (return_tag),
-      .drop_rel   (drop_rel.sink),
-      .maint_rel  (maint_rel.sink),
+      .drop_rel   (drop_rel),
+      .maint_rel  (maint_rel),
       .discharge  (discharge.pool),
       .cfg        (cfg.pool)
   );
@@ -67,14 +67,14 @@ module ltm_formal_maint
   tag_t  maint_tag;
   logic  maint_charged;
 
-  assign drop_rel.valid = drop_valid;
-  assign drop_rel.ptr = drop_cell;
-  assign drop_rel.tag = drop_tag;
-  assign drop_rel.charged = 1'b0;
-  assign maint_rel.valid = maint_valid;
-  assign maint_rel.ptr = maint_cell;
-  assign maint_rel.tag = maint_tag;
-  assign maint_rel.charged = maint_charged;
+  assign drop_rel[0].valid = drop_valid;
+  assign drop_rel[0].ptr = drop_cell;
+  assign drop_rel[0].tag = drop_tag;
+  assign drop_rel[0].charged = 1'b0;
+  assign maint_rel[0].valid = maint_valid;
+  assign maint_rel[0].ptr = maint_cell;
+  assign maint_rel[0].tag = maint_tag;
+  assign maint_rel[0].charged = maint_charged;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -83,12 +83,12 @@ module ltm_formal_maint
     end else begin
       if (drop_offer) begin
         drop_valid <= 1'b1;
-      end else if (drop_rel.ready) begin
+      end else if (drop_rel[0].ready) begin
         drop_valid <= 1'b0;
       end
       if (maint_offer) begin
         maint_valid <= 1'b1;
-      end else if (maint_rel.ready) begin
+      end else if (maint_rel[0].ready) begin
         maint_valid <= 1'b0;
       end
     end
@@ -123,14 +123,14 @@ module ltm_formal_maint
         assume (sent != '0);
       end
       if (send_mcast) begin
-        assume (!maint_rel.mcast_hold);
+        assume (!maint_rel[0].mcast_hold);
         assume (sent != '1);
       end
       if (drop_offer) begin
-        assume (!drop_valid || drop_rel.ready);
+        assume (!drop_valid || drop_rel[0].ready);
       end
       if (maint_offer) begin
-        assume (!maint_valid || maint_rel.ready);
+        assume (!maint_valid || maint_rel[0].ready);
       end
     end
   end
@@ -146,7 +146,7 @@ module ltm_formal_maint
       held           <= 1'b0;
       egress_counted <= 1'b0;
     end else begin
-      if (maint_valid && maint_rel.ready) begin
+      if (maint_valid && maint_rel[0].ready) begin
         held <= 1'b1;
       end else if (u_cell_pool.grant_maint) begin
         held <= 1'b0;
@@ -154,7 +154,7 @@ module ltm_formal_maint
       egress_counted <= return_valid && cfg.init_done && return_tag.mcast;
     end
 
-    if (maint_valid && maint_rel.ready) begin
+    if (maint_valid && maint_rel[0].ready) begin
       held_counted <= maint_tag.mcast && maint_charged;
     end
   end
@@ -179,7 +179,7 @@ module ltm_formal_maint
   assign waiting = held && !u_cell_pool.grant_maint;
   assign blocked = held && held_counted && egress_counted;
   assign restart = !held || u_cell_pool.grant_maint;
-  assign budget_now = (maint_rel.mcast_hold && !hold_before) ? outstanding : budget;
+  assign budget_now = (maint_rel[0].mcast_hold && !hold_before) ? outstanding : budget;
 
   always_ff @(posedge clk) begin
     if (!rst_n || restart) begin
@@ -189,15 +189,15 @@ module ltm_formal_maint
       drop_turns   <= '0;
     end else begin
       waited       <= waited + wait_t'(waiting);
-      free_blocked <= free_blocked + wait_t'(blocked && !maint_rel.mcast_hold);
-      hold_blocked <= hold_blocked + wait_t'(blocked && maint_rel.mcast_hold);
+      free_blocked <= free_blocked + wait_t'(blocked && !maint_rel[0].mcast_hold);
+      hold_blocked <= hold_blocked + wait_t'(blocked && maint_rel[0].mcast_hold);
       drop_turns   <= drop_turns + wait_t'(waiting && !blocked);
     end
 
     if (!rst_n) begin
       hold_before <= 1'b0;
     end else begin
-      hold_before <= maint_rel.mcast_hold;
+      hold_before <= maint_rel[0].mcast_hold;
     end
     budget <= budget_now;
   end
@@ -209,13 +209,13 @@ module ltm_formal_maint
     if (rst_n) begin
       a_held : assert (held == u_cell_pool.maint_held);
       a_grant_held : assert (!u_cell_pool.grant_maint || held);
-      a_hold_flag : assert (maint_rel.mcast_hold == (u_cell_pool.hold_count == 5'(HOLD_AFTER)));
-      a_hold_held : assert (!maint_rel.mcast_hold || held);
-      a_drop_hold : assert (!drop_rel.mcast_hold);
+      a_hold_flag : assert (maint_rel[0].mcast_hold == (u_cell_pool.hold_count[0] == 5'(HOLD_AFTER)));
+      a_hold_held : assert (!maint_rel[0].mcast_hold || held);
+      a_drop_hold : assert (!drop_rel[0].mcast_hold);
       a_causes : assert (waited == free_blocked + hold_blocked + drop_turns);
-      a_free_blocked : assert (free_blocked == wait_t'(u_cell_pool.hold_count));
-      a_drop_turns : assert (drop_turns <= wait_t'(u_cell_pool.share_count));
-      if (maint_rel.mcast_hold) begin
+      a_free_blocked : assert (free_blocked == wait_t'(u_cell_pool.hold_count[0]));
+      a_drop_turns : assert (drop_turns <= wait_t'(u_cell_pool.share_count[0]));
+      if (maint_rel[0].mcast_hold) begin
         a_hold_budget : assert (hold_blocked + wait_t'(outstanding) <= wait_t'(budget_now));
         a_wait_hold : assert (waited <= wait_t'(HOLD_AFTER + SHARE_TURNS) + wait_t'(budget_now));
       end else begin
@@ -229,8 +229,8 @@ module ltm_formal_maint
 `ifdef COVER
   always_comb begin
     if (rst_n) begin
-      c_hold : cover (maint_rel.mcast_hold && egress_counted);
-      c_taken_in_hold : cover (maint_rel.mcast_hold && u_cell_pool.grant_maint);
+      c_hold : cover (maint_rel[0].mcast_hold && egress_counted);
+      c_taken_in_hold : cover (maint_rel[0].mcast_hold && u_cell_pool.grant_maint);
     end
   end
 `endif

@@ -55,8 +55,8 @@ module ltm_formal_path
     ahead_held <= ahead_cell;
   end
 
-  ltm_release_if drop_rel ();
-  ltm_release_if maint_rel ();
+  ltm_release_if drop_rel[LANES] ();
+  ltm_release_if maint_rel[HALVES] ();
   ltm_discharge_if discharge ();
   ltm_cfg_if cfg ();
   ltm_link_if link ();
@@ -92,8 +92,8 @@ module ltm_formal_path
       .rel_valid  (return_valid),
       .rel_cell   (return_cell),
       .rel_tag    (rel_tag),
-      .drop_rel   (drop_rel.sink),
-      .maint_rel  (maint_rel.sink),
+      .drop_rel   (drop_rel),
+      .maint_rel  (maint_rel),
       .discharge  (discharge.pool),
       .cfg        (cfg.pool)
   );
@@ -123,7 +123,7 @@ module ltm_formal_path
       .slot     (slot.deq),
       .queue    (queue.deq),
       .cell_link(cell_link.walker),
-      .maint_rel(maint_rel.src),
+      .maint_rel(maint_rel[0]),
       .chain    (chain.sink),
       .egress   (egress.deq),
       .port     (port.deq),
@@ -133,10 +133,10 @@ module ltm_formal_path
   );
 
   // No drops, flushes, partial chains or maintenance pops
-  assign drop_rel.valid = 1'b0;
-  assign drop_rel.ptr = '0;
-  assign drop_rel.tag = '0;
-  assign drop_rel.charged = 1'b0;
+  assign drop_rel[0].valid = 1'b0;
+  assign drop_rel[0].ptr = '0;
+  assign drop_rel[0].tag = '0;
+  assign drop_rel[0].charged = 1'b0;
   assign chain.valid = 1'b0;
   assign chain.head = '0;
   assign chain.cells = '0;

@@ -46,8 +46,8 @@ module ltm_formal_pool
     watch_held <= watch_cell;
   end
 
-  ltm_release_if drop_rel ();
-  ltm_release_if maint_rel ();
+  ltm_release_if drop_rel[LANES] ();
+  ltm_release_if maint_rel[HALVES] ();
   ltm_discharge_if discharge ();
   ltm_cfg_if cfg ();
 
@@ -64,8 +64,8 @@ module ltm_formal_pool
       .rel_valid  (return_valid),
       .rel_cell   (return_cell),
       .rel_tag    (rel_tag),
-      .drop_rel   (drop_rel.sink),
-      .maint_rel  (maint_rel.sink),
+      .drop_rel   (drop_rel),
+      .maint_rel  (maint_rel),
       .discharge  (discharge.pool),
       .cfg        (cfg.pool)
   );
@@ -84,8 +84,8 @@ module ltm_formal_pool
   logic                  maint_taken;
 
   assign alloc_done = alloc_valid && alloc_take;
-  assign drop_taken = drop_valid && drop_rel.ready;
-  assign maint_taken = maint_valid && maint_rel.ready;
+  assign drop_taken = drop_valid && drop_rel[0].ready;
+  assign maint_taken = maint_valid && maint_rel[0].ready;
 
   function automatic tag_t tag_of(input cell_t which);
     tag_t tag;
@@ -96,14 +96,14 @@ module ltm_formal_pool
   endfunction
 
   assign rel_tag = tag_of(return_cell);
-  assign drop_rel.valid = drop_valid;
-  assign drop_rel.ptr = drop_cell;
-  assign drop_rel.tag = '0;
-  assign drop_rel.charged = 1'b0;
-  assign maint_rel.valid = maint_valid;
-  assign maint_rel.ptr = maint_cell;
-  assign maint_rel.tag = tag_of(maint_cell);
-  assign maint_rel.charged = maint_charged;
+  assign drop_rel[0].valid = drop_valid;
+  assign drop_rel[0].ptr = drop_cell;
+  assign drop_rel[0].tag = '0;
+  assign drop_rel[0].charged = 1'b0;
+  assign maint_rel[0].valid = maint_valid;
+  assign maint_rel[0].ptr = maint_cell;
+  assign maint_rel[0].tag = tag_of(maint_cell);
+  assign maint_rel[0].charged = maint_charged;
 
   // Release rules: every release is owed by its cell. A drop and an uncharged release
   // free a cell that has exactly one owner, and the internal sources hold an offer until
@@ -340,9 +340,9 @@ module ltm_formal_pool
     for (int unsigned number = 0; number < NUM_CELLS; number++) begin
       moving[number] = sum_t'(drop_valid && drop_cell == cell_t'(number))
           + sum_t'(maint_valid && maint_cell == cell_t'(number))
-          + sum_t'(u_cell_pool.egress_valid && u_cell_pool.egress_cell == cell_t'(number))
-          + sum_t'(u_cell_pool.drop_held && u_cell_pool.drop_cell == cell_t'(number))
-          + sum_t'(u_cell_pool.maint_held && u_cell_pool.maint_cell == cell_t'(number))
+          + sum_t'(u_cell_pool.egress_valid && u_cell_pool.egress_cell[0] == cell_t'(number))
+          + sum_t'(u_cell_pool.drop_held && u_cell_pool.drop_cell[0] == cell_t'(number))
+          + sum_t'(u_cell_pool.maint_held && u_cell_pool.maint_cell[0] == cell_t'(number))
           + sum_t'(u_cell_pool.u_release_count.update_valid[0]
           && u_cell_pool.u_release_count.update_cell[0] == cell_t'(number))
           + sum_t'(u_cell_pool.u_release_count.update_valid[1]
@@ -350,10 +350,10 @@ module ltm_formal_pool
       freeing[number] = 2'(u_cell_pool.free_valid[0] && u_cell_pool.free_cell[0] == cell_t'(number))
           + 2'(u_cell_pool.free_valid[1] && u_cell_pool.free_cell[1] == cell_t'(number));
       if (u_cell_pool.u_release_count.write_valid
-          && u_cell_pool.u_release_count.write_addr == cell_t'(number)) begin
-        count_now[number] = u_cell_pool.u_release_count.write_count;
+          && u_cell_pool.u_release_count.write_addr[0] == cell_t'(number)) begin
+        count_now[number] = u_cell_pool.u_release_count.write_count[0];
       end else begin
-        count_now[number] = u_cell_pool.u_release_count.u_counts.g_flops.mem[number];
+        count_now[number] = u_cell_pool.u_release_count.g_writer[0].g_reader[0].u_counts.g_flops.mem[number];
       end
     end
   end
@@ -383,7 +383,7 @@ module ltm_formal_pool
         if (!u_cell_pool.init_done) begin
           a_swept_idle :
           assert (!out[number] && (cell_t'(number) >= u_cell_pool.u_release_count.sweep_cell
-              || u_cell_pool.u_release_count.u_counts.g_flops.mem[number] == '0));
+              || u_cell_pool.u_release_count.g_writer[0].g_reader[0].u_counts.g_flops.mem[number] == '0));
         end
       end
     end
@@ -400,18 +400,18 @@ module ltm_formal_pool
       end
       if (u_cell_pool.egress_valid) begin
         a_egress_tag :
-        assert (u_cell_pool.egress_tag.rcount_m1 == cell_rcount_m1[u_cell_pool.egress_cell]
-            && u_cell_pool.egress_tag.mcast == (cell_rcount_m1[u_cell_pool.egress_cell] != '0));
+        assert (u_cell_pool.egress_tag[0].rcount_m1 == cell_rcount_m1[u_cell_pool.egress_cell[0]]
+            && u_cell_pool.egress_tag[0].mcast == (cell_rcount_m1[u_cell_pool.egress_cell[0]] != '0));
       end
       if (u_cell_pool.drop_held) begin
         a_drop_held_tag :
-        assert (!u_cell_pool.drop_counted && cell_rcount_m1[u_cell_pool.drop_cell] == '0);
+        assert (!u_cell_pool.drop_counted && cell_rcount_m1[u_cell_pool.drop_cell[0]] == '0);
       end
       if (u_cell_pool.maint_held) begin
         a_maint_held_tag :
-        assert (u_cell_pool.maint_tag.rcount_m1
-            == cell_rcount_m1[u_cell_pool.maint_cell]
-            && u_cell_pool.maint_counted == (cell_rcount_m1[u_cell_pool.maint_cell] != '0));
+        assert (u_cell_pool.maint_tag[0].rcount_m1
+            == cell_rcount_m1[u_cell_pool.maint_cell[0]]
+            && u_cell_pool.maint_counted == (cell_rcount_m1[u_cell_pool.maint_cell[0]] != '0));
       end
       a_update_one :
       assert (!(&(u_cell_pool.u_release_count.update_valid
@@ -422,13 +422,13 @@ module ltm_formal_pool
           & u_cell_pool.u_release_count.update_counted));
       if (u_cell_pool.u_release_count.update_read) begin
         a_update_addr :
-        assert (u_cell_pool.u_release_count.update_addr
+        assert (u_cell_pool.u_release_count.update_addr[0]
             == u_cell_pool.u_release_count.update_cell[update_first ? 0 : 1]
-            && u_cell_pool.u_release_count.update_limit
-            == cell_rcount_m1[u_cell_pool.u_release_count.update_addr]);
+            && u_cell_pool.u_release_count.update_limit[0]
+            == cell_rcount_m1[u_cell_pool.u_release_count.update_addr[0]]);
         a_update_count :
-        assert (u_cell_pool.u_release_count.old_count
-            == count_now[u_cell_pool.u_release_count.update_addr]);
+        assert (u_cell_pool.u_release_count.count_sum[0]
+            == count_now[u_cell_pool.u_release_count.update_addr[0]]);
       end
     end
   end
@@ -530,7 +530,7 @@ module ltm_formal_pool
       // Every such cycle without the walker's grant is a granted drop, which the turn
       // counter counts
       a_share_counted : assert (!u_cell_pool.maint_held
-          || share_wait <= 4'(u_cell_pool.share_count));
+          || share_wait <= 4'(u_cell_pool.share_count[0]));
     end
   end
 `endif

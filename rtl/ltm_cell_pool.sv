@@ -1,30 +1,30 @@
 // Cell pointer manager. Free cells come out of a packed free list through a
-// prefetch FIFO, one per cycle. The egress release port and an internal port,
-// which admission drops and the maintenance walker share, run side by side
-// through the release-count pipeline, so a multicast cell is freed only by its
-// last replica and each port frees at most one cell per cycle. A counted walker
-// release that keeps losing the count update to the egress port holds back
-// multicast emission in the dequeue engine until it is taken.
+// prefetch FIFO, one per allocation stream and cycle. Each lane has an egress
+// release port and an internal port, which that lane's admission drops and
+// maintenance walker share, and all of them run side by side through the
+// release-count pipeline, so a multicast cell is freed only by its last replica
+// and each port frees at most one cell per cycle. A counted walker release that
+// keeps losing its count lane to egress holds back multicast emission until
+// it is taken.
 module ltm_cell_pool
   import ltm_pkg::*;
 (
-    input  logic                 clk,
-    input  logic                 rst_n,
-    output logic                 alloc_valid,
-    input  logic                 alloc_ready,
-    output cell_t                alloc_cell,
-    input  logic                 rel_valid,
-    input  cell_t                rel_cell,
-    input  tag_t                 rel_tag,
-           ltm_release_if.sink   drop_rel,
-           ltm_release_if.sink   maint_rel,
-           ltm_discharge_if.pool discharge,
-           ltm_cfg_if.pool       cfg
+    input  logic                             clk,
+    input  logic                             rst_n,
+    output logic                 [LANES-1:0] alloc_valid,
+    input  logic                 [LANES-1:0] alloc_ready,
+    output cell_t                [LANES-1:0] alloc_cell,
+    input  logic                 [LANES-1:0] rel_valid,
+    input  cell_t                [LANES-1:0] rel_cell,
+    input  tag_t                 [LANES-1:0] rel_tag,
+           ltm_release_if.sink               drop_rel   [ LANES],
+           ltm_release_if.sink               maint_rel  [HALVES],
+           ltm_discharge_if.pool             discharge,
+           ltm_cfg_if.pool                   cfg
 );
 
-  localparam int unsigned REL_PORTS = 2;
-  localparam int unsigned EGRESS = 0;
-  localparam int unsigned INTERNAL = 1;
+  localparam int unsigned REL_PORTS = 2 * LANES;
+  localparam int unsigned INTERNAL = LANES;
   localparam int unsigned SHARE_W = 3;
 
   // The maintenance walker's turn comes after seven drops while it waits
@@ -35,165 +35,195 @@ module ltm_cell_pool
   localparam int unsigned HOLD_AFTER = 16;
   localparam int unsigned HOLD_W = $clog2(HOLD_AFTER + 1);
 
-  logic                init_done;
-  logic                offer_valid;
-  logic                rel_early;
+  logic                  init_done;
+  logic                  rel_early;
 
-  // Egress release, registered at the port
-  logic                egress_valid;
-  cell_t               egress_cell;
-  tag_t                egress_tag;
-  logic                egress_counted;
+  // Egress releases, registered at the port
+  logic  [    LANES-1:0] egress_valid;
+  cell_t                 egress_cell       [    LANES];
+  tag_t                  egress_tag        [    LANES];
+  logic  [    LANES-1:0] egress_counted;
 
-  // Internal release holding registers
-  logic                drop_valid;
-  logic                drop_ready;
-  logic                drop_held;
-  cell_t               drop_cell;
-  tag_t                drop_tag;
-  logic                drop_charged;
-  logic                drop_counted;
-  logic                drop_eligible;
-  logic                maint_valid;
-  logic                maint_ready;
-  logic                maint_held;
-  cell_t               maint_cell;
-  tag_t                maint_tag;
-  logic                maint_charged;
-  logic                maint_counted;
-  logic                maint_eligible;
-  logic                grant_drop;
-  logic                grant_maint;
-  logic  [SHARE_W-1:0] share_count;
+  // Internal release channels and their holding registers, one set per lane
+  cell_t [    LANES-1:0] drop_rel_ptr;
+  tag_t  [    LANES-1:0] drop_rel_tag;
+  logic  [    LANES-1:0] drop_rel_charged;
+  cell_t [    LANES-1:0] maint_rel_ptr;
+  tag_t  [    LANES-1:0] maint_rel_tag;
+  logic  [    LANES-1:0] maint_rel_charged;
+  logic  [    LANES-1:0] drop_valid;
+  logic  [    LANES-1:0] drop_ready;
+  logic  [    LANES-1:0] drop_held;
+  cell_t                 drop_cell         [    LANES];
+  tag_t                  drop_tag          [    LANES];
+  logic  [    LANES-1:0] drop_charged;
+  logic  [    LANES-1:0] drop_counted;
+  logic  [    LANES-1:0] drop_eligible;
+  logic  [    LANES-1:0] maint_valid;
+  logic  [    LANES-1:0] maint_ready;
+  logic  [    LANES-1:0] maint_held;
+  cell_t                 maint_cell        [    LANES];
+  tag_t                  maint_tag         [    LANES];
+  logic  [    LANES-1:0] maint_charged;
+  logic  [    LANES-1:0] maint_counted;
+  logic  [    LANES-1:0] maint_eligible;
+  logic  [    LANES-1:0] grant_drop;
+  logic  [    LANES-1:0] grant_maint;
+  logic  [  SHARE_W-1:0] share_count       [    LANES];
 
   // Multicast hold
-  logic                maint_blocked;
-  logic  [ HOLD_W-1:0] hold_count;
-  logic                mcast_hold;
+  logic  [    LANES-1:0] maint_blocked;
+  logic  [   HOLD_W-1:0] hold_count        [    LANES];
+  logic  [    LANES-1:0] maint_waiting;
+  logic                  mcast_hold;
 
-  // Release-count lanes and freed cells
-  logic  [  REL_PORTS-1:0] lane_valid;
-  logic  [  REL_PORTS-1:0] lane_counted;
-  cell_t               lane_cell      [REL_PORTS];
-  tag_t                lane_tag       [REL_PORTS];
-  logic  [  REL_PORTS-1:0] lane_charged;
-  logic  [  REL_PORTS-1:0] free_valid;
-  cell_t               free_cell      [REL_PORTS];
-  tag_t                free_tag       [REL_PORTS];
-  logic  [  REL_PORTS-1:0] free_charged;
+  // Release ports and freed cells: egress lanes first, then internal ports
+  logic  [REL_PORTS-1:0] lane_valid;
+  logic  [REL_PORTS-1:0] lane_counted;
+  cell_t                 lane_cell         [REL_PORTS];
+  tag_t                  lane_tag          [REL_PORTS];
+  logic  [REL_PORTS-1:0] lane_charged;
+  logic  [REL_PORTS-1:0] free_valid;
+  cell_t                 free_cell         [REL_PORTS];
+  tag_t                  free_tag          [REL_PORTS];
+  logic  [REL_PORTS-1:0] free_charged;
 
-  // Egress release port
+  // Free list offers
+  logic  [    LANES-1:0] offer_valid;
+  logic  [    LANES-1:0] offer_ready;
+  cell_t [    LANES-1:0] offer_cell;
+  occ_t                  list_count;
+
+  // Egress release ports
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      egress_valid <= 1'b0;
+      egress_valid <= '0;
       rel_early    <= 1'b0;
     end else begin
-      egress_valid <= rel_valid && init_done;
-      rel_early    <= rel_valid && !init_done;
+      egress_valid <= rel_valid & {LANES{init_done}};
+      rel_early    <= |rel_valid && !init_done;
     end
   end
 
-  always_ff @(posedge clk) begin
-    if (rel_valid) begin
-      egress_cell <= rel_cell;
-      egress_tag  <= rel_tag;
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_egress
+    always_ff @(posedge clk) begin
+      if (rel_valid[lane]) begin
+        egress_cell[lane] <= rel_cell[lane];
+        egress_tag[lane]  <= rel_tag[lane];
+      end
     end
+
+    assign egress_counted[lane] = egress_valid[lane] && egress_tag[lane].mcast;
   end
 
-  assign egress_counted = egress_valid && egress_tag.mcast;
-
-  // Internal port: drops first, the maintenance walker in free cycles and on
+  // Internal ports: drops first, the maintenance walker in free cycles and on
   // its turn. An uncharged release is never counted, because drops and partial
-  // chains free each cell once whatever their tag says.
-  assign drop_valid = drop_rel.valid;
-  assign maint_valid = maint_rel.valid;
-  assign drop_counted = drop_tag.mcast && drop_charged;
-  assign maint_counted = maint_tag.mcast && maint_charged;
+  // chains free each cell once whatever their tag says. Internal port i counts
+  // on count lane i, so it waits for a counted release of egress lane i.
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_internal
+    assign drop_valid[lane] = drop_rel[lane].valid;
+    assign drop_rel_ptr[lane] = drop_rel[lane].ptr;
+    assign drop_rel_tag[lane] = drop_rel[lane].tag;
+    assign drop_rel_charged[lane] = drop_rel[lane].charged;
+    assign maint_valid[lane] = maint_rel[lane].valid;
+    assign maint_rel_ptr[lane] = maint_rel[lane].ptr;
+    assign maint_rel_tag[lane] = maint_rel[lane].tag;
+    assign maint_rel_charged[lane] = maint_rel[lane].charged;
+    assign drop_counted[lane] = drop_tag[lane].mcast && drop_charged[lane];
+    assign maint_counted[lane] = maint_tag[lane].mcast && maint_charged[lane];
 
-  // One count update per cycle, so a counted internal release waits for a
-  // counted egress release
-  assign drop_eligible = drop_held && !(drop_counted && egress_counted);
-  assign maint_eligible = maint_held && !(maint_counted && egress_counted);
-  assign grant_maint = maint_eligible && (share_count == SHARE_TURN || !drop_eligible);
-  assign grant_drop = drop_eligible && !grant_maint;
+    assign drop_eligible[lane] = drop_held[lane] && !(drop_counted[lane] && egress_counted[lane]);
+    assign maint_eligible[lane] = maint_held[lane]
+        && !(maint_counted[lane] && egress_counted[lane]);
+    assign grant_maint[lane] = maint_eligible[lane]
+        && (share_count[lane] == SHARE_TURN || !drop_eligible[lane]);
+    assign grant_drop[lane] = drop_eligible[lane] && !grant_maint[lane];
 
-  assign drop_ready = rst_n && init_done && (!drop_held || grant_drop);
-  assign maint_ready = rst_n && init_done && (!maint_held || grant_maint);
-  assign drop_rel.ready = drop_ready;
-  assign maint_rel.ready = maint_ready;
+    assign drop_ready[lane] = rst_n && init_done && (!drop_held[lane] || grant_drop[lane]);
+    assign maint_ready[lane] = rst_n && init_done && (!maint_held[lane] || grant_maint[lane]);
+    assign drop_rel[lane].ready = drop_ready[lane];
+    assign maint_rel[lane].ready = maint_ready[lane];
 
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      drop_held   <= 1'b0;
-      maint_held  <= 1'b0;
-      share_count <= '0;
-    end else begin
-      if (drop_valid && drop_ready) begin
-        drop_held <= 1'b1;
-      end else if (grant_drop) begin
-        drop_held <= 1'b0;
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        drop_held[lane]   <= 1'b0;
+        maint_held[lane]  <= 1'b0;
+        share_count[lane] <= '0;
+      end else begin
+        if (drop_valid[lane] && drop_ready[lane]) begin
+          drop_held[lane] <= 1'b1;
+        end else if (grant_drop[lane]) begin
+          drop_held[lane] <= 1'b0;
+        end
+
+        if (maint_valid[lane] && maint_ready[lane]) begin
+          maint_held[lane] <= 1'b1;
+        end else if (grant_maint[lane]) begin
+          maint_held[lane] <= 1'b0;
+        end
+
+        if (!maint_held[lane] || grant_maint[lane]) begin
+          share_count[lane] <= '0;
+        end else if (grant_drop[lane] && share_count[lane] != SHARE_TURN) begin
+          share_count[lane] <= share_count[lane] + 1'b1;
+        end
       end
+    end
 
-      if (maint_valid && maint_ready) begin
-        maint_held <= 1'b1;
-      end else if (grant_maint) begin
-        maint_held <= 1'b0;
+    // Multicast hold. Once the egress side has no multicast cells left to
+    // return, the count lane is free for the walker, and the hold ends with its
+    // grant.
+    assign maint_blocked[lane] = maint_held[lane] && maint_counted[lane] && egress_counted[lane];
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        hold_count[lane]    <= '0;
+        maint_waiting[lane] <= 1'b0;
+      end else if (!maint_held[lane] || grant_maint[lane]) begin
+        hold_count[lane]    <= '0;
+        maint_waiting[lane] <= 1'b0;
+      end else if (maint_blocked[lane] && hold_count[lane] != HOLD_W'(HOLD_AFTER)) begin
+        hold_count[lane]    <= hold_count[lane] + 1'b1;
+        maint_waiting[lane] <= (hold_count[lane] == HOLD_W'(HOLD_AFTER - 1));
       end
+    end
 
-      if (!maint_held || grant_maint) begin
-        share_count <= '0;
-      end else if (grant_drop && share_count != SHARE_TURN) begin
-        share_count <= share_count + 1'b1;
+    // Either egress lane can carry any half's multicast cells, so a waiting
+    // walker holds multicast emission in every half.
+    assign maint_rel[lane].mcast_hold = mcast_hold;
+    assign drop_rel[lane].mcast_hold  = 1'b0;
+
+    always_ff @(posedge clk) begin
+      if (drop_valid[lane] && drop_ready[lane]) begin
+        drop_cell[lane]    <= drop_rel_ptr[lane];
+        drop_tag[lane]     <= drop_rel_tag[lane];
+        drop_charged[lane] <= drop_rel_charged[lane];
+      end
+      if (maint_valid[lane] && maint_ready[lane]) begin
+        maint_cell[lane]    <= maint_rel_ptr[lane];
+        maint_tag[lane]     <= maint_rel_tag[lane];
+        maint_charged[lane] <= maint_rel_charged[lane];
       end
     end
   end
 
-  // Multicast hold. Once the egress side has no multicast cells left to return,
-  // the count update is free for the walker, and the hold ends with its grant.
-  assign maint_blocked = maint_held && maint_counted && egress_counted;
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      hold_count <= '0;
-      mcast_hold <= 1'b0;
-    end else if (!maint_held || grant_maint) begin
-      hold_count <= '0;
-      mcast_hold <= 1'b0;
-    end else if (maint_blocked && hold_count != HOLD_W'(HOLD_AFTER)) begin
-      hold_count <= hold_count + 1'b1;
-      mcast_hold <= (hold_count == HOLD_W'(HOLD_AFTER - 1));
-    end
-  end
-
-  assign maint_rel.mcast_hold = mcast_hold;
-  assign drop_rel.mcast_hold  = 1'b0;
-
-  always_ff @(posedge clk) begin
-    if (drop_valid && drop_ready) begin
-      drop_cell    <= drop_rel.ptr;
-      drop_tag     <= drop_rel.tag;
-      drop_charged <= drop_rel.charged;
-    end
-    if (maint_valid && maint_ready) begin
-      maint_cell    <= maint_rel.ptr;
-      maint_tag     <= maint_rel.tag;
-      maint_charged <= maint_rel.charged;
-    end
-  end
+  assign mcast_hold = |maint_waiting;
 
   // Release counts
   always_comb begin
-    lane_valid[EGRESS]     = egress_valid;
-    lane_counted[EGRESS]   = egress_tag.mcast;
-    lane_cell[EGRESS]      = egress_cell;
-    lane_tag[EGRESS]       = egress_tag;
-    lane_charged[EGRESS]   = 1'b1;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      lane_valid[lane]            = egress_valid[lane];
+      lane_counted[lane]          = egress_tag[lane].mcast;
+      lane_cell[lane]             = egress_cell[lane];
+      lane_tag[lane]              = egress_tag[lane];
+      lane_charged[lane]          = 1'b1;
 
-    lane_valid[INTERNAL]   = grant_drop || grant_maint;
-    lane_counted[INTERNAL] = grant_maint ? maint_counted : drop_counted;
-    lane_cell[INTERNAL]    = grant_maint ? maint_cell : drop_cell;
-    lane_tag[INTERNAL]     = grant_maint ? maint_tag : drop_tag;
-    lane_charged[INTERNAL] = grant_maint ? maint_charged : drop_charged;
+      lane_valid[INTERNAL+lane]   = grant_drop[lane] || grant_maint[lane];
+      lane_counted[INTERNAL+lane] = grant_maint[lane] ? maint_counted[lane] : drop_counted[lane];
+      lane_cell[INTERNAL+lane]    = grant_maint[lane] ? maint_cell[lane] : drop_cell[lane];
+      lane_tag[INTERNAL+lane]     = grant_maint[lane] ? maint_tag[lane] : drop_tag[lane];
+      lane_charged[INTERNAL+lane] = grant_maint[lane] ? maint_charged[lane] : drop_charged[lane];
+    end
   end
 
   ltm_release_count u_release_count (
@@ -211,31 +241,104 @@ module ltm_cell_pool
       .free_charged(free_charged)
   );
 
-  // Free list and allocation
+  // Free list
   ltm_free_list #(
-      .WIDTH(CELL_W),
-      .COUNT(NUM_CELLS)
+      .WIDTH (CELL_W),
+      .COUNT (NUM_CELLS),
+      .PUSHES(REL_PORTS),
+      .POPS  (LANES)
   ) u_free_list (
       .clk       (clk),
       .rst_n     (rst_n),
       .push_valid(free_valid),
       .push_entry(free_cell),
       .pop_valid (offer_valid),
-      .pop_ready (alloc_ready && rst_n && init_done),
-      .pop_entry (alloc_cell),
-      .free_count(cfg.free_count)
+      .pop_ready (offer_ready),
+      .pop_entry (offer_cell),
+      .free_count(list_count)
   );
 
-  assign alloc_valid = rst_n && init_done && offer_valid;
+  // Allocation. One stream takes the prefetch head directly. Two streams each
+  // get an offer register, filled from the head with lane 0 first, because a
+  // cell offered on one stream must stay there until it is taken.
+  if (LANES == 1) begin : g_alloc_single
+    assign alloc_valid = rst_n && init_done && offer_valid;
+    assign alloc_cell = offer_cell;
+    assign offer_ready = alloc_ready && rst_n && init_done;
+    assign cfg.free_count = list_count;
+    assign cfg.pool_empty = init_done && !offer_valid;
+  end else begin : g_alloc_lanes
+    logic  [LANES-1:0] held;
+    cell_t [LANES-1:0] held_cell;
+    logic  [LANES-1:0] need;
+    logic  [LANES-1:0] fill;
+    lane_t             source     [LANES];
+    occ_t              held_count;
+
+    // Lane l fills from the offer after those taken by the lanes before it
+    always_comb begin
+      lane_t taken;
+      taken = '0;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        source[lane] = taken;
+        need[lane]   = rst_n && init_done && (!held[lane] || alloc_ready[lane]);
+        fill[lane]   = need[lane] && offer_valid[taken];
+        taken        = taken + lane_t'(fill[lane]);
+      end
+    end
+
+    // Takes from the free list are a prefix of its offers
+    always_comb begin
+      logic [LANE_W:0] fills;
+      fills = '0;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        fills = fills + (LANE_W + 1)'(fill[lane]);
+      end
+      for (int unsigned index = 0; index < LANES; index++) begin
+        offer_ready[index] = ((LANE_W + 1)'(index) < fills);
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        held <= '0;
+      end else begin
+        for (int unsigned lane = 0; lane < LANES; lane++) begin
+          if (need[lane]) begin
+            held[lane] <= fill[lane];
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        if (fill[lane]) begin
+          held_cell[lane] <= offer_cell[source[lane]];
+        end
+      end
+    end
+
+    always_comb begin
+      held_count = '0;
+      for (int unsigned lane = 0; lane < LANES; lane++) begin
+        held_count = held_count + occ_t'(held[lane]);
+      end
+    end
+
+    assign alloc_valid = held & {LANES{rst_n}};
+    assign alloc_cell = held_cell;
+    assign cfg.free_count = list_count + held_count;
+    assign cfg.pool_empty = init_done && !(|held);
+  end
 
   // Status and ingress discharge
   assign cfg.init_done = init_done;
-  assign cfg.pool_empty = init_done && !offer_valid;
   assign cfg.rel_early = rel_early;
 
-  for (genvar lane = 0; lane < REL_PORTS; lane++) begin : g_discharge
-    assign discharge.valid[lane] = free_valid[lane] && free_charged[lane];
-    assign discharge.tag[lane]   = free_tag[lane];
+  for (genvar port = 0; port < REL_PORTS; port++) begin : g_discharge
+    assign discharge.valid[port] = free_valid[port] && free_charged[port];
+    assign discharge.tag[port]   = free_tag[port];
   end
 
 endmodule

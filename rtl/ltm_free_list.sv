@@ -1,23 +1,24 @@
 // Free list of the entries 0 to COUNT-1. The entries live in a FIFO in one
-// single-port RAM, four to a word, and a prefetch FIFO in flops offers one
-// entry per cycle. Pushed entries skip the RAM while the prefetch FIFO has
-// room and otherwise gather in a spill buffer until a whole word can be
-// written. After reset a never-used word counter stands in for the RAM, so
-// the RAM is never cleared.
+// single-port RAM, four to a word, and a prefetch FIFO in flops offers POPS
+// entries per cycle, taken in order from the head. Pushed entries skip the RAM
+// while the prefetch FIFO has room and otherwise gather in a spill buffer until
+// a whole word can be written. After reset a never-used word counter stands in
+// for the RAM, so the RAM is never cleared.
 module ltm_free_list #(
     parameter  int unsigned WIDTH   = 14,
     parameter  int unsigned COUNT   = 16384,
-    localparam int unsigned LANES   = 2,
+    parameter  int unsigned PUSHES  = 2,
+    parameter  int unsigned POPS    = 1,
     localparam int unsigned COUNT_W = $clog2(COUNT + 1)
 ) (
-    input  logic               clk,
-    input  logic               rst_n,
-    input  logic [  LANES-1:0] push_valid,
-    input  logic [  WIDTH-1:0] push_entry[LANES],
-    output logic               pop_valid,
-    input  logic               pop_ready,
-    output logic [  WIDTH-1:0] pop_entry,
-    output logic [COUNT_W-1:0] free_count
+    input  logic                          clk,
+    input  logic                          rst_n,
+    input  logic [ PUSHES-1:0]            push_valid,
+    input  logic [  WIDTH-1:0]            push_entry[PUSHES],
+    output logic [   POPS-1:0]            pop_valid,
+    input  logic [   POPS-1:0]            pop_ready,
+    output logic [   POPS-1:0][WIDTH-1:0] pop_entry,
+    output logic [COUNT_W-1:0]            free_count
 );
 
   localparam int unsigned PACK = 4;
@@ -34,9 +35,15 @@ module ltm_free_list #(
   localparam int unsigned SPILL_PTR_W = 3;
   localparam int unsigned SPILL_LEVEL_W = 4;
 
+  localparam int unsigned PUSH_COUNT_W = $clog2(PUSHES + 1);
+  localparam int unsigned OFFER_W = $clog2(2 * PUSHES + 1);
+  localparam int unsigned POP_COUNT_W = $clog2(POPS + 1);
+
   // A refill starts only at or below this level, so the word it returns and
-  // the direct pushes of both cycles fit even without a pop in between.
-  localparam int unsigned REFILL_LEVEL = PREFETCH_DEPTH - PACK - LANES;
+  // the direct pushes of both cycles fit even without a pop in between. With
+  // more than one pop a cycle the next refill may start while a word is on its
+  // way, which counts against the level.
+  localparam int unsigned REFILL_LEVEL = PREFETCH_DEPTH - PACK - PUSHES;
 
   typedef logic [PREFETCH_PTR_W-1:0] prefetch_ptr_t;
   typedef logic [PREFETCH_LEVEL_W-1:0] prefetch_level_t;
@@ -68,7 +75,7 @@ module ltm_free_list #(
   logic                                 refill_fresh;
   addr_t                                refill_word;
 
-  logic                                 pop;
+  logic            [   POP_COUNT_W-1:0] pop_count;
   logic                                 fresh_left;
   logic                                 spill_write;
   logic                                 refill_start;
@@ -80,16 +87,17 @@ module ltm_free_list #(
   prefetch_level_t                      refill_size;
   prefetch_level_t                      room;
   prefetch_level_t                      prefetch_push;
-  logic            [               1:0] lane_count;
-  logic            [               1:0] spill_offer;
-  logic            [               2:0] offer;
-  logic            [               1:0] direct_count;
-  logic            [               1:0] direct_lanes;
-  logic            [         LANES-1:0] lane_direct;
-  logic            [         LANES-1:0] lane_spill;
-  logic            [         WIDTH-1:0] direct_entry   [         LANES];
-  logic            [         WIDTH-1:0] spill_entry    [         LANES];
-  logic            [               1:0] spill_push;
+  logic            [  PUSH_COUNT_W-1:0] lane_count;
+  logic            [  PUSH_COUNT_W-1:0] lane_rank      [        PUSHES];
+  logic            [  PUSH_COUNT_W-1:0] spill_offer;
+  logic            [       OFFER_W-1:0] offer;
+  logic            [  PUSH_COUNT_W-1:0] direct_count;
+  logic            [  PUSH_COUNT_W-1:0] direct_lanes;
+  logic            [        PUSHES-1:0] lane_direct;
+  logic            [        PUSHES-1:0] lane_spill;
+  logic            [         WIDTH-1:0] direct_entry   [        PUSHES];
+  logic            [         WIDTH-1:0] spill_entry    [        PUSHES];
+  logic            [  PUSH_COUNT_W-1:0] spill_push;
   logic            [               2:0] spill_pop;
 
   logic            [         WIDTH-1:0] prefetch_wdata [PREFETCH_DEPTH];
@@ -101,16 +109,29 @@ module ltm_free_list #(
     return (word == addr_t'(WORDS - 1)) ? '0 : word + 1'b1;
   endfunction
 
-  // Offer side
-  assign pop_valid = (prefetch_level != '0);
-  assign pop_entry = prefetch[prefetch_head];
-  assign pop = pop_valid && pop_ready;
+  // Offer side. Takes must be a prefix of the offers.
+  always_comb begin
+    pop_count = '0;
+    for (int unsigned index = 0; index < POPS; index++) begin
+      pop_valid[index] = (prefetch_level > prefetch_level_t'(index));
+      pop_entry[index] = prefetch[prefetch_head+prefetch_ptr_t'(index)];
+      if (pop_valid[index] && pop_ready[index]) begin
+        pop_count = pop_count + 1'b1;
+      end
+    end
+  end
 
   // RAM port: whole spill words first, reads in the other cycles
-  assign fresh_left = (fresh_word != level_t'(WORDS));
+  assign fresh_left  = (fresh_word != level_t'(WORDS));
   assign spill_write = (spill_level >= spill_level_t'(PACK));
-  assign refill_start = !refill_valid && (prefetch_level <= prefetch_level_t'(REFILL_LEVEL))
-      && (fresh_left || (ram_words != '0 && !spill_write));
+
+  if (POPS > 1) begin : g_refill_overlap
+    assign refill_start = (prefetch_level + refill_size <= prefetch_level_t'(REFILL_LEVEL))
+        && (fresh_left || (ram_words != '0 && !spill_write));
+  end else begin : g_refill_single
+    assign refill_start = !refill_valid && (prefetch_level <= prefetch_level_t'(REFILL_LEVEL))
+        && (fresh_left || (ram_words != '0 && !spill_write));
+  end
   assign ram_read = refill_start && !fresh_left;
 
   always_comb begin
@@ -136,54 +157,61 @@ module ltm_free_list #(
       .rdata(ram_rdata)
   );
 
+  assign refill_size = refill_valid ? prefetch_level_t'(PACK) : '0;
+
   // Direct pushes: pushed entries first, then the oldest spill entries
   always_comb begin
-    refill_size = refill_valid ? prefetch_level_t'(PACK) : '0;
     room = prefetch_level_t'(PREFETCH_DEPTH) - prefetch_level - refill_size;
-    lane_count = 2'(push_valid[0]) + 2'(push_valid[1]);
+    lane_count = '0;
+    for (int unsigned lane = 0; lane < PUSHES; lane++) begin
+      lane_rank[lane] = lane_count;
+      lane_count = lane_count + PUSH_COUNT_W'(push_valid[lane]);
+    end
 
     if (spill_write) begin
       spill_offer = '0;
-    end else if (spill_level >= spill_level_t'(LANES)) begin
-      spill_offer = 2'(LANES);
+    end else if (spill_level >= spill_level_t'(PUSHES)) begin
+      spill_offer = PUSH_COUNT_W'(PUSHES);
     end else begin
-      spill_offer = 2'(spill_level);
+      spill_offer = PUSH_COUNT_W'(spill_level);
     end
-    offer = 3'(lane_count) + 3'(spill_offer);
+    offer = OFFER_W'(lane_count) + OFFER_W'(spill_offer);
 
-    direct_count = 2'(LANES);
-    if (offer < 3'(direct_count)) begin
-      direct_count = 2'(offer);
+    direct_count = PUSH_COUNT_W'(PUSHES);
+    if (offer < OFFER_W'(direct_count)) begin
+      direct_count = PUSH_COUNT_W'(offer);
     end
     if (room < prefetch_level_t'(direct_count)) begin
-      direct_count = 2'(room);
+      direct_count = PUSH_COUNT_W'(room);
     end
 
-    lane_direct[0] = push_valid[0] && (direct_count != '0);
-    lane_direct[1] = push_valid[1] && (push_valid[0] ? (direct_count == 2'd2) : (direct_count != '0));
-    lane_spill = push_valid & ~lane_direct;
-    direct_lanes = 2'(lane_direct[0]) + 2'(lane_direct[1]);
-    spill_push = 2'(lane_spill[0]) + 2'(lane_spill[1]);
-    spill_pop = spill_write ? 3'(PACK) : 3'(direct_count - direct_lanes);
+    direct_lanes = '0;
+    spill_push   = '0;
+    for (int unsigned lane = 0; lane < PUSHES; lane++) begin
+      lane_direct[lane] = push_valid[lane] && (lane_rank[lane] < direct_count);
+      lane_spill[lane] = push_valid[lane] && !lane_direct[lane];
+      direct_lanes = direct_lanes + PUSH_COUNT_W'(lane_direct[lane]);
+      spill_push = spill_push + PUSH_COUNT_W'(lane_spill[lane]);
+    end
+    spill_pop = direct_count - direct_lanes;
+    if (spill_write) begin
+      spill_pop = 3'(PACK);
+    end
     prefetch_push = refill_size + prefetch_level_t'(direct_count);
 
-    if (push_valid[0]) begin
-      direct_entry[0] = push_entry[0];
-    end else if (push_valid[1]) begin
-      direct_entry[0] = push_entry[1];
-    end else begin
-      direct_entry[0] = spill[spill_head];
+    // Pushed entries in lane order, then spill entries from the head
+    for (int unsigned slot = 0; slot < PUSHES; slot++) begin
+      direct_entry[slot] = spill[spill_head+spill_ptr_t'(slot)-spill_ptr_t'(lane_count)];
+      spill_entry[slot]  = push_entry[PUSHES-1];
+      for (int unsigned lane = 0; lane < PUSHES; lane++) begin
+        if (push_valid[lane] && lane_rank[lane] == PUSH_COUNT_W'(slot)) begin
+          direct_entry[slot] = push_entry[lane];
+        end
+        if (lane_spill[lane] && lane_rank[lane] == PUSH_COUNT_W'(slot) + direct_lanes) begin
+          spill_entry[slot] = push_entry[lane];
+        end
+      end
     end
-    if (&push_valid) begin
-      direct_entry[1] = push_entry[1];
-    end else if (|push_valid) begin
-      direct_entry[1] = spill[spill_head];
-    end else begin
-      direct_entry[1] = spill[spill_head+1'b1];
-    end
-
-    spill_entry[0] = lane_spill[0] ? push_entry[0] : push_entry[1];
-    spill_entry[1] = push_entry[1];
   end
 
   // Entry writes, returned word ahead of the direct pushes
@@ -194,7 +222,7 @@ module ltm_free_list #(
       offset = prefetch_ptr_t'(slot) - prefetch_tail;
       direct_offset = offset - prefetch_ptr_t'(refill_size);
       prefetch_we[slot] = 1'b0;
-      prefetch_wdata[slot] = direct_entry[direct_offset[0]];
+      prefetch_wdata[slot] = direct_entry[direct_offset[PUSH_COUNT_W-2:0]];
       if (refill_valid && offset < prefetch_ptr_t'(PACK)) begin
         prefetch_we[slot] = 1'b1;
         prefetch_wdata[slot] = refill_entry[offset[PACK_W-1:0]];
@@ -207,7 +235,7 @@ module ltm_free_list #(
       spill_ptr_t offset;
       offset = spill_ptr_t'(slot) - spill_tail;
       spill_we[slot] = (offset < spill_ptr_t'(spill_push));
-      spill_wdata[slot] = spill_entry[offset[0]];
+      spill_wdata[slot] = spill_entry[offset[PUSH_COUNT_W-2:0]];
     end
   end
 
@@ -241,9 +269,9 @@ module ltm_free_list #(
       refill_fresh   <= 1'b0;
       free_count     <= COUNT_W'(COUNT);
     end else begin
-      prefetch_head  <= prefetch_head + prefetch_ptr_t'(pop);
+      prefetch_head  <= prefetch_head + prefetch_ptr_t'(pop_count);
       prefetch_tail  <= prefetch_tail + prefetch_ptr_t'(prefetch_push);
-      prefetch_level <= prefetch_level + prefetch_push - prefetch_level_t'(pop);
+      prefetch_level <= prefetch_level + prefetch_push - prefetch_level_t'(pop_count);
 
       spill_head     <= spill_head + spill_ptr_t'(spill_pop);
       spill_tail     <= spill_tail + spill_ptr_t'(spill_push);
@@ -263,7 +291,7 @@ module ltm_free_list #(
       refill_valid <= refill_start;
       refill_fresh <= fresh_left;
 
-      free_count   <= free_count + COUNT_W'(lane_count) - COUNT_W'(pop);
+      free_count   <= free_count + COUNT_W'(lane_count) - COUNT_W'(pop_count);
     end
   end
 

@@ -72,8 +72,8 @@ module ltm_top
   ltm_replica_if replica ();
   ltm_queue_if queue ();
   ltm_cell_link_if cell_link ();
-  ltm_release_if drop_rel ();
-  ltm_release_if maint_rel ();
+  ltm_release_if drop_rel[LANES] ();
+  ltm_release_if maint_rel[HALVES] ();
   ltm_discharge_if discharge ();
   ltm_chain_if chain ();
   ltm_slot_if slot ();
@@ -96,9 +96,9 @@ module ltm_top
       .alloc_cell (alloc_cell),
       .rel_valid  (rel_valid),
       .rel_cell   (rel_cell),
-      .rel_tag    (tag_t'(rel_tag)),
-      .drop_rel   (drop_rel.sink),
-      .maint_rel  (maint_rel.sink),
+      .rel_tag    ((int'(LANES) * $bits(tag_t))'(rel_tag)),
+      .drop_rel   (drop_rel),
+      .maint_rel  (maint_rel),
       .discharge  (discharge.pool),
       .cfg        (cfg.pool)
   );
@@ -122,7 +122,7 @@ module ltm_top
       .enq_ect      (enq_ect),
       .enq_discard  (enq_discard),
       .link         (adm_link.src),
-      .drop_rel     (drop_rel.src),
+      .drop_rel     (drop_rel[0]),
       .chain        (chain.src),
       .discharge    (discharge.adm),
       .queue        (queue.adm),
@@ -197,7 +197,7 @@ module ltm_top
       .slot     (slot.deq),
       .queue    (queue.deq),
       .cell_link(cell_link.walker),
-      .maint_rel(maint_rel.src),
+      .maint_rel(maint_rel[0]),
       .chain    (chain.sink),
       .egress   (egress.deq),
       .port     (port.deq),

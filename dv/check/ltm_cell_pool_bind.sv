@@ -12,14 +12,14 @@ bind ltm_cell_pool ltm_cell_pool_check u_cell_pool_check (
     .free_count   (cfg.free_count),
     .drop_valid   (drop_valid),
     .drop_ready   (drop_ready),
-    .drop_cell    (drop_rel.ptr),
-    .drop_tag     (drop_rel.tag),
-    .drop_charged (drop_rel.charged),
+    .drop_cell    (drop_rel_ptr),
+    .drop_tag     (drop_rel_tag),
+    .drop_charged (drop_rel_charged),
     .maint_valid  (maint_valid),
     .maint_ready  (maint_ready),
-    .maint_cell   (maint_rel.ptr),
-    .maint_tag    (maint_rel.tag),
-    .maint_charged(maint_rel.charged),
+    .maint_cell   (maint_rel_ptr),
+    .maint_tag    (maint_rel_tag),
+    .maint_charged(maint_rel_charged),
     .lane_valid   (lane_valid),
     .lane_counted (lane_counted),
     .free_valid   (free_valid),
@@ -27,8 +27,10 @@ bind ltm_cell_pool ltm_cell_pool_check u_cell_pool_check (
 );
 
 bind ltm_free_list ltm_free_list_check #(
-    .WIDTH(WIDTH),
-    .COUNT(COUNT)
+    .WIDTH (WIDTH),
+    .COUNT (COUNT),
+    .PUSHES(PUSHES),
+    .POPS  (POPS)
 ) u_free_list_check (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -60,6 +62,8 @@ bind ltm_release_count ltm_release_count_check u_release_count_check (
     .in_valid    (in_valid),
     .in_counted  (in_counted),
     .update_read (update_read),
-    .old_count   (old_count),
-    .update_limit(update_limit)
+    .update_addr (update_addr),
+    .count_sum   (count_sum),
+    .update_limit(update_limit),
+    .complete    (complete)
 );

@@ -2,7 +2,8 @@
 module ltm_free_list_check #(
     parameter  int unsigned WIDTH            = 14,
     parameter  int unsigned COUNT            = 16384,
-    localparam int unsigned LANES            = 2,
+    parameter  int unsigned PUSHES           = 2,
+    parameter  int unsigned POPS             = 1,
     localparam int unsigned COUNT_W          = $clog2(COUNT + 1),
     localparam int unsigned PACK             = 4,
     localparam int unsigned WORDS            = COUNT / PACK,
@@ -14,27 +15,27 @@ module ltm_free_list_check #(
     localparam int unsigned SPILL_PTR_W      = 3,
     localparam int unsigned SPILL_LEVEL_W    = 4
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic [           LANES-1:0] push_valid,
-    input logic [           WIDTH-1:0] push_entry    [         LANES],
-    input logic                        pop_valid,
-    input logic                        pop_ready,
-    input logic [           WIDTH-1:0] pop_entry,
-    input logic [         COUNT_W-1:0] free_count,
-    input logic [           WIDTH-1:0] prefetch      [PREFETCH_DEPTH],
-    input logic [  PREFETCH_PTR_W-1:0] prefetch_head,
-    input logic [PREFETCH_LEVEL_W-1:0] prefetch_level,
-    input logic [           WIDTH-1:0] spill         [   SPILL_DEPTH],
-    input logic [     SPILL_PTR_W-1:0] spill_head,
-    input logic [   SPILL_LEVEL_W-1:0] spill_level,
-    input logic                        spill_write,
-    input logic [      PACK*WIDTH-1:0] spill_word,
-    input logic [         LEVEL_W-1:0] ram_words,
-    input logic [         LEVEL_W-1:0] fresh_word,
-    input logic                        refill_valid,
-    input logic                        refill_fresh,
-    input logic [           WIDTH-1:0] refill_entry  [          PACK]
+    input logic                                   clk,
+    input logic                                   rst_n,
+    input logic [          PUSHES-1:0]            push_valid,
+    input logic [           WIDTH-1:0]            push_entry    [        PUSHES],
+    input logic [            POPS-1:0]            pop_valid,
+    input logic [            POPS-1:0]            pop_ready,
+    input logic [            POPS-1:0][WIDTH-1:0] pop_entry,
+    input logic [         COUNT_W-1:0]            free_count,
+    input logic [           WIDTH-1:0]            prefetch      [PREFETCH_DEPTH],
+    input logic [  PREFETCH_PTR_W-1:0]            prefetch_head,
+    input logic [PREFETCH_LEVEL_W-1:0]            prefetch_level,
+    input logic [           WIDTH-1:0]            spill         [   SPILL_DEPTH],
+    input logic [     SPILL_PTR_W-1:0]            spill_head,
+    input logic [   SPILL_LEVEL_W-1:0]            spill_level,
+    input logic                                   spill_write,
+    input logic [      PACK*WIDTH-1:0]            spill_word,
+    input logic [         LEVEL_W-1:0]            ram_words,
+    input logic [         LEVEL_W-1:0]            fresh_word,
+    input logic                                   refill_valid,
+    input logic                                   refill_fresh,
+    input logic [           WIDTH-1:0]            refill_entry  [          PACK]
 );
 
   logic [COUNT_W+2:0] held;
@@ -58,9 +59,22 @@ module ltm_free_list_check #(
   tally_t             ram_copies;
   tally_t             listed;
 
-  logic               popped;
+  logic   [ POPS-1:0] popped;
+  tally_t             pushes;
+  tally_t             pops;
 
-  assign popped = pop_valid && pop_ready;
+  assign popped = pop_valid & pop_ready;
+
+  always_comb begin
+    pushes = '0;
+    for (int unsigned lane = 0; lane < PUSHES; lane++) begin
+      pushes = pushes + tally_t'(push_valid[lane]);
+    end
+    pops = '0;
+    for (int unsigned index = 0; index < POPS; index++) begin
+      pops = pops + tally_t'(popped[index]);
+    end
+  end
 
   function automatic tally_t copies_in_word(input logic [PACK*WIDTH-1:0] word, input entry_t entry);
     tally_t total;
@@ -80,15 +94,17 @@ module ltm_free_list_check #(
       watch      <= entry_t'($urandom_range(COUNT - 1));
       ram_copies <= '0;
     end else begin
-      for (int unsigned lane = 0; lane < LANES; lane++) begin
+      for (int unsigned lane = 0; lane < PUSHES; lane++) begin
         if (push_valid[lane]) begin
           out[push_entry[lane]] <= 1'b0;
         end
       end
-      if (popped) begin
-        out[pop_entry] <= 1'b1;
+      for (int unsigned index = 0; index < POPS; index++) begin
+        if (popped[index]) begin
+          out[pop_entry[index]] <= 1'b1;
+        end
       end
-      out_total <= out_total + tally_t'(popped) - tally_t'(push_valid[0]) - tally_t'(push_valid[1]);
+      out_total <= out_total + pops - pushes;
       ram_copies <= ram_copies + (spill_write ? copies_in_word(
           spill_word, watch
       ) : '0) - ((refill_valid && !refill_fresh) ? copies_in_word(
@@ -123,15 +139,28 @@ module ltm_free_list_check #(
     end
   end
 
-  // Offer handshake
+  // Offer handshake. Offers are taken in order from the head, so an offer not
+  // taken stays put while nothing ahead of it is taken.
   a_pop_held :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid && !pop_ready |=> pop_valid);
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid[0] && !pop_ready[0] |=> pop_valid[0]);
   a_pop_stable :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid && !pop_ready |=> $stable(
-      pop_entry
+  assert property (@(posedge clk) disable iff (!rst_n) pop_valid[0] && !pop_ready[0] |=> $stable(
+      pop_entry[0]
   ));
-  a_pop_known :
-  assert property (@(posedge clk) disable iff (!rst_n) pop_valid |-> !$isunknown(pop_entry));
+  for (genvar index = 0; index < POPS; index++) begin : g_offer
+    a_pop_known :
+    assert property (@(posedge clk) disable iff (!rst_n) pop_valid[index] |-> !$isunknown(
+        pop_entry[index]
+    ));
+    if (index > 0) begin : g_later
+      a_pop_in_order :
+      assert property (@(posedge clk) disable iff (!rst_n) pop_valid[index] |-> pop_valid[index-1]);
+      a_pop_prefix :
+      assert property (@(posedge clk) disable iff (!rst_n) popped[index] |-> popped[index-1]);
+      a_pop_distinct :
+      assert property (@(posedge clk) disable iff (!rst_n) pop_valid[index] |-> pop_entry[index] != pop_entry[0]);
+    end
+  end
 
   // Buffer bounds
   a_prefetch_bound :
@@ -141,12 +170,11 @@ module ltm_free_list_check #(
   assert property (@(posedge clk) disable iff (!rst_n)
       refill_valid |-> prefetch_level <= PREFETCH_LEVEL_W'(PREFETCH_DEPTH - PACK));
   a_spill_bound :
-  assert property (@(posedge clk) disable iff (!rst_n)
-      spill_level <= SPILL_LEVEL_W'(SPILL_DEPTH - LANES));
+  assert property (@(posedge clk) disable iff (!rst_n) spill_level < SPILL_LEVEL_W'(SPILL_DEPTH));
   // A whole spill word goes to the RAM as soon as it is complete
   a_spill_word_out :
   assert property (@(posedge clk) disable iff (!rst_n)
-      spill_level <= SPILL_LEVEL_W'(PACK + LANES - 1));
+      spill_level <= SPILL_LEVEL_W'(PACK + PUSHES - 1));
   a_ram_bound :
   assert property (@(posedge clk) disable iff (!rst_n)
       ram_words <= LEVEL_W'(WORDS) && fresh_word <= LEVEL_W'(WORDS));
@@ -164,11 +192,9 @@ module ltm_free_list_check #(
   ) |-> free_count == $past(
       free_count
   ) + COUNT_W'($past(
-      push_valid[0]
-  )) + COUNT_W'($past(
-      push_valid[1]
+      pushes
   )) - COUNT_W'($past(
-      pop_valid && pop_ready
+      pops
   )));
 
   default clocking cb @(posedge clk);
@@ -177,14 +203,18 @@ module ltm_free_list_check #(
   default disable iff (!rst_n);
 
   // Nothing handed out twice, pushed back twice or lost
-  a_alloc_free :
-  assert property (popped |-> !out[pop_entry]);
-  a_push_out_0 :
-  assert property (push_valid[0] |-> out[push_entry[0]]);
-  a_push_out_1 :
-  assert property (push_valid[1] |-> out[push_entry[1]]);
-  a_free_once :
-  assert property (&push_valid |-> push_entry[0] != push_entry[1]);
+  for (genvar index = 0; index < POPS; index++) begin : g_pop
+    a_alloc_free :
+    assert property (popped[index] |-> !out[pop_entry[index]]);
+  end
+  for (genvar lane = 0; lane < PUSHES; lane++) begin : g_push
+    a_push_out :
+    assert property (push_valid[lane] |-> out[push_entry[lane]]);
+    for (genvar other = 0; other < lane; other++) begin : g_other
+      a_free_once :
+      assert property (push_valid[lane] && push_valid[other] |-> push_entry[lane] != push_entry[other]);
+    end
+  end
   a_listed_once :
   assert property (listed == tally_t'(!out[watch]))
   else

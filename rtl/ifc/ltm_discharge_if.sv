@@ -1,11 +1,12 @@
-// Ingress discharge of freed cells, one lane per release port
+// Ingress discharge of freed cells, one slot per release port: egress lane l
+// in slot l, internal port i in slot LANES + i
 interface ltm_discharge_if;
   import ltm_pkg::*;
 
-  localparam int unsigned REL_PORTS = 2;
+  localparam int unsigned REL_PORTS = 2 * LANES;
 
   logic [REL_PORTS-1:0] valid;
-  tag_t             tag   [REL_PORTS];
+  tag_t                 tag   [REL_PORTS];
 
   modport pool(output valid, output tag);
 

@@ -4,8 +4,12 @@ module tb_cell_pool;
 
   localparam int unsigned TAG_SPACE = 1 << TAG_W;
   localparam int MAX_REPLICAS = 1 << RCOUNT_W;
-  localparam int unsigned EGRESS = 0;
-  localparam int unsigned INTERNAL = 1;
+  localparam int unsigned REL_PORTS = 2 * LANES;
+
+  // Ports of a lane in directed sends
+  localparam int PORT_EGRESS = 0;
+  localparam int PORT_DROP = 1;
+  localparam int PORT_MAINT = 2;
 
   // Cycles for a release to reach the free list and the status to follow
   localparam int unsigned SETTLE = 16;
@@ -42,19 +46,42 @@ module tb_cell_pool;
 
   localparam int unsigned NUM_FATES = 6;
 
-  logic  clk;
-  logic  rst_n;
-  logic  alloc_valid;
-  logic  alloc_ready;
-  cell_t alloc_cell;
-  logic  rel_valid;
-  cell_t rel_cell;
-  tag_t  rel_tag;
+  logic                 clk;
+  logic                 rst_n;
+  logic     [LANES-1:0] alloc_valid;
+  logic     [LANES-1:0] alloc_ready;
+  cell_t    [LANES-1:0] alloc_cell;
+  logic     [LANES-1:0] rel_valid;
+  cell_t    [LANES-1:0] rel_cell;
+  tag_t     [LANES-1:0] rel_tag;
 
-  ltm_release_if drop_rel ();
-  ltm_release_if maint_rel ();
+  // Internal release channels, driven and read through flat arrays
+  logic     [LANES-1:0] drop_valid;
+  release_t [LANES-1:0] drop_entry;
+  logic     [LANES-1:0] drop_ready;
+  logic     [LANES-1:0] maint_valid;
+  release_t [LANES-1:0] maint_entry;
+  logic     [LANES-1:0] maint_ready;
+  logic     [LANES-1:0] maint_hold;
+
+  ltm_release_if drop_rel[LANES] ();
+  ltm_release_if maint_rel[HALVES] ();
   ltm_discharge_if discharge ();
   ltm_cfg_if cfg ();
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_channel
+    assign drop_rel[lane].valid = drop_valid[lane];
+    assign drop_rel[lane].ptr = drop_entry[lane].ptr;
+    assign drop_rel[lane].tag = drop_entry[lane].tag;
+    assign drop_rel[lane].charged = drop_entry[lane].charged;
+    assign drop_ready[lane] = drop_rel[lane].ready;
+    assign maint_rel[lane].valid = maint_valid[lane];
+    assign maint_rel[lane].ptr = maint_entry[lane].ptr;
+    assign maint_rel[lane].tag = maint_entry[lane].tag;
+    assign maint_rel[lane].charged = maint_entry[lane].charged;
+    assign maint_ready[lane] = maint_rel[lane].ready;
+    assign maint_hold[lane] = maint_rel[lane].mcast_hold;
+  end
 
   ltm_cell_pool u_dut (
       .clk        (clk),
@@ -65,8 +92,8 @@ module tb_cell_pool;
       .rel_valid  (rel_valid),
       .rel_cell   (rel_cell),
       .rel_tag    (rel_tag),
-      .drop_rel   (drop_rel.sink),
-      .maint_rel  (maint_rel.sink),
+      .drop_rel   (drop_rel),
+      .maint_rel  (maint_rel),
       .discharge  (discharge.pool),
       .cfg        (cfg.pool)
   );
@@ -77,62 +104,64 @@ module tb_cell_pool;
   end
 
   // Ownership model
-  int unsigned releases_left    [NUM_CELLS];
-  tag_t        cell_tag         [NUM_CELLS];
-  int          owned_count;
-  int          due_unicast      [        2] [TAG_SPACE];
-  int          due_mcast        [TAG_SPACE];
-  int          due_total;
-  cell_t       stale            [        $];
+  int unsigned             releases_left    [NUM_CELLS];
+  tag_t                    cell_tag         [NUM_CELLS];
+  int                      owned_count;
+  int                      due_unicast      [REL_PORTS] [TAG_SPACE];
+  int                      due_mcast        [TAG_SPACE];
+  int                      due_total;
+  cell_t                   stale            [        $];
 
   // Releases waiting to be sent, and cells kept for directed tests
-  release_t    egress_pending   [        $];
-  release_t    drop_pending     [        $];
-  release_t    maint_pending    [        $];
-  cell_t       manual           [        $];
+  release_t                egress_pending   [        $];
+  release_t                drop_pending     [        $];
+  release_t                maint_pending    [        $];
+  cell_t                   manual           [        $];
 
   // Traffic knobs, percent per cycle and weights of the fate of a new cell
-  int          alloc_pct;
-  int          egress_pct;
-  int          drop_pct;
-  int          maint_pct;
-  int          fate_weight      [NUM_FATES];
-  int          mcast_egress_pct;
-  bit          fate_manual;
-  int          manual_releases;
-  tag_t        manual_tag;
-  bit          check_rate;
+  int                      alloc_pct;
+  int                      egress_pct;
+  int                      drop_pct;
+  int                      maint_pct;
+  int                      fate_weight      [NUM_FATES];
+  int                      mcast_egress_pct;
+  bit                      fate_manual;
+  int                      manual_releases;
+  tag_t                    manual_tag;
+  bit                      check_rate;
+  logic                    init_before;
 
-  // Inputs for the next cycle and the ones applied in this cycle
-  logic        next_rst_n;
-  logic        next_alloc_ready;
-  logic        next_rel_valid;
-  release_t    next_rel;
-  logic        next_drop_valid;
-  release_t    next_drop;
-  logic        next_maint_valid;
-  release_t    next_maint;
-  logic        cur_rst_n;
-  logic        cur_alloc_ready;
-  logic        cur_rel_valid;
-  release_t    cur_rel;
-  logic        cur_drop_valid;
-  release_t    cur_drop;
-  logic        cur_maint_valid;
-  release_t    cur_maint;
-  logic        drop_taken;
-  logic        maint_taken;
+  // Inputs for the next cycle and the ones applied in this cycle, per lane
+  logic                    next_rst_n;
+  logic        [LANES-1:0] next_alloc_ready;
+  logic        [LANES-1:0] next_rel_valid;
+  release_t    [LANES-1:0] next_rel;
+  logic        [LANES-1:0] next_drop_valid;
+  release_t    [LANES-1:0] next_drop;
+  logic        [LANES-1:0] next_maint_valid;
+  release_t    [LANES-1:0] next_maint;
+  logic                    cur_rst_n;
+  logic        [LANES-1:0] cur_alloc_ready;
+  logic        [LANES-1:0] cur_rel_valid;
+  release_t    [LANES-1:0] cur_rel;
+  logic        [LANES-1:0] cur_drop_valid;
+  release_t    [LANES-1:0] cur_drop;
+  logic        [LANES-1:0] cur_maint_valid;
+  release_t    [LANES-1:0] cur_maint;
+  logic        [LANES-1:0] drop_taken;
+  logic        [LANES-1:0] maint_taken;
+  int                      lane_allocations [    LANES];
 
   // Statistics
-  longint      cycles;
-  int          early_sent;
-  int          early_seen;
-  int          allocations;
-  int          frees;
-  int          mcast_frees;
-  int          drop_waits;
-  int          maint_takes;
-  int          releases_sent    [        3];
+  longint                  cycles;
+  int                      early_sent;
+  int                      early_seen;
+  int                      allocations;
+  int                      frees;
+  int                      mcast_frees;
+  int                      drop_waits;
+  int                      maint_takes;
+  int                      releases_sent    [        3];
 
   function automatic void fail(input string message);
     $display("FAIL tb_cell_pool cycle %0d: %s", cycles, message);
@@ -245,7 +274,8 @@ module tb_cell_pool;
     cell_tag[ptr] = tag;
   endfunction
 
-  function automatic void model_release(input int unsigned lane, input release_t entry);
+  // Slot of the discharge: egress lane l in slot l, internal port i in slot LANES + i
+  function automatic void model_release(input int unsigned slot, input release_t entry);
     if (releases_left[entry.ptr] == 0) begin
       fail($sformatf("testbench released cell %0d that it does not own", entry.ptr));
     end
@@ -258,7 +288,7 @@ module tb_cell_pool;
         if (entry.tag.mcast) begin
           due_mcast[entry.tag]++;
         end else begin
-          due_unicast[lane][entry.tag]++;
+          due_unicast[slot][entry.tag]++;
         end
       end
     end
@@ -273,8 +303,9 @@ module tb_cell_pool;
       releases_left[ptr] = 0;
     end
     for (int unsigned tag = 0; tag < TAG_SPACE; tag++) begin
-      due_unicast[0][tag] = 0;
-      due_unicast[1][tag] = 0;
+      for (int unsigned slot = 0; slot < REL_PORTS; slot++) begin
+        due_unicast[slot][tag] = 0;
+      end
       due_mcast[tag] = 0;
     end
     owned_count = 0;
@@ -287,116 +318,130 @@ module tb_cell_pool;
     early_seen = 0;
   endfunction
 
-  function automatic void observe_discharge(input int unsigned lane);
+  function automatic void observe_discharge(input int unsigned slot);
     tag_t tag;
-    tag = discharge.tag[lane];
+    tag = discharge.tag[slot];
     if (tag.mcast) begin
       if (due_mcast[tag] == 0) begin
-        fail($sformatf("unexpected discharge of multicast tag %h on lane %0d", tag, lane));
+        fail($sformatf("unexpected discharge of multicast tag %h in slot %0d", tag, slot));
       end
       due_mcast[tag]--;
       mcast_frees++;
     end else begin
-      if (due_unicast[lane][tag] == 0) begin
-        fail($sformatf("unexpected discharge of tag %h on lane %0d", tag, lane));
+      if (due_unicast[slot][tag] == 0) begin
+        fail($sformatf("unexpected discharge of tag %h in slot %0d", tag, slot));
       end
-      due_unicast[lane][tag]--;
+      due_unicast[slot][tag]--;
     end
     due_total--;
   endfunction
 
   // Outputs of the cycle, sampled after the inputs have settled
   function automatic void observe();
-    drop_taken  = 1'b0;
-    maint_taken = 1'b0;
+    drop_taken  = '0;
+    maint_taken = '0;
     if (!cur_rst_n) begin
-      if (alloc_valid || drop_rel.ready || maint_rel.ready) begin
+      if (alloc_valid != '0 || drop_ready != '0 || maint_ready != '0) begin
         fail("a port takes a transfer in reset");
       end
+      init_before = 1'b0;
       void_model();
       return;
     end
 
-    if (alloc_valid && !cfg.init_done) begin
+    if (alloc_valid != '0 && !cfg.init_done) begin
       fail("alloc_valid before init_done");
     end
-    if (!cfg.init_done && (drop_rel.ready || maint_rel.ready)) begin
+    if (!cfg.init_done && (drop_ready != '0 || maint_ready != '0)) begin
       fail("internal release taken before init_done");
     end
-    if (cfg.pool_empty !== (cfg.init_done && !alloc_valid)) begin
+    if (cfg.pool_empty !== (cfg.init_done && alloc_valid == '0)) begin
       fail("pool_empty disagrees with alloc_valid");
     end
-
-    if (cur_alloc_ready && alloc_valid) begin
-      take_cell(alloc_cell);
+    if (maint_hold != '0 && maint_hold != '1) begin
+      fail("multicast hold differs between the halves");
     end
-    if (check_rate && cfg.init_done && !alloc_valid && NUM_CELLS - owned_count > RATE_MARGIN) begin
+
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (cur_alloc_ready[lane] && alloc_valid[lane]) begin
+        take_cell(alloc_cell[lane]);
+        lane_allocations[lane]++;
+      end
+    end
+    // Two streams offer from registers that first fill in the cycle after init_done
+    if (check_rate && cfg.init_done && (LANES == 1 || init_before) && alloc_valid == '0
+        && NUM_CELLS - owned_count > RATE_MARGIN) begin
       fail($sformatf("no allocation with %0d free cells", NUM_CELLS - owned_count));
     end
 
-    if (cur_rel_valid) begin
-      if (!cfg.init_done) begin
-        early_sent++;
-      end else begin
-        model_release(EGRESS, cur_rel);
+    // A reset counter counts cycles with an early release, not releases
+    if (cur_rel_valid != '0 && !cfg.init_done) begin
+      early_sent++;
+    end
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      if (cur_rel_valid[lane] && cfg.init_done) begin
+        model_release(lane, cur_rel[lane]);
         releases_sent[0]++;
       end
-    end
-    if (cur_drop_valid && drop_rel.ready) begin
-      drop_taken = 1'b1;
-      model_release(INTERNAL, cur_drop);
-      releases_sent[1]++;
-    end
-    if (cur_drop_valid && !drop_rel.ready) begin
-      drop_waits++;
-    end
-    if (cur_maint_valid && maint_rel.ready) begin
-      maint_taken = 1'b1;
-      model_release(INTERNAL, cur_maint);
-      releases_sent[2]++;
-      maint_takes++;
+      if (cur_drop_valid[lane] && drop_ready[lane]) begin
+        drop_taken[lane] = 1'b1;
+        model_release(LANES + lane, cur_drop[lane]);
+        releases_sent[1]++;
+      end
+      if (cur_drop_valid[lane] && !drop_ready[lane]) begin
+        drop_waits++;
+      end
+      if (cur_maint_valid[lane] && maint_ready[lane]) begin
+        maint_taken[lane] = 1'b1;
+        model_release(LANES + lane, cur_maint[lane]);
+        releases_sent[2]++;
+        maint_takes++;
+      end
     end
 
-    for (int unsigned lane = 0; lane < 2; lane++) begin
-      if (discharge.valid[lane]) begin
-        observe_discharge(lane);
+    for (int unsigned slot = 0; slot < REL_PORTS; slot++) begin
+      if (discharge.valid[slot]) begin
+        observe_discharge(slot);
       end
     end
     if (cfg.rel_early) begin
       early_seen++;
     end
+    init_before = cfg.init_done;
   endfunction
 
   // Inputs of the next cycle from the knobs, internal releases held until taken
   function automatic void plan();
     next_rst_n = 1'b1;
-    next_alloc_ready = ($urandom_range(0, 99) < alloc_pct);
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      next_alloc_ready[lane] = ($urandom_range(0, 99) < alloc_pct);
 
-    next_rel_valid = 1'b0;
-    if (egress_pending.size() != 0 && $urandom_range(0, 99) < egress_pct) begin
-      next_rel_valid = 1'b1;
-      next_rel = take(egress_pending);
-    end
-
-    if (cur_drop_valid && !drop_taken) begin
-      next_drop_valid = 1'b1;
-      next_drop = cur_drop;
-    end else begin
-      next_drop_valid = 1'b0;
-      if (drop_pending.size() != 0 && $urandom_range(0, 99) < drop_pct) begin
-        next_drop_valid = 1'b1;
-        next_drop = take(drop_pending);
+      next_rel_valid[lane]   = 1'b0;
+      if (egress_pending.size() != 0 && $urandom_range(0, 99) < egress_pct) begin
+        next_rel_valid[lane] = 1'b1;
+        next_rel[lane] = take(egress_pending);
       end
-    end
 
-    if (cur_maint_valid && !maint_taken) begin
-      next_maint_valid = 1'b1;
-      next_maint = cur_maint;
-    end else begin
-      next_maint_valid = 1'b0;
-      if (maint_pending.size() != 0 && $urandom_range(0, 99) < maint_pct) begin
-        next_maint_valid = 1'b1;
-        next_maint = take(maint_pending);
+      if (cur_drop_valid[lane] && !drop_taken[lane]) begin
+        next_drop_valid[lane] = 1'b1;
+        next_drop[lane] = cur_drop[lane];
+      end else begin
+        next_drop_valid[lane] = 1'b0;
+        if (drop_pending.size() != 0 && $urandom_range(0, 99) < drop_pct) begin
+          next_drop_valid[lane] = 1'b1;
+          next_drop[lane] = take(drop_pending);
+        end
+      end
+
+      if (cur_maint_valid[lane] && !maint_taken[lane]) begin
+        next_maint_valid[lane] = 1'b1;
+        next_maint[lane] = cur_maint[lane];
+      end else begin
+        next_maint_valid[lane] = 1'b0;
+        if (maint_pending.size() != 0 && $urandom_range(0, 99) < maint_pct) begin
+          next_maint_valid[lane] = 1'b1;
+          next_maint[lane] = take(maint_pending);
+        end
       end
     end
   endfunction
@@ -407,16 +452,14 @@ module tb_cell_pool;
     rst_n = next_rst_n;
     alloc_ready = next_alloc_ready;
     rel_valid = next_rel_valid;
-    rel_cell = next_rel.ptr;
-    rel_tag = next_rel.tag;
-    drop_rel.valid = next_drop_valid;
-    drop_rel.ptr = next_drop.ptr;
-    drop_rel.tag = next_drop.tag;
-    drop_rel.charged = next_drop.charged;
-    maint_rel.valid = next_maint_valid;
-    maint_rel.ptr = next_maint.ptr;
-    maint_rel.tag = next_maint.tag;
-    maint_rel.charged = next_maint.charged;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      rel_cell[lane] = next_rel[lane].ptr;
+      rel_tag[lane]  = next_rel[lane].tag;
+    end
+    drop_valid = next_drop_valid;
+    drop_entry = next_drop;
+    maint_valid = next_maint_valid;
+    maint_entry = next_maint;
     cur_rst_n = next_rst_n;
     cur_alloc_ready = next_alloc_ready;
     cur_rel_valid = next_rel_valid;
@@ -460,7 +503,8 @@ module tb_cell_pool;
   // reach the free list
   task automatic settle();
     set_traffic(0, 0, 0, 0);
-    while (next_alloc_ready || next_rel_valid || next_drop_valid || next_maint_valid) begin
+    while (next_alloc_ready != '0 || next_rel_valid != '0 || next_drop_valid != '0
+           || next_maint_valid != '0) begin
       cycle();
     end
     run(SETTLE);
@@ -490,15 +534,20 @@ module tb_cell_pool;
     // Every port is accessed in the first cycle after reset, with pointers
     // from before it where there are any
     next_rst_n = 1'b1;
-    next_alloc_ready = 1'b1;
-    next_rel_valid = 1'b1;
-    next_rel = make_release(stale.size() != 0 ? stale[0] : '0, random_tag(1'b0, 1), 1'b1);
-    next_drop_valid = 1'b1;
-    next_drop = make_release(stale.size() > 1 ? stale[1] : '0, random_tag(1'b0, 1), 1'b0);
-    next_maint_valid = 1'b1;
-    next_maint = make_release(stale.size() > 2 ? stale[2] : '0, random_tag(1'b1, 3), 1'b1);
+    next_alloc_ready = '1;
+    next_rel_valid = '1;
+    next_drop_valid = '1;
+    next_maint_valid = '1;
+    for (int lane = 0; lane < LANES; lane++) begin
+      next_rel[lane] =
+          make_release(stale.size() > 3 * lane ? stale[3*lane] : '0, random_tag(1'b0, 1), 1'b1);
+      next_drop[lane] = make_release(stale.size() > 3 * lane + 1 ? stale[3*lane+1] : '0,
+                                     random_tag(1'b0, 1), 1'b0);
+      next_maint[lane] = make_release(stale.size() > 3 * lane + 2 ? stale[3*lane+2] : '0,
+                                      random_tag(1'b1, 3), 1'b1);
+    end
     cycle();
-    if (drop_taken || maint_taken || early_sent != 1) begin
+    if (drop_taken != '0 || maint_taken != '0 || early_sent != 1) begin
       fail("first cycle after reset");
     end
 
@@ -509,14 +558,14 @@ module tb_cell_pool;
     manual_tag = random_tag(1'b0, 1);
     while (!cfg.init_done) begin
       next_alloc_ready = 1'b1;
-      next_drop_valid = 1'b0;
-      next_maint_valid = 1'b0;
-      next_rel_valid = 1'b0;
+      next_drop_valid = '0;
+      next_maint_valid = '0;
+      next_rel_valid = '0;
       early_slot = since_reset < 64 || $urandom_range(0, 3) == 0;
       if (stale.size() != 0 && since_reset + INIT_SLACK < NUM_CELLS && early_slot) begin
-        next_rel_valid = 1'b1;
-        next_rel = make_release(stale[$urandom_range(0, stale.size()-1)],
-                                random_tag($urandom_range(0, 1) == 1, 2), 1'b1);
+        next_rel_valid[0] = 1'b1;
+        next_rel[0] = make_release(stale[$urandom_range(0, stale.size()-1)],
+                                   random_tag($urandom_range(0, 1) == 1, 2), 1'b1);
       end
       cycle();
       since_reset++;
@@ -528,6 +577,12 @@ module tb_cell_pool;
       fail($sformatf("init_done after %0d cycles, before the sweep can have ended", since_reset));
     end
     stale.delete();
+
+    // Two streams offer from their registers, one cycle after the sweep
+    if (LANES > 1) begin
+      next_alloc_ready = 1'b1;
+      cycle();
+    end
 
     // The first cycle with init_done allocates, and each port releases as
     // early as it can hold a cell
@@ -553,42 +608,64 @@ module tb_cell_pool;
   endtask
 
   // Directed sends; an internal release waits until its port is free
-  task automatic send(input int port, input release_t entry);
-    if (port == 0) begin
-      if (next_rel_valid) begin
-        fail("testbench: two egress releases planned for one cycle");
+  task automatic send_on(input int lane, input int port, input release_t entry);
+    if (port == PORT_EGRESS) begin
+      if (next_rel_valid[lane]) begin
+        fail("testbench: two egress releases planned for one lane and cycle");
       end
-      next_rel_valid = 1'b1;
-      next_rel = entry;
-    end else if (port == 1) begin
-      while (next_drop_valid) begin
+      next_rel_valid[lane] = 1'b1;
+      next_rel[lane] = entry;
+    end else if (port == PORT_DROP) begin
+      while (next_drop_valid[lane]) begin
         cycle();
-        next_rel_valid = 1'b0;
+        next_rel_valid = '0;
       end
-      next_drop_valid = 1'b1;
-      next_drop = entry;
+      next_drop_valid[lane] = 1'b1;
+      next_drop[lane] = entry;
     end else begin
-      while (next_maint_valid) begin
+      while (next_maint_valid[lane]) begin
         cycle();
-        next_rel_valid = 1'b0;
+        next_rel_valid = '0;
       end
-      next_maint_valid = 1'b1;
-      next_maint = entry;
+      next_maint_valid[lane] = 1'b1;
+      next_maint[lane] = entry;
     end
   endtask
+
+  task automatic send(input int port, input release_t entry);
+    send_on(0, port, entry);
+  endtask
+
+  // Streams that take in the next cycle, so that no more than the cells still
+  // wanted are taken. One wanted cell comes from lane 1 only while lane 1 has
+  // the only offer, since an offer stays on its stream until taken.
+  function automatic logic [LANES-1:0] takers(input int wanted);
+    logic [LANES-1:0] ready;
+    ready = '0;
+    if (wanted >= LANES) begin
+      ready = '1;
+    end else if (wanted == 1) begin
+      ready[0] = 1'b1;
+      if (LANES > 1 && alloc_valid[LANES-1] && !alloc_valid[0]) begin
+        ready = '0;
+        ready[LANES-1] = 1'b1;
+      end
+    end
+    return ready;
+  endfunction
 
   task automatic alloc_manual(input int count, input int releases, input tag_t tag);
     fate_manual = 1'b1;
     manual_releases = releases;
     manual_tag = tag;
     manual.delete();
-    next_alloc_ready = 1'b1;
+    next_alloc_ready = takers(count);
     for (int waited = 0; manual.size() < count; waited++) begin
       if (waited > 2 * count + 64) begin
         fail($sformatf("only %0d of %0d cells allocated", manual.size(), count));
       end
       cycle();
-      next_alloc_ready = (manual.size() < count);
+      next_alloc_ready = takers(count - manual.size());
     end
     next_alloc_ready = 1'b0;
     fate_manual = 1'b0;
@@ -631,11 +708,11 @@ module tb_cell_pool;
     manual_tag = random_tag(1'b0, 1);
     idle = 0;
     while (idle < 64) begin
-      next_alloc_ready = 1'b1;
+      next_alloc_ready = '1;
       cycle();
-      idle = alloc_valid ? 0 : idle + 1;
+      idle = (alloc_valid != '0) ? 0 : idle + 1;
     end
-    next_alloc_ready = 1'b0;
+    next_alloc_ready = '0;
     fate_manual = 1'b0;
     settle();
     if (owned_count != NUM_CELLS) begin
@@ -679,7 +756,7 @@ module tb_cell_pool;
     run(SHARE_CYCLES);
     waits = drop_waits - start_waits;
     takes = maint_takes - start_takes;
-    if (waits > SHARE_CYCLES / 8 + 1 || takes < SHARE_CYCLES / 8 - 1) begin
+    if (waits > LANES * (SHARE_CYCLES / 8 + 1) || takes < LANES * (SHARE_CYCLES / 8 - 1)) begin
       fail($sformatf("%0d drop waits, %0d maintenance releases", waits, takes));
     end
     check_quiet("sustained");
@@ -822,7 +899,7 @@ module tb_cell_pool;
     start_manual = manual.size();
     fate_manual  = 1'b1;
     for (int index = 0; index < 40; index++) begin
-      next_alloc_ready = 1'b1;
+      next_alloc_ready = '1;
       cycle();
     end
     fate_manual = 1'b0;
@@ -830,6 +907,217 @@ module tb_cell_pool;
     if (manual.size() - start_manual != 18 || !cfg.pool_empty) begin
       fail($sformatf("%0d of 18 released cells came back", manual.size() - start_manual));
     end
+    release_everything();
+  endtask
+
+  // Two-lane cases
+
+  // Cells of a dry pool that come back to it, so later allocations hand out
+  // exactly these cells again
+  task automatic dry_pool(input int count);
+    release_everything();
+    allocate_everything();
+    for (int index = 0; index < count; index++) begin
+      send_on(index % LANES, PORT_EGRESS, manual_release(manual[index], 1'b1));
+      cycle();
+    end
+    for (int index = 0; index < count; index++) begin
+      void'(manual.pop_front());
+    end
+    check_quiet("dry pool");
+  endtask
+
+  // Give the dry pool's cells back to the random sources
+  task automatic refill_pool();
+    manual.delete();
+    for (int unsigned ptr = 0; ptr < NUM_CELLS; ptr++) begin
+      repeat (releases_left[ptr]) begin
+        egress_pending.push_back(manual_release(cell_t'(ptr), 1'b1));
+      end
+    end
+    release_everything();
+  endtask
+
+  // Releases of one multicast cell on both egress lanes in one cycle, the last
+  // pair included, for every R
+  task automatic test_lane_pairs();
+    for (int replicas = 2; replicas <= MAX_REPLICAS; replicas++) begin
+      alloc_manual(MCAST_CELLS, replicas, random_tag(1'b1, replicas));
+      for (int index = 0; index < MCAST_CELLS; index++) begin
+        for (int left = replicas; left > 0; left -= 2) begin
+          if (left >= 2) begin
+            send_on(0, PORT_EGRESS, manual_release(manual[index], 1'b1));
+            send_on(1, PORT_EGRESS, manual_release(manual[index], 1'b1));
+          end else begin
+            send_on(index % 2, PORT_EGRESS, manual_release(manual[index], 1'b1));
+          end
+          cycle();
+        end
+      end
+      check_quiet($sformatf("lane pairs, R=%0d", replicas));
+    end
+    manual.delete();
+  endtask
+
+  // The cases of the ownership model, each with gaps of 0 to 3 cycles where it
+  // has two steps. Walker 0 counts on count lane 0 behind egress lane 0.
+  task automatic test_model_cases();
+    tag_t tag;
+    tag = random_tag(1'b1, 2);
+
+    // Walker 0 and egress lane 1 on one cell in one cycle
+    alloc_manual(1, 2, tag);
+    send_on(0, PORT_MAINT, manual_release(manual[0], 1'b1));
+    send_on(1, PORT_EGRESS, manual_release(manual[0], 1'b1));
+    cycle();
+    check_quiet("walker 0 beside egress lane 1");
+
+    // Egress lane 0, then walker 0 on the same count lane after a gap
+    for (int gap = 0; gap <= 3; gap++) begin
+      alloc_manual(1, 2, tag);
+      send_on(0, PORT_EGRESS, manual_release(manual[0], 1'b1));
+      if (gap == 0) begin
+        send_on(0, PORT_MAINT, manual_release(manual[0], 1'b1));
+        cycle();
+      end else begin
+        cycle();
+        run(gap - 1);
+        send_on(0, PORT_MAINT, manual_release(manual[0], 1'b1));
+        cycle();
+      end
+      check_quiet($sformatf("egress lane 0 then walker 0, gap %0d", gap));
+    end
+
+    // The cell completed by egress lane 1 beside walker 0 is used again, and
+    // must be freed at exactly its second release
+    dry_pool(1);
+    for (int round = 0; round < 4; round++) begin
+      alloc_manual(1, 2, tag);
+      send_on(0, PORT_MAINT, manual_release(manual[0], 1'b1));
+      send_on(1, PORT_EGRESS, manual_release(manual[0], 1'b1));
+      cycle();
+      check_quiet("completed in one cycle");
+      alloc_manual(1, 2, tag);
+      send_on(round % 2, PORT_EGRESS, manual_release(manual[0], 1'b1));
+      cycle();
+      check_quiet("reused cell after one release");
+      if (cfg.free_count != '0) begin
+        fail("reused cell freed by its first release");
+      end
+      send_on(0, PORT_EGRESS, manual_release(manual[0], 1'b1));
+      cycle();
+      check_quiet("reused cell after its last release");
+    end
+    manual.delete();
+    refill_pool();
+  endtask
+
+  // R = 8 on a few cells used over and over, releases spread over every port
+  // of both lanes with collisions, so the partial counts wrap
+  task automatic test_wrap();
+    cell_t planned[$];
+    dry_pool(4);
+    for (int round = 0; round < 24; round++) begin
+      int replicas;
+      replicas = (round % 3 == 0) ? $urandom_range(2, MAX_REPLICAS) : MAX_REPLICAS;
+      alloc_manual(4, replicas, random_tag(1'b1, replicas));
+      planned.delete();
+      foreach (manual[index]) begin
+        repeat (replicas) planned.push_back(manual[index]);
+      end
+      planned.shuffle();
+      while (planned.size() != 0) begin
+        for (int lane = 0; lane < LANES; lane++) begin
+          if (planned.size() != 0 && $urandom_range(0, 2) != 0) begin
+            send_on(lane, PORT_EGRESS, manual_release(planned.pop_front(), 1'b1));
+          end
+          if (planned.size() != 0 && !next_maint_valid[lane] && $urandom_range(0, 2) != 0) begin
+            send_on(lane, PORT_MAINT, manual_release(planned.pop_front(), 1'b1));
+          end
+        end
+        cycle();
+      end
+      check_quiet($sformatf("wrap round %0d", round));
+      if (cfg.free_count != occ_t'(4)) begin
+        fail("wrap round left cells owned");
+      end
+    end
+    manual.delete();
+    refill_pool();
+  endtask
+
+  // One cell released on alternating lanes every cycle and after short gaps
+  task automatic test_forwarding();
+    for (int gap = 0; gap <= 3; gap++) begin
+      alloc_manual(1, MAX_REPLICAS, random_tag(1'b1, MAX_REPLICAS));
+      for (int replica = 0; replica < MAX_REPLICAS; replica++) begin
+        send_on(replica % 2, (replica % 3 == 2) ? PORT_MAINT : PORT_EGRESS, manual_release(
+                manual[0], 1'b1));
+        cycle();
+        run(gap);
+      end
+      check_quiet($sformatf("alternating lanes, gap %0d", gap));
+    end
+    manual.delete();
+  endtask
+
+  // With one cell left and both streams asking, lane 0 gets it
+  task automatic test_last_cell();
+    int start_count[LANES];
+    dry_pool(0);
+    for (int round = 0; round < 8; round++) begin
+      start_count = lane_allocations;
+      send_on(round % 2, round % 3 == 0 ? PORT_DROP : PORT_EGRESS, manual_release(
+              manual[0], round % 3 != 0));
+      void'(manual.pop_front());
+      fate_manual = 1'b1;
+      manual_releases = 1;
+      manual_tag = random_tag(1'b0, 1);
+      for (int index = 0; index < SETTLE; index++) begin
+        next_alloc_ready = '1;
+        cycle();
+      end
+      next_alloc_ready = '0;
+      fate_manual = 1'b0;
+      settle();
+      if (lane_allocations[0] != start_count[0] + 1 || lane_allocations[1] != start_count[1]) begin
+        fail($sformatf(
+             "last cell went to lane 0 %0d times, lane 1 %0d times",
+             lane_allocations[0] - start_count[0],
+             lane_allocations[1] - start_count[1]
+             ));
+      end
+    end
+    refill_pool();
+  endtask
+
+  // Walker 1's counted release loses count lane 1 to egress lane 1 every cycle,
+  // so multicast emission is held in both halves until egress stops
+  task automatic test_hold_both();
+    int held_after;
+    alloc_manual(64, MAX_REPLICAS, random_tag(1'b1, MAX_REPLICAS));
+    send_on(1, PORT_EGRESS, manual_release(manual[0], 1'b1));
+    send_on(1, PORT_MAINT, manual_release(manual[1], 1'b1));
+    cycle();
+    held_after = -1;
+    for (int index = 0; index < 40; index++) begin
+      send_on(1, PORT_EGRESS, manual_release(manual[2+index%60], 1'b1));
+      cycle();
+      if (maint_hold != '0 && held_after < 0) begin
+        held_after = index;
+      end
+    end
+    if (held_after < 0) begin
+      fail("no multicast hold while walker 1 waits");
+    end
+    if (!maint_taken[1] && !next_maint_valid[1]) begin
+      run(4);
+    end
+    check_quiet("hold with walker 1");
+    if (maint_hold != '0) begin
+      fail("multicast hold stays after the walker's release was taken");
+    end
+    return_manual();
     release_everything();
   endtask
 
@@ -844,20 +1132,24 @@ module tb_cell_pool;
 
   initial begin
     rst_n = 1'b0;
-    alloc_ready = 1'b0;
-    rel_valid = 1'b0;
-    drop_rel.valid = 1'b0;
-    maint_rel.valid = 1'b0;
+    alloc_ready = '0;
+    rel_valid = '0;
+    drop_valid = '0;
+    maint_valid = '0;
+    drop_entry = '0;
+    maint_entry = '0;
     next_rel = '0;
     next_drop = '0;
     next_maint = '0;
-    cur_drop_valid = 1'b0;
-    cur_maint_valid = 1'b0;
-    drop_taken = 1'b0;
-    maint_taken = 1'b0;
-    next_drop_valid = 1'b0;
-    next_maint_valid = 1'b0;
+    cur_drop_valid = '0;
+    cur_maint_valid = '0;
+    drop_taken = '0;
+    maint_taken = '0;
+    next_drop_valid = '0;
+    next_maint_valid = '0;
+    lane_allocations = '{default: 0};
     check_rate = 1'b0;
+    init_before = 1'b0;
     fate_manual = 1'b0;
     mcast_egress_pct = 50;
     cycles = 0;
@@ -883,6 +1175,18 @@ module tb_cell_pool;
     test_random(24000, 4000);
     test_exhaustion();
     test_reset_in_traffic();
+    if (LANES > 1) begin
+      check_rate = 1'b0;
+      release_everything();
+      test_lane_pairs();
+      test_model_cases();
+      test_forwarding();
+      test_hold_both();
+      test_wrap();
+      test_last_cell();
+      check_rate = 1'b1;
+      test_random(8000, 4000);
+    end
     release_everything();
     allocate_everything();
 
