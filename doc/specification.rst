@@ -92,7 +92,11 @@ The queue table is kept in flops. Per queue it holds the head and second descrip
 
 The free list is a circular FIFO of pointers in a single-port RAM, four pointers to a word, so one allocation and two frees per cycle need at most three word accesses in four cycles. A prefetch FIFO feeds the allocation port, and freed pointers go straight into it while it has room. After reset a counter hands out the never-used pointers first, so the RAM needs no initialisation.
 
+The two-lane build keeps the same free list with four frees and two allocations per cycle. Up to four freed pointers go straight into the prefetch FIFO, and the rest gather in the spill buffer until a whole word can be written. The RAM then carries at most half a word access per cycle on average (two pointers in and two out), so one port is still enough. A refill may start while the previous word is still on its way, which keeps two allocations per cycle fed from the RAM alone. Each allocation stream has an offer register, filled from the head of the prefetch FIFO with lane 0 first, because an offered pointer has to stay on its stream until it is taken. So when a single pointer is free and both streams are waiting, lane 0 gets it.
+
 Each cell has a 3-bit count of the replicas that have released it, in a two-port RAM. It is zero for every cell not owned by a multicast packet and is cleared by a sweep after reset.
+
+In the two-lane build the count of cell c is kept as two partial counts, one per egress release lane, and the count is their sum modulo 8. Count lane r carries the counted releases of egress lane r and adds one to its own partial count. When the sum shows that this is the R-th release, the cell is freed and lane r writes its partial count as minus the other one, so the sum is back to zero and the other lane's RAM needs no write. For example, with R = 8 and releases split five on lane 0 and three on lane 1, the last release on lane 1 finds 5 + 2 = 7 = R - 1 and writes 3, and 5 + 3 is zero modulo 8. Each lane reads both partial counts, so each partial count has a copy per reading lane, and the sweep clears all four copies.
 
 RAMs
 ~~~~
@@ -173,6 +177,8 @@ RAMs
      - 128 of 128
      - 288 of 320
 
+In the two-lane build the free list RAM is unchanged, and the release counts become four RAMs of ``NUM_CELLS`` x 3 (one per writing lane and reading lane), each with one read and one write per cycle.
+
 The reduced build thus holds 68 macros, 6 ``fakeram7_128x64`` and 62 ``fakeregfile_128x64``, and its entries fill 339,968 of their 557,056 bits (61%). Rows used counts the words of the stacked macros that hold entries, and bits used the bits of such a word over the macros side by side. A word of the release counts holds 16 entries and one of the cell link 4, so their bits used are those of the packed entries. The second counter row of each queue holds 240 of its 288 bits. The full build holds 48 ``fakeram7_128x64`` and 465 ``fakeregfile_128x64``.
 
 Every RAM sits behind ``ltm_ram_1rw`` or ``ltm_ram_1r1w``. Arrays of up to 4,096 bits are flops. Larger ones are tiled from the platform's macros, the single-port ones from the single-port macros with the fewest wasted bits and the two-port ones from the 128 x 64 register file. Narrow two-port arrays are packed several entries to a macro word and written through the macro's bit mask, so the 14-bit cell link takes 32 macros instead of 128. Reads take one cycle. A read and a write of the same entry in one cycle return undefined data, and the simulation models return X, so every user forwards and a missing forward fails the tests.
@@ -207,6 +213,8 @@ Each port has one read address register. In the port's slot, if the port has a c
 A descriptor popped in cycle t can send its first cell in a slot of its port from t + 2 on. Each port holds at most five descriptors, four in its FIFO and one in its read address register.
 
 The egress side reads each cell and returns the address with its tag. A release in cycle t reaches the free list and the ingress discharge in t + 3, and the address can be allocated again from t + 4. Unicast releases pass a delay line as long as the release-count pipeline, so the free list never sees more than two frees in one cycle, one from each release port (DR-2). A charged release takes its cell off the ingress group's counters.
+
+The two-lane build has four release ports: egress lanes 0 and 1, and one internal port per lane, which takes that lane's admission drops and that half's maintenance walker. Each port frees at most one cell per cycle, so the free list sees up to four frees, and a lane that drops every arriving cell keeps one beat per cycle. The internal port i counts on count lane i, in cycles without a counted release on egress lane i. Two counted releases of one cell in one cycle act as lane 0, then lane 1, so lane 1 sees lane 0's new partial count and exactly one of them frees the cell. Updates in flight are forwarded from the write stage and from the write of the read's own cycle, on either lane. The address of a release in cycle t can be allocated again from t + 5, one cycle later than in the one-lane build, because of the offer registers.
 
 Scheduling
 ~~~~~~~~~~
@@ -255,6 +263,8 @@ Flushes, port down and the partial chains of failed packets share one maintenanc
 We chose the hold over a second count lane. A second lane needs a second read port on the count RAM, which the two-port register-file macros do not have, so it would take a second copy of the 16,384 x 3 RAM, written on every update, for a case that only an unbroken run of multicast returns reaches. The hold costs a counter, a flop and one term in each port's emission.
 
 The bound is given in the interface document (Queue flush and port down). It adds up as follows. Every cycle in which the walker's release waits either has a counted egress release or gives the internal port to a drop, and drops can go ahead of the walker at most seven times (its one-in-eight share). Before the hold there are 16 counted egress releases in its way, and after it at most M, the multicast cells already sent and not yet through the release counts when the hold rose. With the grant cycle that makes 24 + M cycles.
+
+In the two-lane build each half's walker waits only for its own count lane, but either egress lane can carry the multicast cells of both halves. So a hold raised for either walker goes to both halves' dequeue engines, and the bound above holds for each walker with M counting the multicast cells of both halves.
 
 A reset clears the hold with the rest of the control state, and the egress side discards its addresses, so no multicast release is counted against a hold after reset. When the egress side and the walker release the same cell in one cycle, the egress release goes first and the walker's follows, and the release-count pipeline forwards the count between the two updates as for any two releases of one cell in consecutive cycles. Whichever is the R-th release frees the cell.
 
