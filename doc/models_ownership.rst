@@ -134,7 +134,6 @@ Each case is the error rumur reports when a copy of the model breaks one rule, s
    * - Link read after the emission
      - The first cell of a two-cell packet is emitted and returned by the egress side before the walker reads its link.
      - The cell is free, so the rest of the packet can be reached only through a free cell's link, which a new packet can rewrite. The test returns every cell in the cycle after its emission, with the free list nearly empty, and checks the packets that follow.
-
    * - Release counts: no forward within a cycle
      - A single-cell packet to ports 0 and 1. Port 1 goes down and its replica is flushed, and the walker's release and egress lane 1's release of the port 0 replica meet in one clock.
      - Both lanes read sum 0 and neither frees the cell, which is lost. The test sends the walker's and egress lane 1's releases of one cell in one cycle and checks the free count.
