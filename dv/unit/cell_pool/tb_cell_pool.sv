@@ -1080,11 +1080,11 @@ module tb_cell_pool;
       next_alloc_ready = '0;
       fate_manual = 1'b0;
       settle();
-      if (lane_allocations[0] != start_count[0] + 1 || lane_allocations[1] != start_count[1]) begin
+      if (lane_allocations[0] != start_count[0] + 1 || lane_allocations[LANES-1] != start_count[LANES-1]) begin
         fail($sformatf(
              "last cell went to lane 0 %0d times, lane 1 %0d times",
              lane_allocations[0] - start_count[0],
-             lane_allocations[1] - start_count[1]
+             lane_allocations[LANES-1] - start_count[LANES-1]
              ));
       end
     end
@@ -1096,12 +1096,12 @@ module tb_cell_pool;
   task automatic test_hold_both();
     int held_after;
     alloc_manual(64, MAX_REPLICAS, random_tag(1'b1, MAX_REPLICAS));
-    send_on(1, PORT_EGRESS, manual_release(manual[0], 1'b1));
-    send_on(1, PORT_MAINT, manual_release(manual[1], 1'b1));
+    send_on(LANES - 1, PORT_EGRESS, manual_release(manual[0], 1'b1));
+    send_on(LANES - 1, PORT_MAINT, manual_release(manual[1], 1'b1));
     cycle();
     held_after = -1;
     for (int index = 0; index < 40; index++) begin
-      send_on(1, PORT_EGRESS, manual_release(manual[2+index%60], 1'b1));
+      send_on(LANES - 1, PORT_EGRESS, manual_release(manual[2+index%60], 1'b1));
       cycle();
       if (maint_hold != '0 && held_after < 0) begin
         held_after = index;
@@ -1110,7 +1110,7 @@ module tb_cell_pool;
     if (held_after < 0) begin
       fail("no multicast hold while walker 1 waits");
     end
-    if (!maint_taken[1] && !next_maint_valid[1]) begin
+    if (!maint_taken[LANES-1] && !next_maint_valid[LANES-1]) begin
       run(4);
     end
     check_quiet("hold with walker 1");
