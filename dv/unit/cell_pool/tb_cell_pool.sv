@@ -1121,6 +1121,33 @@ module tb_cell_pool;
     release_everything();
   endtask
 
+  // Overload in which every arriving cell is dropped: both streams allocate and
+  // both internal ports free a dropped cell in every cycle
+  task automatic test_overload();
+    int start_allocations;
+    int start_drops;
+    int start_waits;
+    set_fates(0, 100, 0, 0, 0, 0);
+    set_traffic(100, 0, 100, 0);
+    run(64);
+    start_allocations = allocations;
+    start_drops = releases_sent[1];
+    start_waits = drop_waits;
+    run(2000);
+    if (allocations - start_allocations != LANES * 2000) begin
+      fail($sformatf("%0d allocations in 2000 cycles of overload", allocations - start_allocations
+           ));
+    end
+    if (releases_sent[1] - start_drops < LANES * 2000 - LANES || drop_waits != start_waits) begin
+      fail($sformatf(
+           "%0d drops taken, %0d waits in 2000 cycles of overload",
+           releases_sent[1] - start_drops,
+           drop_waits - start_waits
+           ));
+    end
+    check_quiet("overload");
+  endtask
+
   // DR-8: reset in the middle of traffic
   task automatic test_reset_in_traffic();
     set_fates(30, 15, 5, 10, 5, 35);
@@ -1178,6 +1205,7 @@ module tb_cell_pool;
     if (LANES > 1) begin
       check_rate = 1'b0;
       release_everything();
+      test_overload();
       test_lane_pairs();
       test_model_cases();
       test_forwarding();
