@@ -1,4 +1,4 @@
-// Wait of the walker's held release in the cell pool, against the multicast hold
+// Wait of each walker's held release in the cell pool, against the multicast hold
 module ltm_maint_wait_check
   import ltm_pkg::*;
 (
@@ -6,16 +6,16 @@ module ltm_maint_wait_check
     input logic                 rst_n,
     input logic                 init_done,
     input logic [NUM_PORTS-1:0] egr_valid,
-    input logic                 rel_valid,
+    input logic [    LANES-1:0] rel_valid,
     // Only the multicast bit of the tags is used
     /* verilator lint_off UNUSEDSIGNAL */
-    input tag_t                 egr_tag,
-    input tag_t                 rel_tag,
+    input tag_t [   HALVES-1:0] egr_tag,
+    input tag_t [    LANES-1:0] rel_tag,
     /* verilator lint_on UNUSEDSIGNAL */
-    input logic                 maint_held,
-    input logic                 grant_maint,
-    input logic                 maint_blocked,
-    input logic                 egress_counted,
+    input logic [   HALVES-1:0] maint_held,
+    input logic [   HALVES-1:0] grant_maint,
+    input logic [   HALVES-1:0] maint_blocked,
+    input logic [    LANES-1:0] egress_counted,
     input logic                 mcast_hold
 );
   default clocking cb @(posedge clk);
@@ -26,65 +26,97 @@ module ltm_maint_wait_check
   localparam int HOLD_AFTER = 16;
   localparam int SHARE_TURNS = 7;
 
-  logic sent_mcast;
-  logic returned_mcast;
-  int   sent;
-  int   outstanding;
-  int   budget;
-  int   budget_now;
-  int   waited;
-  int   blocked;
-  logic hold_before;
+  int                sent_mcast;
+  int                returned_mcast;
+  int                counted_now;
+  int                sent;
+  int                outstanding;
+  int                budget;
+  int                budget_now;
+  int                waited         [HALVES];
+  int                blocked        [HALVES];
+  logic [HALVES-1:0] due;
+  logic              hold_before;
 
-  assign sent_mcast = (egr_valid != '0) && egr_tag.mcast;
-  assign returned_mcast = rel_valid && init_done && rel_tag.mcast;
+  // Multicast cells sent by each half and returned on each lane in this cycle
+  always_comb begin
+    sent_mcast = 0;
+    for (int unsigned half = 0; half < HALVES; half++) begin
+      logic sending;
+      sending = 1'b0;
+      for (int unsigned port = 0; port < NUM_PORTS; port++) begin
+        if (half_of_port(port_t'(port)) == half_t'(half) && egr_valid[port]) begin
+          sending = 1'b1;
+        end
+      end
+      sent_mcast += int'(sending && egr_tag[half].mcast);
+    end
+    returned_mcast = 0;
+    counted_now = 0;
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      returned_mcast += int'(rel_valid[lane] && init_done && rel_tag[lane].mcast);
+      counted_now += int'(egress_counted[lane]);
+    end
+    for (int unsigned half = 0; half < HALVES; half++) begin
+      due[half] = maint_held[half] && blocked[half] >= HOLD_AFTER;
+    end
+  end
 
-  // Multicast cells sent and not yet counted, the release in the port register included
-  assign outstanding = sent + int'(egress_counted);
-  assign budget_now = (mcast_hold && !hold_before) ? outstanding : budget;
+  // Multicast cells sent and not yet counted, the releases in the port registers included
+  assign outstanding = sent + counted_now;
+  assign budget_now  = (mcast_hold && !hold_before) ? outstanding : budget;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       sent        <= 0;
       budget      <= 0;
-      waited      <= 0;
-      blocked     <= 0;
       hold_before <= 1'b0;
+      for (int unsigned half = 0; half < HALVES; half++) begin
+        waited[half]  <= 0;
+        blocked[half] <= 0;
+      end
     end else begin
-      sent        <= sent + int'(sent_mcast) - int'(returned_mcast);
+      sent        <= sent + sent_mcast - returned_mcast;
       budget      <= budget_now;
       hold_before <= mcast_hold;
-      if (!maint_held || grant_maint) begin
-        waited  <= 0;
-        blocked <= 0;
-      end else begin
-        waited  <= waited + 1;
-        blocked <= blocked + int'(maint_blocked);
+      for (int unsigned half = 0; half < HALVES; half++) begin
+        if (!maint_held[half] || grant_maint[half]) begin
+          waited[half]  <= 0;
+          blocked[half] <= 0;
+        end else begin
+          waited[half]  <= waited[half] + 1;
+          blocked[half] <= blocked[half] + int'(maint_blocked[half]);
+        end
       end
     end
   end
 
   // No multicast cell leaves while the hold is up
   a_no_mcast_in_hold :
-  assert property (sent_mcast |-> !mcast_hold);
+  assert property (sent_mcast != 0 |-> !mcast_hold);
 
-  // The hold rises after the walker's release lost the count update HOLD_AFTER times,
-  // and lasts until its grant
-  a_hold_rise :
-  assert property (maint_held && !grant_maint && maint_blocked && blocked == HOLD_AFTER - 1
-                   |=> mcast_hold);
+  // The hold is up while some walker's release has lost the count update
+  // HOLD_AFTER times and is not yet taken
   a_hold_early :
-  assert property (mcast_hold |-> maint_held && blocked >= HOLD_AFTER);
+  assert property (mcast_hold |-> due != '0);
   a_hold_kept :
-  assert property (mcast_hold && !grant_maint |=> mcast_hold);
-  a_hold_ends :
-  assert property (grant_maint |=> !mcast_hold);
+  assert property (mcast_hold && (grant_maint & due) == '0 |=> mcast_hold);
 
-  // Taken within HOLD_AFTER + SHARE_TURNS + 1 + M cycles, M counted when the hold rose
-  a_wait_free :
-  assert property (maint_held && !mcast_hold |-> waited <= HOLD_AFTER + SHARE_TURNS);
-  a_wait_hold :
-  assert property (mcast_hold |-> waited <= HOLD_AFTER + SHARE_TURNS + budget_now);
+  for (genvar half = 0; half < HALVES; half++) begin : g_walker
+    localparam logic [HALVES-1:0] OTHERS = ~(HALVES'(1) << half);
+
+    a_hold_rise :
+    assert property (maint_held[half] && !grant_maint[half] && maint_blocked[half]
+                     && blocked[half] == HOLD_AFTER - 1 |=> mcast_hold);
+    a_hold_ends :
+    assert property (grant_maint[half] && (due & OTHERS) == '0 |=> !mcast_hold);
+
+    // Taken within HOLD_AFTER + SHARE_TURNS + 1 + M cycles, M counted when the hold rose
+    a_wait_free :
+    assert property (maint_held[half] && !mcast_hold |-> waited[half] <= HOLD_AFTER + SHARE_TURNS);
+    a_wait_hold :
+    assert property (mcast_hold |-> waited[half] <= HOLD_AFTER + SHARE_TURNS + budget_now);
+  end
 
   // Returns of multicast cells never outnumber the sends
   a_sent_count :
