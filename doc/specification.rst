@@ -92,7 +92,7 @@ The queue table is kept in flops. Per queue it holds the head and second descrip
 
 The free list is a circular FIFO of pointers in a single-port RAM, four pointers to a word, so one allocation and two frees per cycle need at most three word accesses in four cycles. A prefetch FIFO feeds the allocation port, and freed pointers go straight into it while it has room. After reset a counter hands out the never-used pointers first, so the RAM needs no initialisation.
 
-The two-lane build keeps the same free list with four frees and two allocations per cycle. Up to four freed pointers go straight into the prefetch FIFO, and the rest gather in the spill buffer until a whole word can be written. The RAM then carries at most half a word access per cycle on average (two pointers in and two out), so one port is still enough. A refill may start while the previous word is still on its way, which keeps two allocations per cycle fed from the RAM alone. Each allocation stream has an offer register, filled from the head of the prefetch FIFO with lane 0 first, because an offered pointer has to stay on its stream until it is taken. So when a single pointer is free and both streams are waiting, lane 0 gets it.
+The two-lane build keeps the same free list with four frees and two allocations per cycle. Up to four freed pointers go straight into the prefetch FIFO, and the rest gather in the spill buffer until a whole word can be written. With two allocations in every cycle, at most two of the four frees have to pass through the RAM, so it needs at most one word access every two cycles and one port is still enough. A refill may start while the previous word is still on its way, which keeps two allocations per cycle fed from the RAM alone. Each allocation stream has an offer register, filled from the head of the prefetch FIFO with lane 0 first, because an offered pointer has to stay on its stream until it is taken. So when a single pointer is free and both streams are waiting, lane 0 gets it.
 
 Each cell has a 3-bit count of the replicas that have released it, in a two-port RAM. It is zero for every cell not owned by a multicast packet and is cleared by a sweep after reset.
 
