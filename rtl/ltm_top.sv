@@ -96,6 +96,7 @@ module ltm_top
       .alloc_cell (alloc_cell),
       .rel_valid  (rel_valid),
       .rel_cell   (rel_cell),
+      // Sized by tag_t so that the type stays visible here for the bound checkers
       .rel_tag    ((int'(LANES) * $bits(tag_t))'(rel_tag)),
       .drop_rel   (drop_rel),
       .maint_rel  (maint_rel),
