@@ -36,7 +36,7 @@ Size and result
    * - Partial counts
      - modulo 2, so a packet of R = 2 wraps them as R = 8 does with 3-bit counts
 
-The run finds no error in 613,503 states, with 1,629,713 rules fired, in 118 s of search on the shared build machine. With three cells and the release lanes the search had covered more than 1.65 million states without an error when it was stopped at the five-minute limit, so the model runs with two. Two cells are enough for every collision of the release counts: both replicas of one cell on the two lanes in one cycle, a replica returned by egress beside one freed by the walker, and a freed cell used again while its last partial-count write is in flight.
+The run finds no error in 613,503 states, with 1,629,713 rules fired, in 118 s of search on the shared build machine. With three cells and the release lanes the search had covered more than 1.65 million states without an error when it was stopped at the five-minute limit, so the model runs with two. Two cells are enough for every collision of the release counts: both replicas of one cell on the two lanes in one cycle, a replica returned by egress beside one freed by the walker, and a cell used again whose partial counts an earlier packet left at values other than zero.
 
 Messages and checks
 ^^^^^^^^^^^^^^^^^^^
