@@ -152,7 +152,7 @@ A copy that never hands partial chains to the maintenance walker also ends in a 
 Left out of the ownership model
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
 
-Apart from the release counts the model has no clock. One rule is one message, so it does not check the frees per cycle of DR-2, the free list's latency or the one-in-eight shares of the maintenance walker. While a counted release is in the release-count pipeline only releases and the clock rule fire, which keeps the rest of the block's interleavings out of the pipeline's cycles. A cell freed by the release counts is therefore not allocated again before the pipeline is empty. In the block that takes longer anyway, since an address released in cycle t is offered again from t + 4 at the earliest. Unicast releases and drops skip the pipeline, as they never touch the counts.
+Apart from the release counts the model has no clock. One rule is one message, so it does not check the frees per cycle of DR-2, the free list's latency or the one-in-eight shares of the maintenance walker. While a counted release is in the release-count pipeline only releases and the clock rule fire, which keeps the rest of the block's interleavings out of the pipeline's cycles. A cell freed by the release counts is therefore not allocated again before the pipeline is empty. In the block a freed cell cannot reach the release counts again that soon, because it has to be allocated, enqueued, sent and returned first. Unicast releases and drops skip the pipeline, as they never touch the counts.
 
 The model has one maintenance walker, walker 0 on count lane 0. Walker 1 on count lane 1 is the same case with the lanes swapped, except that lane 1 comes second in a cycle, which the unit testbench covers. The multicast hold is not modelled, so the model shows only that a walker waiting behind egress releases can reach the free list, not how long it waits. Each partial count is kept once, because its copies for the two reading lanes receive the same writes. The model does not size the RAM copies or their macros.
 
