@@ -5,7 +5,8 @@
 // the queue or group select in its setup phase and returns the owner's registered value
 // after one wait state, and a per-queue counter read of a low word takes three. The
 // shadowed settings sit in ltm_csr_adm_set, ltm_csr_sched_set and ltm_csr_wd_set, and a
-// COMMIT write copies all three to their live sets.
+// COMMIT write copies all three to their live sets. The two-lane build takes the events of
+// both lanes and the pops of both halves, and adds a wrong-lane status bit and counter.
 module ltm_csr
   import ltm_pkg::*;
 (
@@ -27,13 +28,15 @@ module ltm_csr
            ltm_thresh_if.csr                       thresh,
            ltm_sched_cfg_if.csr                    sched_cfg,
            ltm_cfg_if.csr                          cfg,
-           ltm_qevent_if.csr                       qevent,
-           ltm_queue_if.mon                        queue,
+           ltm_qevent_if.csr                       qevent   [ LANES],
+           ltm_queue_if.mon                        queue    [HALVES],
            ltm_wd_if.csr                           wd
 );
 
-  localparam int unsigned INT_W = 13;
-  localparam int unsigned NUM_COUNTERS = 17;
+  // The wrong-lane bit and counter exist only in the two-lane build, so the one-lane map
+  // reads exactly as before
+  localparam int unsigned INT_W = LANES > 1 ? 14 : 13;
+  localparam int unsigned NUM_COUNTERS = LANES > 1 ? 18 : 17;
   localparam int unsigned COUNTER_W = $clog2(NUM_COUNTERS);
   localparam int unsigned INDEX_W = 6;
   // Written data kept for the access cycle, up to the id headroom field of G_MC_IDS. The

@@ -4,7 +4,8 @@
 // decision that touches eight queues in one cycle loses nothing. A low-word read takes the
 // fold slot of the cycle after its setup phase for the row of its counter, returns RAM plus
 // delta from the fold's sum after three wait states, and keeps the high half of that sum for
-// the next high-word read.
+// the next high-word read. The two-lane build feeds the deltas from both lanes' decisions
+// and both halves' pops.
 module ltm_csr_counters
   import ltm_pkg::*;
 (
@@ -20,8 +21,8 @@ module ltm_csr_counters
     output logic [APB_DATA_W-1:0] read_data,
 
     // Events, the block's own port settings and the queues in a pause storm
-    ltm_qevent_if.csr qevent,
-    ltm_queue_if.mon queue,
+    ltm_qevent_if.csr qevent[LANES],
+    ltm_queue_if.mon queue[HALVES],
     input breakout_e mode,
     input logic [NUM_PORTS-1:0] port_enable,
     input logic [NUM_QUEUES-1:0] storm
@@ -41,14 +42,14 @@ module ltm_csr_counters
 
   // A pass visits every row in 128 cycles and a counter read holds it for one cycle, at
   // most once in five, so a delta collects at most 160 cycles of events. A cycle brings a
-  // queue one decision, one failure and one removal, so a cause fed by two of them needs one
-  // bit more.
+  // queue one decision and one failure per lane and one removal, because a queue belongs to
+  // one half. A cause fed by decisions and failures or removals takes 2 x LANES per cycle.
   localparam int unsigned HOLD_CYCLES = 160;
   localparam int unsigned MAX_LEN = 2 ** LEN_W - 1;
-  localparam int unsigned PKTS_W = $clog2(HOLD_CYCLES + 1);
-  localparam int unsigned PAIR_W = $clog2(2 * HOLD_CYCLES + 1);
-  localparam int unsigned BYTES_W = $clog2(HOLD_CYCLES * MAX_LEN + 1);
-  localparam int unsigned DROP_BYTES_W = $clog2(3 * HOLD_CYCLES * MAX_LEN + 1);
+  localparam int unsigned PKTS_W = $clog2(LANES * HOLD_CYCLES + 1);
+  localparam int unsigned PAIR_W = $clog2(2 * LANES * HOLD_CYCLES + 1);
+  localparam int unsigned BYTES_W = $clog2(LANES * HOLD_CYCLES * MAX_LEN + 1);
+  localparam int unsigned DROP_BYTES_W = $clog2((2 * LANES + 1) * HOLD_CYCLES * MAX_LEN + 1);
 
   // Counter window 0x3000 to 0x4FFF, paddr[15:12]
   localparam logic [3:0] WINDOW_LOW = 4'h3;
@@ -94,7 +95,8 @@ module ltm_csr_counters
     REMOVED_STORM
   } removal_e;
 
-  // One cycle of events, registered at the unit boundary
+  // One cycle of events, registered at the unit boundary: the decision and the failure
+  // report of each lane, and the removal of each half
   typedef struct packed {
     logic                 dec_valid;
     logic [CLASS_W-1:0]   dec_class;
@@ -110,12 +112,20 @@ module ltm_csr_counters
     logic [CLASS_W-1:0]   fail_class;
     logic [NUM_PORTS-1:0] fail_ports;
     logic [LEN_W-1:0]     fail_len;
-    removal_e             removed;
-    queue_t               removed_queue;
-    logic [LEN_W-1:0]     removed_len;
+  } lane_events_t;
+
+  typedef struct packed {
+    removal_e         removed;
+    queue_t           removed_queue;
+    logic [LEN_W-1:0] removed_len;
+  } half_events_t;
+
+  typedef struct packed {
+    lane_events_t [LANES-1:0]  lane;
+    half_events_t [HALVES-1:0] half;
   } events_t;
 
-  function automatic delta_t increment(input events_t events, input queue_t q);
+  function automatic delta_t lane_increment(input lane_events_t events, input queue_t q);
     delta_t result;
     port_t port;
     logic ours;
@@ -127,11 +137,9 @@ module ltm_csr_counters
     logic storm_drop;
     logic dropped;
     logic failed;
-    logic removed;
     logic [LEN_W-1:0] kept_len;
     logic [LEN_W-1:0] dropped_len;
     logic [LEN_W-1:0] failed_len;
-    logic [LEN_W-1:0] removed_len;
 
     port = port_of_queue(q);
     ours = events.dec_valid && events.dec_class == q[CLASS_W-1:0];
@@ -143,25 +151,34 @@ module ltm_csr_counters
     storm_drop = ours && events.dec_storm[port];
     dropped = threshold || lossless || stream || down || storm_drop;
     failed = events.fail_valid && events.fail_class == q[CLASS_W-1:0] && events.fail_ports[port];
-    removed = events.removed != REMOVED_NONE && events.removed_queue == q;
 
     kept_len = kept ? events.dec_len : '0;
     dropped_len = dropped ? events.dec_len : '0;
     failed_len = failed ? events.fail_len : '0;
-    removed_len = removed ? events.removed_len : '0;
 
+    result = '0;
     result.enq_pkts = PKTS_W'(kept);
     result.enq_bytes = BYTES_W'(kept_len);
     result.mark_pkts = PKTS_W'(kept && events.dec_ce[port]);
     result.mark_bytes = events.dec_ce[port] ? BYTES_W'(kept_len) : '0;
-    result.drop_bytes = DROP_BYTES_W'(dropped_len) + DROP_BYTES_W'(failed_len)
-        + DROP_BYTES_W'(removed_len);
+    result.drop_bytes = DROP_BYTES_W'(dropped_len) + DROP_BYTES_W'(failed_len);
     result.drop_threshold = PKTS_W'(threshold);
     result.drop_lossless = PKTS_W'(lossless);
     result.drop_stream = PAIR_W'(stream) + PAIR_W'(failed);
-    result.drop_port_down = PAIR_W'(down) + PAIR_W'(removed && events.removed == REMOVED_PORT_DOWN);
+    result.drop_port_down = PAIR_W'(down);
+    result.drop_storm = PAIR_W'(storm_drop);
+    return result;
+  endfunction
+
+  function automatic delta_t removal_increment(input half_events_t events, input queue_t q);
+    delta_t result;
+    logic   removed;
+    removed = events.removed != REMOVED_NONE && events.removed_queue == q;
+    result = '0;
+    result.drop_bytes = removed ? DROP_BYTES_W'(events.removed_len) : '0;
+    result.drop_port_down = PAIR_W'(removed && events.removed == REMOVED_PORT_DOWN);
     result.drop_aged = PKTS_W'(removed && events.removed == REMOVED_AGED);
-    result.drop_storm = PAIR_W'(storm_drop) + PAIR_W'(removed && events.removed == REMOVED_STORM);
+    result.drop_storm = PAIR_W'(removed && events.removed == REMOVED_STORM);
     return result;
   endfunction
 
@@ -179,6 +196,16 @@ module ltm_csr_counters
     total.drop_aged = a.drop_aged + b.drop_aged;
     total.drop_storm = a.drop_storm + b.drop_storm;
     return total;
+  endfunction
+
+  // Events of one queue in one cycle. Only the half that owns the queue can remove from it.
+  function automatic delta_t increment(input events_t events, input queue_t q);
+    delta_t result;
+    result = removal_increment(events.half[half_of_queue(q)], q);
+    for (int unsigned l = 0; l < LANES; l++) begin
+      result = add_delta(result, lane_increment(events.lane[l], q));
+    end
+    return result;
   endfunction
 
   function automatic counts_t widen(input delta_t d);
@@ -259,17 +286,65 @@ module ltm_csr_counters
   // registered port.up, so it needs one stage more than the storm bits. The calendar takes
   // up a new mode only at the end of its sequence, but a mode change needs every port it
   // touches drained, so no pop sees the difference.
-  logic     [ NUM_PORTS-1:0] port_up;
-  logic     [ NUM_PORTS-1:0] port_up_d1;
-  logic     [ NUM_PORTS-1:0] port_up_d2;
-  logic     [NUM_QUEUES-1:0] storm_d1;
-  logic     [NUM_QUEUES-1:0] storm_d2;
-  port_t                     pop_port;
-  logic                      down_pop;
-  logic                      storm_pop;
-  removal_e                  removal;
+  logic     [ NUM_PORTS-1:0]                port_up;
+  logic     [ NUM_PORTS-1:0]                port_up_d1;
+  logic     [ NUM_PORTS-1:0]                port_up_d2;
+  logic     [NUM_QUEUES-1:0]                storm_d1;
+  logic     [NUM_QUEUES-1:0]                storm_d2;
+  logic     [    HALVES-1:0]                down_pop;
+  logic     [    HALVES-1:0]                storm_pop;
+  removal_e [    HALVES-1:0]                removal;
 
-  assign pop_port = port_of_queue(queue.pop_queue);
+  // Pops of each half and events of each lane, out of the interface arrays
+  logic     [    HALVES-1:0]                pop_valid;
+  queue_t   [    HALVES-1:0]                pop_queue;
+  tier_e    [    HALVES-1:0]                pop_tier;
+  logic     [    HALVES-1:0]                done_valid;
+  queue_t   [    HALVES-1:0]                done_queue;
+  tier_e    [    HALVES-1:0]                done_tier;
+  logic     [    HALVES-1:0][    LEN_W-1:0] done_len;
+
+  logic     [     LANES-1:0]                dec_valid;
+  logic     [     LANES-1:0][  CLASS_W-1:0] dec_class;
+  logic     [     LANES-1:0][NUM_PORTS-1:0] dec_kept;
+  logic     [     LANES-1:0][NUM_PORTS-1:0] dec_threshold;
+  logic     [     LANES-1:0][NUM_PORTS-1:0] dec_lossless;
+  logic     [     LANES-1:0][NUM_PORTS-1:0] dec_stream;
+  logic     [     LANES-1:0][NUM_PORTS-1:0] dec_down;
+  logic     [     LANES-1:0][NUM_PORTS-1:0] dec_storm;
+  logic     [     LANES-1:0][    LEN_W-1:0] dec_len;
+  logic     [     LANES-1:0][NUM_PORTS-1:0] dec_ce;
+  logic     [     LANES-1:0]                fail_valid;
+  logic     [     LANES-1:0][  CLASS_W-1:0] fail_class;
+  logic     [     LANES-1:0][NUM_PORTS-1:0] fail_ports;
+  logic     [     LANES-1:0][    LEN_W-1:0] fail_len;
+
+  for (genvar h = 0; h < HALVES; h++) begin : g_half
+    assign pop_valid[h]  = queue[h].pop_valid;
+    assign pop_queue[h]  = queue[h].pop_queue;
+    assign pop_tier[h]   = queue[h].pop_tier;
+    assign done_valid[h] = queue[h].done_valid;
+    assign done_queue[h] = queue[h].done_queue;
+    assign done_tier[h]  = queue[h].done_tier;
+    assign done_len[h]   = queue[h].done_desc.len;
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    assign dec_valid[l]     = qevent[l].dec_valid;
+    assign dec_class[l]     = qevent[l].dec_class;
+    assign dec_kept[l]      = qevent[l].dec_kept;
+    assign dec_threshold[l] = qevent[l].dec_threshold;
+    assign dec_lossless[l]  = qevent[l].dec_lossless;
+    assign dec_stream[l]    = qevent[l].dec_stream;
+    assign dec_down[l]      = qevent[l].dec_down;
+    assign dec_storm[l]     = qevent[l].dec_storm;
+    assign dec_len[l]       = qevent[l].dec_len;
+    assign dec_ce[l]        = qevent[l].dec_ce;
+    assign fail_valid[l]    = qevent[l].fail_valid;
+    assign fail_class[l]    = qevent[l].fail_class;
+    assign fail_ports[l]    = qevent[l].fail_ports;
+    assign fail_len[l]      = qevent[l].fail_len;
+  end
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -287,24 +362,30 @@ module ltm_csr_counters
     if (!rst_n) begin
       storm_d1  <= '0;
       storm_d2  <= '0;
-      down_pop  <= 1'b0;
-      storm_pop <= 1'b0;
+      down_pop  <= '0;
+      storm_pop <= '0;
     end else begin
-      storm_d1  <= storm;
-      storm_d2  <= storm_d1;
-      down_pop  <= queue.pop_valid && queue.pop_tier == TIER_MAINT && !port_up_d2[pop_port];
-      storm_pop <= queue.pop_valid && queue.pop_tier == TIER_MAINT && storm_d2[queue.pop_queue];
+      storm_d1 <= storm;
+      storm_d2 <= storm_d1;
+      for (int unsigned h = 0; h < HALVES; h++) begin
+        down_pop[h] <= pop_valid[h] && pop_tier[h] == TIER_MAINT && !port_up_d2[port_of_queue(
+            pop_queue[h]
+        )];
+        storm_pop[h] <= pop_valid[h] && pop_tier[h] == TIER_MAINT && storm_d2[pop_queue[h]];
+      end
     end
   end
 
   always_comb begin
-    removal = REMOVED_NONE;
-    if (queue.done_valid && queue.done_tier == TIER_AGE) begin
-      removal = REMOVED_AGED;
-    end else if (queue.done_valid && queue.done_tier == TIER_MAINT && down_pop) begin
-      removal = REMOVED_PORT_DOWN;
-    end else if (queue.done_valid && queue.done_tier == TIER_MAINT && storm_pop) begin
-      removal = REMOVED_STORM;
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      removal[h] = REMOVED_NONE;
+      if (done_valid[h] && done_tier[h] == TIER_AGE) begin
+        removal[h] = REMOVED_AGED;
+      end else if (done_valid[h] && done_tier[h] == TIER_MAINT && down_pop[h]) begin
+        removal[h] = REMOVED_PORT_DOWN;
+      end else if (done_valid[h] && done_tier[h] == TIER_MAINT && storm_pop[h]) begin
+        removal[h] = REMOVED_STORM;
+      end
     end
   end
 
@@ -315,23 +396,31 @@ module ltm_csr_counters
     if (!rst_n) begin
       ev <= '0;
     end else begin
-      ev.dec_valid     <= qevent.dec_valid;
-      ev.dec_class     <= qevent.dec_class;
-      ev.dec_kept      <= qevent.dec_kept;
-      ev.dec_threshold <= qevent.dec_threshold;
-      ev.dec_lossless  <= qevent.dec_lossless;
-      ev.dec_stream    <= qevent.dec_stream;
-      ev.dec_down      <= qevent.dec_down;
-      ev.dec_storm     <= qevent.dec_storm;
-      ev.dec_len       <= qevent.dec_len;
-      ev.dec_ce        <= qevent.dec_ce;
-      ev.fail_valid    <= qevent.fail_valid;
-      ev.fail_class    <= qevent.fail_class;
-      ev.fail_ports    <= qevent.fail_ports;
-      ev.fail_len      <= qevent.fail_len;
-      ev.removed       <= removal;
-      ev.removed_queue <= queue.done_queue;
-      ev.removed_len   <= queue.done_desc.len;
+      for (int unsigned l = 0; l < LANES; l++) begin
+        ev.lane[l] <= '{
+            dec_valid: dec_valid[l],
+            dec_class: dec_class[l],
+            dec_kept: dec_kept[l],
+            dec_threshold: dec_threshold[l],
+            dec_lossless: dec_lossless[l],
+            dec_stream: dec_stream[l],
+            dec_down: dec_down[l],
+            dec_storm: dec_storm[l],
+            dec_len: dec_len[l],
+            dec_ce: dec_ce[l],
+            fail_valid: fail_valid[l],
+            fail_class: fail_class[l],
+            fail_ports: fail_ports[l],
+            fail_len: fail_len[l]
+        };
+      end
+      for (int unsigned h = 0; h < HALVES; h++) begin
+        ev.half[h] <= '{
+            removed: removal[h],
+            removed_queue: done_queue[h],
+            removed_len: done_len[h]
+        };
+      end
     end
   end
 

@@ -1,10 +1,11 @@
 // PFC generator.
 // Every priority group keeps an XOFF state, evaluated from admission's arrival counts and
 // from a scan that reads one group per cycle, so each group is seen at least once every 64
-// cycles. Both inputs are registered and the rule is applied in the next cycle, together
+// cycles. The inputs are registered and the rule is applied in the next cycle, together
 // with the port's pause vector, its send pulse and its refresh timer, so an arrival reaches
-// the outputs two cycles after its decision. A commit that changes a port's quanta or
-// refresh period sends a frame at once while any priority of the port is in XOFF.
+// the outputs two cycles after its decision, and the two lanes' arrivals of one cycle are
+// applied together. A commit that changes a port's quanta or refresh period sends a frame
+// at once while any priority of the port is in XOFF.
 module ltm_pfc_gen
   import ltm_pkg::*;
 (
@@ -39,14 +40,12 @@ module ltm_pfc_gen
     counts_t counts;
   } sample_t;
 
-  sample_t                          arrival;
+  sample_t [             LANES-1:0] arrivals;
   sample_t                          scan;
   logic    [        NUM_GROUPS-1:0] xoff_state;
-  logic    [         REFRESH_W-1:0] elapsed      [NUM_PORTS];
-  logic    [         REFRESH_W-1:0] refresh_last [NUM_PORTS];
+  logic    [         REFRESH_W-1:0] elapsed     [NUM_PORTS];
+  logic    [         REFRESH_W-1:0] refresh_last[NUM_PORTS];
 
-  logic                             arrival_xoff;
-  logic                             arrival_xon;
   logic                             scan_xoff;
   logic                             scan_xon;
   logic    [        NUM_GROUPS-1:0] xoff_next;
@@ -72,6 +71,23 @@ module ltm_pfc_gen
            && counts.id_headroom == '0 && (counts.ids == '0 || counts.id_room >= ID_ROOM_XON);
   endfunction
 
+  // Arrival of one lane over the state so far. The lanes of one cycle never carry the same
+  // group, so their order does not matter.
+  function automatic logic [NUM_GROUPS-1:0] after_arrival(input logic [NUM_GROUPS-1:0] next,
+                                                          input logic [NUM_GROUPS-1:0] state,
+                                                          input sample_t arrival, input occ_t hyst);
+    logic arrival_xoff;
+    logic arrival_xon;
+    arrival_xoff = rule_xoff(arrival.counts);
+    arrival_xon  = rule_xon(arrival.counts, hyst);
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      if (arrival.valid && arrival.group == group_t'(g)) begin
+        next[g] = arrival_xoff || (state[g] && !arrival_xon);
+      end
+    end
+    return next;
+  endfunction
+
   // Scan pointer, one group per cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -82,23 +98,25 @@ module ltm_pfc_gen
   end
 
   // Input registers
-  // Admission answers the scan from its counter registers, before this cycle's charge,
+  // Admission answers the scan from its counter registers, before this cycle's charges,
   // so an arrival of the same group is newer and wins in the rule stage.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      arrival <= '0;
-      scan    <= '0;
+      arrivals <= '0;
+      scan     <= '0;
     end else begin
-      arrival.valid <= pfc.arr_valid;
-      arrival.group <= pfc.arr_group;
-      arrival.counts <= '{
-          shared: pfc.arr_shared,
-          headroom: pfc.arr_headroom,
-          limit: pfc.arr_limit,
-          ids: pfc.arr_ids,
-          id_room: pfc.arr_id_room,
-          id_headroom: pfc.arr_id_headroom
-      };
+      for (int unsigned l = 0; l < LANES; l++) begin
+        arrivals[l].valid <= pfc.arr_valid[l];
+        arrivals[l].group <= pfc.arr_group[l];
+        arrivals[l].counts <= '{
+            shared: pfc.arr_shared[l],
+            headroom: pfc.arr_headroom[l],
+            limit: pfc.arr_limit[l],
+            ids: pfc.arr_ids[l],
+            id_room: pfc.arr_id_room[l],
+            id_headroom: pfc.arr_id_headroom[l]
+        };
+      end
       scan.valid <= 1'b1;
       scan.group <= pfc.scan_group;
       scan.counts <= '{
@@ -112,21 +130,21 @@ module ltm_pfc_gen
     end
   end
 
-  // Rule
+  // Rule, an arrival wins over the scan of its group
   always_comb begin
-    arrival_xoff = rule_xoff(arrival.counts);
-    arrival_xon  = rule_xon(arrival.counts, thresh.g_hyst[arrival.group]);
-    scan_xoff    = rule_xoff(scan.counts);
-    scan_xon     = rule_xon(scan.counts, thresh.g_hyst[scan.group]);
+    scan_xoff = rule_xoff(scan.counts);
+    scan_xon  = rule_xon(scan.counts, thresh.g_hyst[scan.group]);
 
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       xoff_next[g] = xoff_state[g];
       if (scan.valid && scan.group == group_t'(g)) begin
         xoff_next[g] = scan_xoff || (xoff_state[g] && !scan_xon);
       end
-      if (arrival.valid && arrival.group == group_t'(g)) begin
-        xoff_next[g] = arrival_xoff || (xoff_state[g] && !arrival_xon);
-      end
+    end
+
+    for (int unsigned l = 0; l < LANES; l++) begin
+      xoff_next =
+          after_arrival(xoff_next, xoff_state, arrivals[l], thresh.g_hyst[arrivals[l].group]);
     end
   end
 

@@ -206,7 +206,38 @@ module ltm_top
       .cfg      (cfg.deq)
   );
 
-  // Configuration and status
+  // Configuration and status. The register block and the watchdog take the queue events of
+  // every lane and every half as interface arrays, which have one element in this build.
+  ltm_qevent_if csr_qevent[LANES] ();
+  ltm_queue_if csr_queue[HALVES] ();
+
+  assign csr_qevent[0].dec_valid = qevent.dec_valid;
+  assign csr_qevent[0].dec_class = qevent.dec_class;
+  assign csr_qevent[0].dec_kept = qevent.dec_kept;
+  assign csr_qevent[0].dec_threshold = qevent.dec_threshold;
+  assign csr_qevent[0].dec_lossless = qevent.dec_lossless;
+  assign csr_qevent[0].dec_stream = qevent.dec_stream;
+  assign csr_qevent[0].dec_down = qevent.dec_down;
+  assign csr_qevent[0].dec_storm = qevent.dec_storm;
+  assign csr_qevent[0].dec_len = qevent.dec_len;
+  assign csr_qevent[0].dec_ce = qevent.dec_ce;
+  assign csr_qevent[0].fail_valid = qevent.fail_valid;
+  assign csr_qevent[0].fail_class = qevent.fail_class;
+  assign csr_qevent[0].fail_ports = qevent.fail_ports;
+  assign csr_qevent[0].fail_len = qevent.fail_len;
+
+  assign csr_queue[0].pop_valid = queue.pop_valid;
+  assign csr_queue[0].pop_queue = queue.pop_queue;
+  assign csr_queue[0].pop_tier = queue.pop_tier;
+  assign csr_queue[0].done_valid = queue.done_valid;
+  assign csr_queue[0].done_queue = queue.done_queue;
+  assign csr_queue[0].done_node = queue.done_node;
+  assign csr_queue[0].done_desc = queue.done_desc;
+  assign csr_queue[0].done_tier = queue.done_tier;
+  assign csr_queue[0].app_valid = queue.app_valid;
+  assign csr_queue[0].app_queue = queue.app_queue;
+  assign csr_queue[0].empty = queue.empty;
+
   ltm_csr u_csr (
       .clk      (clk),
       .rst_n    (rst_n),
@@ -224,8 +255,8 @@ module ltm_top
       .thresh   (thresh.csr),
       .sched_cfg(sched_cfg.csr),
       .cfg      (cfg.csr),
-      .qevent   (qevent.csr),
-      .queue    (queue.mon),
+      .qevent   (csr_qevent),
+      .queue    (csr_queue),
       .wd       (wd.csr)
   );
 
@@ -257,7 +288,7 @@ module ltm_top
       .clk     (clk),
       .rst_n   (rst_n),
       .rx_pause(rx_pause),
-      .queue   (queue.mon),
+      .queue   (csr_queue),
       .thresh  (thresh.wd),
       .wd      (wd.wd)
   );

@@ -2,7 +2,8 @@
 // a row in which the class is paused, its queue holds a packet and nothing of the queue is
 // popped. At WD_TIMEOUT the queue enters storm, which makes the dequeue engine drain it and
 // admission drop its arrivals. In storm the same timer counts the cycles in a row without
-// pause, and at WD_RESTORE the class is lossless again.
+// pause, and at WD_RESTORE the class is lossless again. Each queue is watched through the
+// pops and empty bits of the dequeue half that owns it.
 module ltm_watchdog
   import ltm_pkg::*;
 (
@@ -10,7 +11,7 @@ module ltm_watchdog
     input logic                             rst_n,
     input logic [NUM_PORTS*NUM_CLASSES-1:0] rx_pause,
 
-    ltm_queue_if.mon queue,
+    ltm_queue_if.mon queue [HALVES],
     ltm_thresh_if.wd thresh,
     ltm_wd_if.wd     wd
 );
@@ -55,18 +56,31 @@ module ltm_watchdog
     end
   end
 
+  // Pops of each half, and each queue's empty bit from its own half
+  logic   [    HALVES-1:0] pop_valid;
+  queue_t [    HALVES-1:0] pop_queue;
+  logic   [NUM_QUEUES-1:0] empty;
+
+  for (genvar h = 0; h < HALVES; h++) begin : g_half
+    assign pop_valid[h] = queue[h].pop_valid;
+    assign pop_queue[h] = queue[h].pop_queue;
+  end
+
   // Timers and storm state
   time_t                  timer   [NUM_QUEUES];
   logic  [NUM_QUEUES-1:0] storm_q;
   logic  [NUM_QUEUES-1:0] enter;
 
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+    localparam half_t HALF = half_of_queue(queue_t'(q));
+
     logic popped;
     logic held;
     logic at_limit;
 
-    assign popped = queue.pop_valid && queue.pop_queue == queue_t'(q);
-    assign held = pause_q[q] && !queue.empty[q] && !popped;
+    assign empty[q] = queue[HALF].empty[q];
+    assign popped = pop_valid[HALF] && pop_queue[HALF] == queue_t'(q);
+    assign held = pause_q[q] && !empty[q] && !popped;
     assign at_limit = timer[q] >= (storm_q[q] ? leave_limit : enter_limit);
     assign enter[q] = enabled && lossless[q] && !storm_q[q] && held && at_limit;
 

@@ -194,7 +194,7 @@ module ltm_csr_check
 
   // Register invariants
   a_mode_legal :
-  assert property (ports_of_mode(mode) != '0);
+  assert property (mode_legal(mode));
   a_quantum_floor :
   assert property (quantum >= QUANTUM_W'(MIN_QUANTUM));
   a_flush_pulse :

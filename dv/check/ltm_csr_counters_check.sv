@@ -13,31 +13,31 @@ module ltm_csr_counters_check
     input logic clk,
     input logic rst_n,
 
-    // Event pins
-    input logic                       dec_valid,
-    input logic      [   CLASS_W-1:0] dec_class,
-    input logic      [ NUM_PORTS-1:0] dec_kept,
-    input logic      [ NUM_PORTS-1:0] dec_threshold,
-    input logic      [ NUM_PORTS-1:0] dec_lossless,
-    input logic      [ NUM_PORTS-1:0] dec_stream,
-    input logic      [ NUM_PORTS-1:0] dec_down,
-    input logic      [ NUM_PORTS-1:0] dec_storm,
-    input logic      [     LEN_W-1:0] dec_len,
-    input logic      [ NUM_PORTS-1:0] dec_ce,
-    input logic                       fail_valid,
-    input logic      [   CLASS_W-1:0] fail_class,
-    input logic      [ NUM_PORTS-1:0] fail_ports,
-    input logic      [     LEN_W-1:0] fail_len,
-    input logic                       pop_valid,
-    input queue_t                     pop_queue,
-    input tier_e                      pop_tier,
-    input logic                       done_valid,
-    input queue_t                     done_queue,
-    input logic      [     LEN_W-1:0] done_len,
-    input tier_e                      done_tier,
-    input breakout_e                  mode,
-    input logic      [ NUM_PORTS-1:0] port_enable,
-    input logic      [NUM_QUEUES-1:0] storm,
+    // Event pins of each lane and pops of each half
+    input logic      [     LANES-1:0]                dec_valid,
+    input logic      [     LANES-1:0][  CLASS_W-1:0] dec_class,
+    input logic      [     LANES-1:0][NUM_PORTS-1:0] dec_kept,
+    input logic      [     LANES-1:0][NUM_PORTS-1:0] dec_threshold,
+    input logic      [     LANES-1:0][NUM_PORTS-1:0] dec_lossless,
+    input logic      [     LANES-1:0][NUM_PORTS-1:0] dec_stream,
+    input logic      [     LANES-1:0][NUM_PORTS-1:0] dec_down,
+    input logic      [     LANES-1:0][NUM_PORTS-1:0] dec_storm,
+    input logic      [     LANES-1:0][    LEN_W-1:0] dec_len,
+    input logic      [     LANES-1:0][NUM_PORTS-1:0] dec_ce,
+    input logic      [     LANES-1:0]                fail_valid,
+    input logic      [     LANES-1:0][  CLASS_W-1:0] fail_class,
+    input logic      [     LANES-1:0][NUM_PORTS-1:0] fail_ports,
+    input logic      [     LANES-1:0][    LEN_W-1:0] fail_len,
+    input logic      [    HALVES-1:0]                pop_valid,
+    input queue_t    [    HALVES-1:0]                pop_queue,
+    input tier_e     [    HALVES-1:0]                pop_tier,
+    input logic      [    HALVES-1:0]                done_valid,
+    input queue_t    [    HALVES-1:0]                done_queue,
+    input logic      [    HALVES-1:0][    LEN_W-1:0] done_len,
+    input tier_e     [    HALVES-1:0]                done_tier,
+    input breakout_e                                 mode,
+    input logic      [ NUM_PORTS-1:0]                port_enable,
+    input logic      [NUM_QUEUES-1:0]                storm,
 
     // Fold slot and RAM write, two rows per queue with kinds 0-5 and 6-10
     input logic [            QUEUE_W:0] fold_row,
@@ -80,8 +80,8 @@ module ltm_csr_counters_check
   logic            [ NUM_PORTS-1:0] up_3;
   logic            [NUM_QUEUES-1:0] storm_1;
   logic            [NUM_QUEUES-1:0] storm_2;
-  logic                             down_pop;
-  logic                             storm_pop;
+  logic            [    HALVES-1:0] down_pop;
+  logic            [    HALVES-1:0] storm_pop;
 
   // Events of one cycle per queue, from the pins
   longint unsigned                  arriving  [NUM_QUEUES][NUM_KINDS];
@@ -90,41 +90,45 @@ module ltm_csr_counters_check
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
       for (int unsigned k = 0; k < NUM_KINDS; k++) arriving[q][k] = 0;
     end
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      queue_t q;
-      q = {PORT_W'(p), dec_class};
-      if (dec_valid && dec_kept[p]) begin
-        arriving[q][ENQ_PKTS] += 1;
-        arriving[q][ENQ_BYTES] += 64'(dec_len);
-        if (dec_ce[p]) begin
-          arriving[q][MARK_PKTS] += 1;
-          arriving[q][MARK_BYTES] += 64'(dec_len);
+    for (int unsigned l = 0; l < LANES; l++) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        queue_t q;
+        q = {PORT_W'(p), dec_class[l]};
+        if (dec_valid[l] && dec_kept[l][p]) begin
+          arriving[q][ENQ_PKTS] += 1;
+          arriving[q][ENQ_BYTES] += 64'(dec_len[l]);
+          if (dec_ce[l][p]) begin
+            arriving[q][MARK_PKTS] += 1;
+            arriving[q][MARK_BYTES] += 64'(dec_len[l]);
+          end
+        end
+        if (dec_valid[l] && (dec_threshold[l][p] || dec_lossless[l][p] || dec_stream[l][p]
+                             || dec_down[l][p] || dec_storm[l][p])) begin
+          arriving[q][DROP_BYTES] += 64'(dec_len[l]);
+        end
+        if (dec_valid[l] && dec_threshold[l][p]) arriving[q][DROP_THRESHOLD] += 1;
+        if (dec_valid[l] && dec_lossless[l][p]) arriving[q][DROP_LOSSLESS] += 1;
+        if (dec_valid[l] && dec_stream[l][p]) arriving[q][DROP_STREAM] += 1;
+        if (dec_valid[l] && dec_down[l][p]) arriving[q][DROP_PORT_DOWN] += 1;
+        if (dec_valid[l] && dec_storm[l][p]) arriving[q][DROP_STORM] += 1;
+        q = {PORT_W'(p), fail_class[l]};
+        if (fail_valid[l] && fail_ports[l][p]) begin
+          arriving[q][DROP_BYTES] += 64'(fail_len[l]);
+          arriving[q][DROP_STREAM] += 1;
         end
       end
-      if (dec_valid && (dec_threshold[p] || dec_lossless[p] || dec_stream[p] || dec_down[p]
-                        || dec_storm[p])) begin
-        arriving[q][DROP_BYTES] += 64'(dec_len);
-      end
-      if (dec_valid && dec_threshold[p]) arriving[q][DROP_THRESHOLD] += 1;
-      if (dec_valid && dec_lossless[p]) arriving[q][DROP_LOSSLESS] += 1;
-      if (dec_valid && dec_stream[p]) arriving[q][DROP_STREAM] += 1;
-      if (dec_valid && dec_down[p]) arriving[q][DROP_PORT_DOWN] += 1;
-      if (dec_valid && dec_storm[p]) arriving[q][DROP_STORM] += 1;
-      q = {PORT_W'(p), fail_class};
-      if (fail_valid && fail_ports[p]) begin
-        arriving[q][DROP_BYTES] += 64'(fail_len);
-        arriving[q][DROP_STREAM] += 1;
-      end
     end
-    if (done_valid && done_tier == TIER_AGE) begin
-      arriving[done_queue][DROP_BYTES] += 64'(done_len);
-      arriving[done_queue][DROP_AGED] += 1;
-    end else if (done_valid && done_tier == TIER_MAINT && down_pop) begin
-      arriving[done_queue][DROP_BYTES] += 64'(done_len);
-      arriving[done_queue][DROP_PORT_DOWN] += 1;
-    end else if (done_valid && done_tier == TIER_MAINT && storm_pop) begin
-      arriving[done_queue][DROP_BYTES] += 64'(done_len);
-      arriving[done_queue][DROP_STORM] += 1;
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      if (done_valid[h] && done_tier[h] == TIER_AGE) begin
+        arriving[done_queue[h]][DROP_BYTES] += 64'(done_len[h]);
+        arriving[done_queue[h]][DROP_AGED] += 1;
+      end else if (done_valid[h] && done_tier[h] == TIER_MAINT && down_pop[h]) begin
+        arriving[done_queue[h]][DROP_BYTES] += 64'(done_len[h]);
+        arriving[done_queue[h]][DROP_PORT_DOWN] += 1;
+      end else if (done_valid[h] && done_tier[h] == TIER_MAINT && storm_pop[h]) begin
+        arriving[done_queue[h]][DROP_BYTES] += 64'(done_len[h]);
+        arriving[done_queue[h]][DROP_STORM] += 1;
+      end
     end
   end
 
@@ -150,8 +154,8 @@ module ltm_csr_counters_check
       up_3 <= '0;
       storm_1 <= '0;
       storm_2 <= '0;
-      down_pop <= 1'b0;
-      storm_pop <= 1'b0;
+      down_pop <= '0;
+      storm_pop <= '0;
       expected_valid <= '0;
       overflow <= 1'b0;
     end else begin
@@ -175,9 +179,13 @@ module ltm_csr_counters_check
         end
       end
       expected_row[1] <= expected_row[0];
-      expected_valid <= {expected_valid[0], 1'b1};
-      down_pop <= pop_valid && pop_tier == TIER_MAINT && !up_3[port_of_queue(pop_queue)];
-      storm_pop <= pop_valid && pop_tier == TIER_MAINT && storm_2[pop_queue];
+      expected_valid  <= {expected_valid[0], 1'b1};
+      for (int unsigned h = 0; h < HALVES; h++) begin
+        down_pop[h] <= pop_valid[h] && pop_tier[h] == TIER_MAINT && !up_3[port_of_queue(
+            pop_queue[h]
+        )];
+        storm_pop[h] <= pop_valid[h] && pop_tier[h] == TIER_MAINT && storm_2[pop_queue[h]];
+      end
       up_3 <= up_2;
       up_2 <= up_1;
       up_1 <= port_enable & ports_of_mode(mode);
@@ -197,11 +205,28 @@ module ltm_csr_counters_check
   assert property (wr_en |-> wr_addr == $past(fold_row, 2));
 
   // The decision masks are disjoint, so a port counts a packet once
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    a_port_one_cause :
-    assert property (dec_valid |-> $onehot0(
-        {dec_kept[p], dec_threshold[p], dec_lossless[p], dec_stream[p], dec_down[p], dec_storm[p]}
-    ));
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+      a_port_one_cause :
+      assert property (dec_valid[l] |-> $onehot0(
+          {
+            dec_kept[l][p],
+            dec_threshold[l][p],
+            dec_lossless[l][p],
+            dec_stream[l][p],
+            dec_down[l][p],
+            dec_storm[l][p]
+          }
+      ));
+    end
+  end
+
+  // A half removes only its own queues
+  for (genvar h = 0; h < HALVES; h++) begin : g_half
+    a_pop_own_half :
+    assert property (pop_valid[h] |-> half_of_queue(pop_queue[h]) == half_t'(h));
+    a_done_own_half :
+    assert property (done_valid[h] |-> half_of_queue(done_queue[h]) == half_t'(h));
   end
 
 endmodule

@@ -8,10 +8,13 @@ module ltm_pfc_gen_check
     input logic   [         NUM_PORTS-1:0] pfc_send,
     input logic   [NUM_PORTS*QUANTA_W-1:0] pfc_quanta,
     input group_t                          scan_group,
+    input logic   [             LANES-1:0] arr_valid,
+    input group_t [             LANES-1:0] arr_group,
+    input occ_t   [             LANES-1:0] arr_headroom,
     input logic   [        NUM_GROUPS-1:0] status_xoff,
-    input logic   [          NUM_PRIS-1:0] lossless   [NUM_PORTS],
-    input logic   [          QUANTA_W-1:0] quanta     [NUM_PORTS],
-    input logic   [         REFRESH_W-1:0] refresh    [NUM_PORTS],
+    input logic   [          NUM_PRIS-1:0] lossless    [NUM_PORTS],
+    input logic   [          QUANTA_W-1:0] quanta      [NUM_PORTS],
+    input logic   [         REFRESH_W-1:0] refresh     [NUM_PORTS],
     input logic                            commit
 );
   default clocking cb @(posedge clk);
@@ -36,6 +39,31 @@ module ltm_pfc_gen_check
   a_status :
   assert property (status_xoff == pfc_xoff);
 
+  // The lanes of one cycle never carry the same group
+  for (genvar l = 1; l < LANES; l++) begin : g_lane_pair
+    a_lanes_apart :
+    assert property (arr_valid[0] && arr_valid[l] |-> arr_group[0] != arr_group[l]);
+  end
+
+  // An arrival in headroom pauses its lossless group two cycles after its decision, on
+  // every lane
+  logic [NUM_GROUPS-1:0] lossless_groups;
+
+  always_comb begin
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      lossless_groups[p*NUM_PRIS+:NUM_PRIS] = lossless[p];
+    end
+  end
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    a_xoff_in_time :
+    assert property (arr_valid[l] && arr_headroom[l] != '0 ##1 lossless_groups[$past(
+        arr_group[l]
+    )] |=> pfc_xoff[$past(
+        arr_group[l], 2
+    )]);
+  end
+
   // Every group once per 64 cycles
   a_scan_step :
   assert property (rst_n_last |-> scan_group == scan_group_last + 1'b1);
@@ -53,9 +81,9 @@ module ltm_pfc_gen_check
     logic                due;
     logic                renewed;
 
-    assign vector  = pfc_xoff[p*NUM_PRIS+:NUM_PRIS];
+    assign vector = pfc_xoff[p*NUM_PRIS+:NUM_PRIS];
     assign changed = vector != sent;
-    assign due     = vector != '0 && since >= refresh_last;
+    assign due = vector != '0 && since >= refresh_last;
     assign renewed = vector != '0 && commit_last
         && (quanta_last != quanta_before || refresh_last != refresh_before);
 

@@ -6,8 +6,8 @@ module ltm_watchdog_check
     input logic                    clk,
     input logic                    rst_n,
     input logic   [NUM_QUEUES-1:0] rx_pause,
-    input logic                    pop_valid,
-    input queue_t                  pop_queue,
+    input logic   [    HALVES-1:0] pop_valid,
+    input queue_t [    HALVES-1:0] pop_queue,
     input logic   [NUM_QUEUES-1:0] empty,
     input logic   [  NUM_PRIS-1:0] lossless   [NUM_PORTS],
     input logic   [ WD_TIME_W-1:0] timeout,
@@ -35,6 +35,16 @@ module ltm_watchdog_check
     end
   end
 
+  // Pops of any half
+  logic [NUM_QUEUES-1:0] popped;
+
+  always_comb begin
+    popped = '0;
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      if (pop_valid[h]) popped[pop_queue[h]] = 1'b1;
+    end
+  end
+
   // Cycles in a row paused with a packet and no pop, and cycles in a row without pause
   logic [NUM_QUEUES-1:0] pause_seen;
   logic [NUM_QUEUES-1:0] lossless_vec;
@@ -57,7 +67,7 @@ module ltm_watchdog_check
     end else begin
       pause_seen <= rx_pause;
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
-        if (pause_seen[q] && !empty[q] && !(pop_valid && pop_queue == queue_t'(q))) begin
+        if (pause_seen[q] && !empty[q] && !popped[q]) begin
           held_run[q] <= held_run[q] + 1'b1;
         end else begin
           held_run[q] <= '0;
@@ -103,6 +113,11 @@ module ltm_watchdog_check
   assert property ($past(rst_n) && (storm & ~$past(storm)) != '0 |-> storm_event);
   a_event_has_entry :
   assert property (storm_event |-> ((storm | ~lossless_vec) & ~$past(storm)) != '0);
+  for (genvar h = 0; h < HALVES; h++) begin : g_half
+    a_pop_own_half :
+    assert property (pop_valid[h] |-> half_of_queue(pop_queue[h]) == half_t'(h));
+  end
+
   a_off_ends_storms :
   assert property (commit && timeout == '0 |-> ##2 storm == '0);
 

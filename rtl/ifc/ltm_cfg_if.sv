@@ -3,61 +3,61 @@ interface ltm_cfg_if;
   import ltm_pkg::*;
 
   // Ports and credits
-  breakout_e                  mode;
-  logic      [ NUM_PORTS-1:0] port_enable;
-  logic      [  CREDIT_W-1:0] credit_depth      [ NUM_PORTS];
+  breakout_e                                mode;
+  logic      [ NUM_PORTS-1:0]               port_enable;
+  logic      [  CREDIT_W-1:0]               credit_depth       [ NUM_PORTS];
 
   // DWRR, weight field holds weight minus one
-  logic      [  WEIGHT_W-1:0] dwrr_weight       [NUM_QUEUES];
-  logic      [ QUANTUM_W-1:0] dwrr_quantum;
+  logic      [  WEIGHT_W-1:0]               dwrr_weight        [NUM_QUEUES];
+  logic      [ QUANTUM_W-1:0]               dwrr_quantum;
 
   // Queue flush command, one cycle pulse
-  logic                       flush_valid;
-  queue_t                     flush_queue;
+  logic                                     flush_valid;
+  queue_t                                   flush_queue;
 
   // Statistics read selection, results one cycle later
-  queue_t                     stat_queue;
-  logic      [   GROUP_W-1:0] stat_group;
+  queue_t                                   stat_queue;
+  logic      [   GROUP_W-1:0]               stat_group;
 
   // Cell pool status
-  logic                       init_done;
-  occ_t                       free_count;
-  logic                       pool_empty;
-  logic                       rel_early;
+  logic                                     init_done;
+  occ_t                                     free_count;
+  logic                                     pool_empty;
+  logic                                     rel_early;
 
   // Calendar status
-  logic      [ NUM_PORTS-1:0] drained;
-  logic      [ NUM_PORTS-1:0] credit_over;
-  logic      [ NUM_PORTS-1:0] credit_early;
+  logic      [ NUM_PORTS-1:0]               drained;
+  logic      [ NUM_PORTS-1:0]               credit_over;
+  logic      [ NUM_PORTS-1:0]               credit_early;
 
   // Dequeue engine status
-  logic      [NUM_QUEUES-1:0] flush_done;
+  logic      [NUM_QUEUES-1:0]               flush_done;
 
-  // Admission events and statistics
-  logic      [  ADM_EV_W-1:0] adm_event;
-  occ_t                       stat_q_resv;
-  occ_t                       stat_q_shared;
-  occ_t                       stat_g_resv;
-  occ_t                       stat_g_shared;
-  occ_t                       stat_g_headroom;
-  ids_t                       stat_g_ids;
-  ids_t                       stat_g_id_headroom;
+  // Admission events of each lane, and statistics
+  logic      [     LANES-1:0][ADM_EV_W-1:0] adm_event;
+  occ_t                                     stat_q_resv;
+  occ_t                                     stat_q_shared;
+  occ_t                                     stat_g_resv;
+  occ_t                                     stat_g_shared;
+  occ_t                                     stat_g_headroom;
+  ids_t                                     stat_g_ids;
+  ids_t                                     stat_g_id_headroom;
 
   // Highest cell count since the last watermark read, and the read's strobe, which sets
   // the selected watermark to the current count
-  occ_t                       stat_q_watermark;
-  occ_t                       stat_g_watermark;
-  logic                       stat_q_mark_clear;
-  logic                       stat_g_mark_clear;
+  occ_t                                     stat_q_watermark;
+  occ_t                                     stat_g_watermark;
+  logic                                     stat_q_mark_clear;
+  logic                                     stat_g_mark_clear;
 
   // Queue link statistics
-  occ_t                       stat_q_packets;
+  occ_t                                     stat_q_packets;
 
-  // Aged packet removed, one-cycle pulse
-  logic                       age_event;
+  // Aged packet removed by a half, one-cycle pulse
+  logic      [    HALVES-1:0]               age_event;
 
   // XOFF state of every priority group, bit port x 8 + priority
-  logic      [NUM_GROUPS-1:0] pfc_xoff;
+  logic      [NUM_GROUPS-1:0]               pfc_xoff;
 
   modport csr(
       output mode,

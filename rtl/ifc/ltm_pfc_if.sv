@@ -2,28 +2,29 @@
 interface ltm_pfc_if;
   import ltm_pkg::*;
 
-  // Group of an admitted packet, with its counts after the charge, in the decision cycle.
-  // Limits saturate at all ones where the group's alpha sets no limit.
-  logic   arr_valid;
-  group_t arr_group;
-  occ_t   arr_shared;
-  occ_t   arr_headroom;
-  occ_t   arr_limit;
+  // Group of an admitted packet on each lane, with its counts after the charge, in the
+  // decision cycle. The two lanes of a cycle never carry the same group. Limits saturate at
+  // all ones where the group's alpha sets no limit.
+  logic [LANES-1:0] arr_valid;
+  group_t [LANES-1:0] arr_group;
+  occ_t [LANES-1:0] arr_shared;
+  occ_t [LANES-1:0] arr_headroom;
+  occ_t [LANES-1:0] arr_limit;
 
   // Replica ids of the group after the charge: shared, room left in the shared ids
   // (min(limit - shared, pool - pool use), 0 when negative) and headroom
-  ids_t   arr_ids;
-  ids_t   arr_id_room;
-  ids_t   arr_id_headroom;
+  ids_t [LANES-1:0] arr_ids;
+  ids_t [LANES-1:0] arr_id_room;
+  ids_t [LANES-1:0] arr_id_headroom;
 
   // Group the scan asks for, answered in the same cycle from the counter registers
   group_t scan_group;
-  occ_t   scan_shared;
-  occ_t   scan_headroom;
-  occ_t   scan_limit;
-  ids_t   scan_ids;
-  ids_t   scan_id_room;
-  ids_t   scan_id_headroom;
+  occ_t scan_shared;
+  occ_t scan_headroom;
+  occ_t scan_limit;
+  ids_t scan_ids;
+  ids_t scan_id_room;
+  ids_t scan_id_headroom;
 
   modport adm(
       output arr_valid,

@@ -22,8 +22,8 @@ module tb_csr;
   ltm_thresh_if thresh ();
   ltm_sched_cfg_if sched_cfg ();
   ltm_cfg_if cfg ();
-  ltm_qevent_if qevent ();
-  ltm_queue_if queue ();
+  ltm_qevent_if qevent[LANES] ();
+  ltm_queue_if queue[HALVES] ();
   ltm_wd_if wd ();
 
   ltm_csr u_dut (
@@ -43,10 +43,14 @@ module tb_csr;
       .thresh   (thresh.csr),
       .sched_cfg(sched_cfg.csr),
       .cfg      (cfg.csr),
-      .qevent   (qevent.csr),
-      .queue    (queue.mon),
+      .qevent   (qevent),
+      .queue    (queue),
       .wd       (wd.csr)
   );
+
+  // Enqueue lanes and dequeue halves, reached by index
+  virtual ltm_qevent_if lane_if[ LANES];
+  virtual ltm_queue_if  half_if[HALVES];
 
   // Shadowed settings as the register map gives them
   typedef enum int unsigned {
@@ -425,7 +429,7 @@ module tb_csr;
     cfg.stat_g_resv = '0;
     cfg.stat_g_headroom = '0;
     cfg.stat_q_packets = '0;
-    cfg.age_event = 1'b0;
+    cfg.age_event = '0;
     cfg.pfc_xoff = '0;
     thresh.egress_used = '0;
     thresh.ingress_used = '0;
@@ -643,25 +647,25 @@ module tb_csr;
     ecn_drops = 0;
     aged = 0;
     write_expect(INT_ENABLE, 32'hffffffff, 1'b0);
-    read_expect(INT_ENABLE, 32'h1fff);
+    read_expect(INT_ENABLE, LANES > 1 ? 32'h3fff : 32'h1fff);
     write_expect(INT_STATUS, 32'h1fff, 1'b0);
     idle(4);
     read_expect(INT_STATUS, 0);
     if (irq) fail("irq with no status bit set");
     for (int n = 0; n < 200; n++) begin
       cfg.adm_event = '0;
-      cfg.adm_event[EV_LOSSLESS] = $urandom_range(3) == 0;
-      cfg.adm_event[EV_ECN_MARK] = $urandom_range(1);
-      cfg.adm_event[EV_ECN_DROP] = $urandom_range(2) == 0;
-      cfg.age_event = $urandom_range(1);
-      lossless += cfg.adm_event[EV_LOSSLESS];
-      marks += cfg.adm_event[EV_ECN_MARK];
-      ecn_drops += cfg.adm_event[EV_ECN_DROP];
-      aged += cfg.age_event;
+      cfg.adm_event[0][EV_LOSSLESS] = $urandom_range(3) == 0;
+      cfg.adm_event[0][EV_ECN_MARK] = $urandom_range(1);
+      cfg.adm_event[0][EV_ECN_DROP] = $urandom_range(2) == 0;
+      cfg.age_event[0] = $urandom_range(1);
+      lossless += cfg.adm_event[0][EV_LOSSLESS];
+      marks += cfg.adm_event[0][EV_ECN_MARK];
+      ecn_drops += cfg.adm_event[0][EV_ECN_DROP];
+      aged += cfg.age_event[0];
       @(negedge clk);
     end
     cfg.adm_event = '0;
-    cfg.age_event = 1'b0;
+    cfg.age_event = '0;
     idle(3);
     read_expect(COUNTER_BASE + 4 * 12, lossless);
     read_expect(COUNTER_BASE + 4 * 13, marks);
@@ -671,7 +675,8 @@ module tb_csr;
     read_expect(COUNTER_BASE + 4 * 10, 0);
     // CNT_WD_DROP counts nothing until admission reports the event
     read_expect(COUNTER_BASE + 4 * 16, 0);
-    read_expect(COUNTER_BASE + 4 * 17, 0, 1'b1);
+    read_expect(COUNTER_BASE + 4 * 17, 0, LANES == 1);
+    if (LANES > 1) read_expect(COUNTER_BASE + 4 * 18, 0, 1'b1);
     if (lossless == 0) fail("no lossless drop driven");
     read_expect(INT_STATUS, 32'h800);
     if (!irq) fail("irq low with LOSSLESS_DROP set and enabled");
@@ -789,8 +794,6 @@ module tb_csr;
   logic            [ NUM_PORTS-1:0] up_seen_3;
   logic            [ NUM_PORTS-1:0] enable_model;
   int unsigned                      mode_model;
-  bit                               down_pop_model;
-  bit                               storm_pop_model;
   bit                               traffic_on;
   int unsigned                      traffic_mode;
   int unsigned                      hot_queue;
@@ -799,6 +802,10 @@ module tb_csr;
   int unsigned                      counter_reads;
   int unsigned                      eight_queue_decisions;
   int unsigned                      removals              [         4];
+  int unsigned                      pair_decisions;
+  int unsigned                      pair_removals;
+  bit                               down_pop_half         [    HALVES];
+  bit                               storm_pop_half        [    HALVES];
   int unsigned                      drops_by_cause        [         7];
   bit                               queue_saw             [NUM_QUEUES] [        7];
 
@@ -812,13 +819,17 @@ module tb_csr;
     return NUM_PORTS'((1 << (2 << mode)) - 1);
   endfunction
 
-  function automatic cause_e cause_of(input int unsigned port);
-    if (qevent.dec_kept[port]) return CAUSE_KEPT;
-    if (qevent.dec_threshold[port]) return CAUSE_THRESHOLD;
-    if (qevent.dec_lossless[port]) return CAUSE_LOSSLESS;
-    if (qevent.dec_stream[port]) return CAUSE_STREAM;
-    if (qevent.dec_down[port]) return CAUSE_DOWN;
-    if (qevent.dec_storm[port]) return CAUSE_STORM;
+  function automatic int unsigned half_of(input int unsigned q);
+    return int'(half_of_queue(queue_t'(q)));
+  endfunction
+
+  function automatic cause_e cause_of(input int unsigned lane, input int unsigned port);
+    if (lane_if[lane].dec_kept[port]) return CAUSE_KEPT;
+    if (lane_if[lane].dec_threshold[port]) return CAUSE_THRESHOLD;
+    if (lane_if[lane].dec_lossless[port]) return CAUSE_LOSSLESS;
+    if (lane_if[lane].dec_stream[port]) return CAUSE_STREAM;
+    if (lane_if[lane].dec_down[port]) return CAUSE_DOWN;
+    if (lane_if[lane].dec_storm[port]) return CAUSE_STORM;
     return CAUSE_NONE;
   endfunction
 
@@ -843,62 +854,73 @@ module tb_csr;
       up_seen_3 = '0;
       enable_model = '0;
       mode_model = 0;
-      down_pop_model = 1'b0;
-      storm_pop_model = 1'b0;
+      down_pop_half = '{default: 1'b0};
+      storm_pop_half = '{default: 1'b0};
     end else begin
-      if (qevent.dec_valid) begin
-        for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-          q = p * NUM_CLASSES + qevent.dec_class;
-          cause = cause_of(p);
-          drops_by_cause[cause]++;
-          queue_saw[q][cause] = 1'b1;
-          case (cause)
-            CAUSE_KEPT: begin
-              count(q, K_ENQ_PKTS, 1);
-              count(q, K_ENQ_BYTES, qevent.dec_len);
-              if (qevent.dec_ce[p]) begin
-                count(q, K_MARK_PKTS, 1);
-                count(q, K_MARK_BYTES, qevent.dec_len);
+      for (int unsigned l = 0; l < LANES; l++) begin
+        if (lane_if[l].dec_valid) begin
+          for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+            q = p * NUM_CLASSES + lane_if[l].dec_class;
+            cause = cause_of(l, p);
+            drops_by_cause[cause]++;
+            queue_saw[q][cause] = 1'b1;
+            case (cause)
+              CAUSE_KEPT: begin
+                count(q, K_ENQ_PKTS, 1);
+                count(q, K_ENQ_BYTES, lane_if[l].dec_len);
+                if (lane_if[l].dec_ce[p]) begin
+                  count(q, K_MARK_PKTS, 1);
+                  count(q, K_MARK_BYTES, lane_if[l].dec_len);
+                end
               end
+              CAUSE_THRESHOLD: count(q, K_DROP_THRESHOLD, 1);
+              CAUSE_LOSSLESS: count(q, K_DROP_LOSSLESS, 1);
+              CAUSE_STREAM: count(q, K_DROP_STREAM, 1);
+              CAUSE_DOWN: count(q, K_DROP_PORT_DOWN, 1);
+              CAUSE_STORM: count(q, K_DROP_STORM, 1);
+              default: ;
+            endcase
+            if (cause != CAUSE_NONE && cause != CAUSE_KEPT) begin
+              count(q, K_DROP_BYTES, lane_if[l].dec_len);
             end
-            CAUSE_THRESHOLD: count(q, K_DROP_THRESHOLD, 1);
-            CAUSE_LOSSLESS: count(q, K_DROP_LOSSLESS, 1);
-            CAUSE_STREAM: count(q, K_DROP_STREAM, 1);
-            CAUSE_DOWN: count(q, K_DROP_PORT_DOWN, 1);
-            CAUSE_STORM: count(q, K_DROP_STORM, 1);
-            default: ;
-          endcase
-          if (cause != CAUSE_NONE && cause != CAUSE_KEPT) count(q, K_DROP_BYTES, qevent.dec_len);
+          end
         end
-      end
-      if (qevent.fail_valid) begin
-        for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-          if (qevent.fail_ports[p]) begin
-            q = p * NUM_CLASSES + qevent.fail_class;
-            count(q, K_DROP_BYTES, qevent.fail_len);
-            count(q, K_DROP_STREAM, 1);
+        if (lane_if[l].fail_valid) begin
+          for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+            if (lane_if[l].fail_ports[p]) begin
+              q = p * NUM_CLASSES + lane_if[l].fail_class;
+              count(q, K_DROP_BYTES, lane_if[l].fail_len);
+              count(q, K_DROP_STREAM, 1);
+            end
           end
         end
       end
-      if (queue.done_valid && queue.done_tier == TIER_AGE) begin
-        count(queue.done_queue, K_DROP_BYTES, queue.done_desc.len);
-        count(queue.done_queue, K_DROP_AGED, 1);
-        removals[REMOVED_AGED]++;
-      end else if (queue.done_valid && queue.done_tier == TIER_MAINT && down_pop_model) begin
-        count(queue.done_queue, K_DROP_BYTES, queue.done_desc.len);
-        count(queue.done_queue, K_DROP_PORT_DOWN, 1);
-        removals[REMOVED_PORT_DOWN]++;
-      end else if (queue.done_valid && queue.done_tier == TIER_MAINT && storm_pop_model) begin
-        count(queue.done_queue, K_DROP_BYTES, queue.done_desc.len);
-        count(queue.done_queue, K_DROP_STORM, 1);
-        removals[REMOVED_STORM]++;
-      end else if (queue.done_valid && queue.done_tier == TIER_MAINT) begin
-        removals[REMOVED_FLUSH]++;
+      if (LANES > 1 && lane_if[0].dec_valid && lane_if[LANES-1].dec_valid) pair_decisions++;
+      if (HALVES > 1 && half_if[0].done_valid && half_if[HALVES-1].done_valid) pair_removals++;
+      for (int unsigned h = 0; h < HALVES; h++) begin
+        q = half_if[h].done_queue;
+        if (half_if[h].done_valid && half_if[h].done_tier == TIER_AGE) begin
+          count(q, K_DROP_BYTES, half_if[h].done_desc.len);
+          count(q, K_DROP_AGED, 1);
+          removals[REMOVED_AGED]++;
+        end else if (half_if[h].done_valid && half_if[h].done_tier == TIER_MAINT
+                     && down_pop_half[h]) begin
+          count(q, K_DROP_BYTES, half_if[h].done_desc.len);
+          count(q, K_DROP_PORT_DOWN, 1);
+          removals[REMOVED_PORT_DOWN]++;
+        end else if (half_if[h].done_valid && half_if[h].done_tier == TIER_MAINT
+                     && storm_pop_half[h]) begin
+          count(q, K_DROP_BYTES, half_if[h].done_desc.len);
+          count(q, K_DROP_STORM, 1);
+          removals[REMOVED_STORM]++;
+        end else if (half_if[h].done_valid && half_if[h].done_tier == TIER_MAINT) begin
+          removals[REMOVED_FLUSH]++;
+        end
+        down_pop_half[h] = half_if[h].pop_valid && half_if[h].pop_tier == TIER_MAINT
+            && !up_seen_3[half_if[h].pop_queue/NUM_CLASSES];
+        storm_pop_half[h] = half_if[h].pop_valid && half_if[h].pop_tier == TIER_MAINT
+            && storm_seen_2[half_if[h].pop_queue];
       end
-      down_pop_model = queue.pop_valid && queue.pop_tier == TIER_MAINT
-          && !up_seen_3[queue.pop_queue/NUM_CLASSES];
-      storm_pop_model = queue.pop_valid && queue.pop_tier == TIER_MAINT
-          && storm_seen_2[queue.pop_queue];
       up_seen_3 = up_seen_2;
       up_seen_2 = up_seen_1;
       up_seen_1 = enable_model & mode_ports(mode_model);
@@ -927,45 +949,49 @@ module tb_csr;
   end
 
   task automatic quiet_events();
-    qevent.dec_valid = 1'b0;
-    qevent.dec_class = '0;
-    clear_masks();
-    qevent.dec_len = '0;
-    qevent.dec_ce = '0;
-    qevent.fail_valid = 1'b0;
-    qevent.fail_class = '0;
-    qevent.fail_ports = '0;
-    qevent.fail_len = '0;
-    queue.pop_valid = 1'b0;
-    queue.pop_queue = '0;
-    queue.pop_tier = TIER_DWRR;
-    queue.done_valid = 1'b0;
-    queue.done_queue = '0;
-    queue.done_desc = '0;
-    queue.done_tier = TIER_DWRR;
-    queue.app_valid = 1'b0;
-    queue.app_queue = '0;
-    queue.empty = '1;
+    for (int unsigned l = 0; l < LANES; l++) begin
+      lane_if[l].dec_valid = 1'b0;
+      lane_if[l].dec_class = '0;
+      clear_masks(l);
+      lane_if[l].dec_len = '0;
+      lane_if[l].dec_ce = '0;
+      lane_if[l].fail_valid = 1'b0;
+      lane_if[l].fail_class = '0;
+      lane_if[l].fail_ports = '0;
+      lane_if[l].fail_len = '0;
+    end
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      half_if[h].pop_valid = 1'b0;
+      half_if[h].pop_queue = '0;
+      half_if[h].pop_tier = TIER_DWRR;
+      half_if[h].done_valid = 1'b0;
+      half_if[h].done_queue = '0;
+      half_if[h].done_desc = '0;
+      half_if[h].done_tier = TIER_DWRR;
+      half_if[h].app_valid = '0;
+      half_if[h].app_queue = '0;
+      half_if[h].empty = '1;
+    end
   endtask
 
-  task automatic clear_masks();
-    qevent.dec_kept = '0;
-    qevent.dec_threshold = '0;
-    qevent.dec_lossless = '0;
-    qevent.dec_stream = '0;
-    qevent.dec_down = '0;
-    qevent.dec_storm = '0;
+  task automatic clear_masks(input int unsigned lane);
+    lane_if[lane].dec_kept = '0;
+    lane_if[lane].dec_threshold = '0;
+    lane_if[lane].dec_lossless = '0;
+    lane_if[lane].dec_stream = '0;
+    lane_if[lane].dec_down = '0;
+    lane_if[lane].dec_storm = '0;
   endtask
 
   // Puts one port of the decision under one cause, so the masks stay disjoint
-  task automatic set_cause(input int unsigned port, input cause_e cause);
+  task automatic set_cause(input int unsigned lane, input int unsigned port, input cause_e cause);
     case (cause)
-      CAUSE_KEPT: qevent.dec_kept[port] = 1'b1;
-      CAUSE_THRESHOLD: qevent.dec_threshold[port] = 1'b1;
-      CAUSE_LOSSLESS: qevent.dec_lossless[port] = 1'b1;
-      CAUSE_STREAM: qevent.dec_stream[port] = 1'b1;
-      CAUSE_DOWN: qevent.dec_down[port] = 1'b1;
-      CAUSE_STORM: qevent.dec_storm[port] = 1'b1;
+      CAUSE_KEPT: lane_if[lane].dec_kept[port] = 1'b1;
+      CAUSE_THRESHOLD: lane_if[lane].dec_threshold[port] = 1'b1;
+      CAUSE_LOSSLESS: lane_if[lane].dec_lossless[port] = 1'b1;
+      CAUSE_STREAM: lane_if[lane].dec_stream[port] = 1'b1;
+      CAUSE_DOWN: lane_if[lane].dec_down[port] = 1'b1;
+      CAUSE_STORM: lane_if[lane].dec_storm[port] = 1'b1;
       default: ;
     endcase
   endtask
@@ -984,86 +1010,130 @@ module tb_csr;
     endcase
   endfunction
 
+  // Pop of queue q by its own half
+  task automatic pop(input int unsigned q, input tier_e tier);
+    half_if[half_of(q)].pop_valid = 1'b1;
+    half_if[half_of(q)].pop_queue = queue_t'(q);
+    half_if[half_of(q)].pop_tier  = tier;
+  endtask
+
+  // One lane's decision and failure report in the random mode
+  task automatic random_decision(input int unsigned lane);
+    lane_if[lane].dec_valid = $urandom_range(1);
+    lane_if[lane].dec_class = CLASS_W'($urandom);
+    if ($urandom_range(3) == 0) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) set_cause(lane, p, cause_e'($urandom_range(6)));
+    end else begin
+      set_cause(lane, $urandom_range(NUM_PORTS - 1), cause_e'($urandom_range(6, 1)));
+    end
+    lane_if[lane].dec_len = random_len();
+    lane_if[lane].dec_ce = NUM_PORTS'($urandom);
+    lane_if[lane].fail_valid = $urandom_range(3) == 0;
+    lane_if[lane].fail_class = CLASS_W'($urandom);
+    lane_if[lane].fail_ports = 8'(1 << $urandom_range(7));
+    lane_if[lane].fail_len = random_len();
+  endtask
+
+  // A decision to eight queues at once, and a failure on eight queues now and then
+  task automatic eight_queue_decision(input int unsigned lane);
+    lane_if[lane].dec_valid = 1'b1;
+    lane_if[lane].dec_class = CLASS_W'($urandom);
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      set_cause(lane, p, $urandom_range(1) ? CAUSE_KEPT : random_drop());
+    end
+    lane_if[lane].dec_len = random_len();
+    lane_if[lane].dec_ce = NUM_PORTS'($urandom);
+    lane_if[lane].fail_valid = $urandom_range(1);
+    lane_if[lane].fail_class = CLASS_W'($urandom);
+    lane_if[lane].fail_ports = '1;
+    lane_if[lane].fail_len = random_len();
+  endtask
+
+  // Every event of one lane on the hot queue with the longest length
+  task automatic hot_decision(input int unsigned lane);
+    lane_if[lane].dec_valid = 1'b1;
+    lane_if[lane].dec_class = CLASS_W'(hot_queue % NUM_CLASSES);
+    set_cause(lane, hot_queue / NUM_CLASSES, hot_cause);
+    lane_if[lane].dec_len = LEN_W'(MAX_LEN);
+    lane_if[lane].dec_ce = '1;
+    lane_if[lane].fail_valid = 1'b1;
+    lane_if[lane].fail_class = CLASS_W'(hot_queue % NUM_CLASSES);
+    lane_if[lane].fail_ports = '0;
+    lane_if[lane].fail_ports[hot_queue/NUM_CLASSES] = 1'b1;
+    lane_if[lane].fail_len = LEN_W'(MAX_LEN);
+  endtask
+
   // Event pins, driven on every falling edge while traffic is on. Mode 0 is random, mode 1
   // puts every event on one queue with the longest length, mode 2 sends decisions to eight
   // queues at once, and mode 3 only pops one queue by maintenance with the storm bits kept.
+  // Every lane decides in every mode, and each half pops only its own queues.
   task automatic drive_events();
     tier_e tiers[4];
+    int unsigned q;
     tiers = '{TIER_MAINT, TIER_AGE, TIER_DWRR, TIER_STRICT};
     forever begin
       @(negedge clk);
       // A pop comes back exactly one cycle later
-      queue.done_valid = queue.pop_valid;
-      queue.done_queue = queue.pop_queue;
-      queue.done_tier = queue.pop_tier;
-      queue.done_desc = '0;
-      queue.done_desc.len = random_len();
+      for (int unsigned h = 0; h < HALVES; h++) begin
+        half_if[h].done_valid = half_if[h].pop_valid;
+        half_if[h].done_queue = half_if[h].pop_queue;
+        half_if[h].done_tier = half_if[h].pop_tier;
+        half_if[h].done_desc = '0;
+        half_if[h].done_desc.len = random_len();
+      end
       if (!traffic_on) begin
-        qevent.dec_valid  = 1'b0;
-        qevent.fail_valid = 1'b0;
-        queue.pop_valid   = 1'b0;
+        for (int unsigned l = 0; l < LANES; l++) begin
+          lane_if[l].dec_valid  = 1'b0;
+          lane_if[l].fail_valid = 1'b0;
+        end
+        for (int unsigned h = 0; h < HALVES; h++) half_if[h].pop_valid = 1'b0;
         continue;
       end
       if ((traffic_mode == 0 || traffic_mode == 2) && $urandom_range(63) == 0) begin
         wd.storm[$urandom_range(NUM_QUEUES-1)] ^= 1'b1;
       end
-      clear_masks();
+      for (int unsigned l = 0; l < LANES; l++) clear_masks(l);
+      for (int unsigned h = 0; h < HALVES; h++) half_if[h].pop_valid = 1'b0;
       case (traffic_mode)
         1: begin
-          qevent.dec_valid = 1'b1;
-          qevent.dec_class = CLASS_W'(hot_queue % NUM_CLASSES);
-          set_cause(hot_queue / NUM_CLASSES, hot_cause);
-          qevent.dec_len = LEN_W'(MAX_LEN);
-          qevent.dec_ce = '1;
-          qevent.fail_valid = 1'b1;
-          qevent.fail_class = CLASS_W'(hot_queue % NUM_CLASSES);
-          qevent.fail_ports = '0;
-          qevent.fail_ports[hot_queue/NUM_CLASSES] = 1'b1;
-          qevent.fail_len = LEN_W'(MAX_LEN);
-          queue.pop_valid = 1'b1;
-          queue.pop_queue = queue_t'(hot_queue);
-          queue.pop_tier = hot_tier;
-          queue.done_desc.len = LEN_W'(MAX_LEN);
+          for (int unsigned l = 0; l < LANES; l++) hot_decision(l);
+          pop(hot_queue, hot_tier);
+          half_if[half_of(hot_queue)].done_desc.len = LEN_W'(MAX_LEN);
         end
         2: begin
-          qevent.dec_valid = 1'b1;
-          qevent.dec_class = CLASS_W'($urandom);
-          for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-            set_cause(p, $urandom_range(1) ? CAUSE_KEPT : random_drop());
-          end
-          qevent.dec_len = random_len();
-          qevent.dec_ce = NUM_PORTS'($urandom);
-          qevent.fail_valid = $urandom_range(1);
-          qevent.fail_class = CLASS_W'($urandom);
-          qevent.fail_ports = '1;
-          qevent.fail_len = random_len();
-          queue.pop_valid = 1'b0;
+          eight_queue_decision(0);
           eight_queue_decisions++;
+          for (int unsigned l = 1; l < LANES; l++) begin
+            eight_queue_decision(l);
+            eight_queue_decisions++;
+          end
         end
         3: begin
-          qevent.dec_valid = 1'b0;
-          qevent.fail_valid = 1'b0;
-          queue.pop_valid = 1'b1;
-          queue.pop_queue = queue_t'(hot_queue);
-          queue.pop_tier = TIER_MAINT;
+          for (int unsigned l = 0; l < LANES; l++) begin
+            lane_if[l].dec_valid  = 1'b0;
+            lane_if[l].fail_valid = 1'b0;
+          end
+          pop(hot_queue, TIER_MAINT);
         end
         default: begin
-          qevent.dec_valid = $urandom_range(1);
-          qevent.dec_class = CLASS_W'($urandom);
-          if ($urandom_range(3) == 0) begin
-            for (int unsigned p = 0; p < NUM_PORTS; p++) set_cause(p, cause_e'($urandom_range(6)));
+          random_decision(0);
+          if ($urandom_range(1)) begin
+            q = int'(queue_t'($urandom));
+            pop(q, tiers[$urandom_range(3)]);
           end else begin
-            set_cause($urandom_range(NUM_PORTS - 1), cause_e'($urandom_range(6, 1)));
+            void'($urandom);
+            void'($urandom_range(3));
           end
-          qevent.dec_len = random_len();
-          qevent.dec_ce = NUM_PORTS'($urandom);
-          qevent.fail_valid = $urandom_range(3) == 0;
-          qevent.fail_class = CLASS_W'($urandom);
-          qevent.fail_ports = 8'(1 << $urandom_range(7));
-          qevent.fail_len = random_len();
-          queue.pop_valid = $urandom_range(1);
-          queue.pop_queue = queue_t'($urandom);
-          queue.pop_tier = tiers[$urandom_range(3)];
+
+          // The other lanes, and a pop in a half that has none yet
+          for (int unsigned l = 1; l < LANES; l++) random_decision(l);
+          for (int unsigned h = 0; HALVES > 1 && h < HALVES; h++) begin
+            if (!half_if[h].pop_valid && $urandom_range(1)) begin
+              q = int'(queue_t'($urandom));
+              q[CLASS_W] = h[0];
+              pop(q, tiers[$urandom_range(3)]);
+            end
+          end
         end
       endcase
     end
@@ -1116,9 +1186,19 @@ module tb_csr;
     write_expect(PORT_ENABLE, enable, 1'b0);
   endtask
 
+  // Breakout codes a build takes: 0 to 2 with one lane, 1 (4x100G) and 2 (8x50G) with two
+  function automatic bit mode_accepted(input int unsigned mode);
+    return LANES > 1 ? mode == 1 || mode == 2 : mode <= 2;
+  endfunction
+
   task automatic random_port_write();
-    if ($urandom_range(1)) write_expect(MODE, $urandom_range(2), 1'b0);
-    else write_expect(PORT_ENABLE, $urandom_range(255), 1'b0);
+    int unsigned mode;
+    if ($urandom_range(1)) begin
+      mode = $urandom_range(2);
+      write_expect(MODE, mode, !mode_accepted(mode));
+    end else begin
+      write_expect(PORT_ENABLE, $urandom_range(255), 1'b0);
+    end
   endtask
 
   // Loads a queue's two counter rows straight into the RAM macros, between two folds of its
@@ -1171,6 +1251,8 @@ module tb_csr;
     counter_reads = 0;
     eight_queue_decisions = 0;
     removals = '{default: 0};
+    pair_decisions = 0;
+    pair_removals = 0;
     drops_by_cause = '{default: 0};
     queue_saw = '{default: 1'b0};
     traffic_on = 1'b0;
@@ -1244,6 +1326,11 @@ module tb_csr;
         counter_reads, eight_queue_decisions, removals[REMOVED_FLUSH], removals[REMOVED_AGED],
         removals[REMOVED_PORT_DOWN], removals[REMOVED_STORM]);
     if (eight_queue_decisions < 100) fail("counter traffic missed eight-queue decisions");
+    if (LANES > 1) begin
+      $display("%0d cycles with decisions on both lanes, %0d with removals in both halves",
+               pair_decisions, pair_removals);
+      if (pair_decisions < 1000 || pair_removals < 200) fail("counter traffic missed lane pairs");
+    end
     foreach (removals[r]) begin
       if (removals[r] < 50) fail($sformatf("counter traffic missed removal class %0d", r));
     end
@@ -1279,7 +1366,140 @@ module tb_csr;
     wd.storm = '0;
   endtask
 
+  // Mode codes of the build, from reset, with every port drained and then with one not
+  task automatic test_modes();
+    int unsigned current;
+    current = LANES > 1 ? 1 : 0;
+    read_expect(MODE, current);
+    if (cfg.mode != breakout_e'(current)) fail("MODE output differs from its reset value");
+    for (int unsigned m = 0; m < 5; m++) begin
+      write_expect(MODE, m, !mode_accepted(m));
+      if (mode_accepted(m)) current = m;
+      read_expect(MODE, current);
+      if (cfg.mode != breakout_e'(current)) fail($sformatf("MODE output after writing %0d", m));
+    end
+    for (int unsigned m = 0; m < 4; m++) write_expect(MODE, m | 32'h4, 1'b1);
+    write_expect(MODE, 1, 1'b0);
+    cfg.drained = 8'hf7;
+    write_expect(MODE, 2, 1'b1);
+    write_expect(MODE, 1, 1'b0);
+    cfg.drained = '1;
+    write_expect(MODE, 2, 1'b0);
+    read_expect(MODE, 2);
+  endtask
+
+  // Two-lane build: events of both lanes and of both halves' aging in one cycle, and the
+  // wrong-lane drop with its counter, status bit and interrupt
+  localparam int unsigned CNT_ADMIT = 0;
+  localparam int unsigned CNT_NO_SOP = 1;
+  localparam int unsigned CNT_AGED = 15;
+  localparam int unsigned CNT_WRONG_LANE = 17;
+  localparam int unsigned INT_WRONG_LANE = 32'h2000;
+  localparam int unsigned INT_NO_SOP = 32'h0002;
+
+  task automatic read_word(input int unsigned addr, output int unsigned value);
+    bit error;
+    apb(1'b0, addr, 0, 4'h0, value, error);
+    if (error) fail($sformatf("read of 0x%04x refused", addr));
+  endtask
+
+  task automatic test_lane_events();
+    int unsigned wrong;
+    int unsigned admits;
+    int unsigned no_sops;
+    int unsigned aged;
+    int unsigned both;
+    int unsigned base[4];
+    read_word(COUNTER_BASE + 4 * CNT_WRONG_LANE, base[0]);
+    read_word(COUNTER_BASE + 4 * CNT_ADMIT, base[1]);
+    read_word(COUNTER_BASE + 4 * CNT_NO_SOP, base[2]);
+    read_word(COUNTER_BASE + 4 * CNT_AGED, base[3]);
+    write_expect(INT_ENABLE, 32'hffffffff, 1'b0);
+    read_expect(INT_ENABLE, 32'h3fff);
+    write_expect(INT_STATUS, 32'h3fff, 1'b0);
+    idle(4);
+    read_expect(INT_STATUS, 0);
+    wrong = 0;
+    admits = 0;
+    no_sops = 0;
+    aged = 0;
+    both = 0;
+    for (int n = 0; n < 300; n++) begin
+      cfg.adm_event = '0;
+      cfg.age_event = '0;
+      for (int unsigned l = 0; l < LANES; l++) begin
+        cfg.adm_event[l][EV_WRONG_LANE] = $urandom_range(1);
+        cfg.adm_event[l][EV_ADMIT] = !cfg.adm_event[l][EV_WRONG_LANE] && $urandom_range(1);
+        wrong += cfg.adm_event[l][EV_WRONG_LANE];
+        admits += cfg.adm_event[l][EV_ADMIT];
+      end
+      for (int unsigned h = 0; h < HALVES; h++) begin
+        cfg.age_event[h] = $urandom_range(1);
+        aged += cfg.age_event[h];
+      end
+      if (cfg.adm_event[0][EV_WRONG_LANE] && cfg.adm_event[LANES-1][EV_WRONG_LANE]) both++;
+      @(negedge clk);
+    end
+    cfg.adm_event = '0;
+    cfg.age_event = '0;
+    idle(3);
+    read_expect(COUNTER_BASE + 4 * CNT_WRONG_LANE, base[0] + wrong);
+    read_expect(COUNTER_BASE + 4 * CNT_ADMIT, base[1] + admits);
+    read_expect(COUNTER_BASE + 4 * CNT_AGED, base[3] + aged);
+    read_expect(INT_STATUS, INT_WRONG_LANE);
+    if (!irq) fail("irq low with WRONG_LANE set and enabled");
+    if (both < 30) fail("too few cycles with a wrong-lane drop on both lanes");
+    write_expect(INT_STATUS, INT_WRONG_LANE, 1'b0);
+    read_expect(INT_STATUS, 0);
+
+    // Each lane alone sets its status bits, and a stream error on lane 1 counts like lane 0's
+    for (int unsigned l = 0; l < LANES; l++) begin
+      cfg.adm_event[l][EV_WRONG_LANE] = 1'b1;
+      cfg.adm_event[l][EV_NO_SOP] = 1'b1;
+      @(negedge clk);
+      cfg.adm_event = '0;
+      no_sops++;
+      idle(2);
+      read_expect(INT_STATUS, INT_WRONG_LANE | INT_NO_SOP);
+      write_expect(INT_STATUS, INT_WRONG_LANE | INT_NO_SOP, 1'b0);
+      read_expect(INT_STATUS, 0);
+    end
+    read_expect(COUNTER_BASE + 4 * CNT_WRONG_LANE, base[0] + wrong + LANES);
+    read_expect(COUNTER_BASE + 4 * CNT_NO_SOP, base[2] + no_sops);
+    write_expect(INT_ENABLE, 0, 1'b0);
+    idle(2);
+    if (irq) fail("irq high with every bit disabled");
+    $display("lane events: %0d wrong-lane drops, %0d cycles with two", wrong, both);
+  endtask
+
+  // Watchdog drops of every lane reach CNT_WD_DROP, which has no status bit
+  localparam int unsigned CNT_WD_DROP = 16;
+
+  task automatic test_wd_drops();
+    int unsigned drops;
+    int unsigned base;
+    read_word(COUNTER_BASE + 4 * CNT_WD_DROP, base);
+    drops = 0;
+    for (int n = 0; n < 200; n++) begin
+      cfg.adm_event = '0;
+      for (int unsigned l = 0; l < LANES; l++) begin
+        cfg.adm_event[l][EV_WD_DROP] = $urandom_range(2) == 0;
+        drops += cfg.adm_event[l][EV_WD_DROP];
+      end
+      @(negedge clk);
+    end
+    cfg.adm_event = '0;
+    idle(3);
+    if (drops == 0) fail("no watchdog drop driven");
+    read_expect(COUNTER_BASE + 4 * CNT_WD_DROP, base + drops);
+    read_expect(INT_STATUS, 0);
+  endtask
+
   initial begin
+    lane_if[0] = qevent[0];
+    lane_if[LANES-1] = qevent[LANES-1];
+    half_if[0] = queue[0];
+    half_if[HALVES-1] = queue[HALVES-1];
     psel = 1'b0;
     penable = 1'b0;
     pwrite = 1'b0;
@@ -1318,6 +1538,9 @@ module tb_csr;
     @(negedge clk);
     test_reset_values();
     test_reset_pops();
+    test_modes();
+    test_wd_drops();
+    if (LANES > 1) test_lane_events();
 
     $display("PASS tb_csr, %0d transfers, NUM_CELLS %0d", checks, NUM_CELLS);
     $finish;

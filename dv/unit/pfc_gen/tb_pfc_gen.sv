@@ -70,8 +70,8 @@ module tb_pfc_gen;
   int unsigned                          live_refresh    [ NUM_PORTS];
   bit                                   commit_request;
 
-  // Requests of the directed cases for the next cycle
-  sample_t                              arrival_request;
+  // Requests of the directed cases for the next cycle, one per lane
+  sample_t                              arrival_request [     LANES];
 
   // Random traffic
   bit                                   random_on;
@@ -84,9 +84,9 @@ module tb_pfc_gen;
   bit                                   state           [NUM_GROUPS];
   bit          [          NUM_PRIS-1:0] sent            [ NUM_PORTS];
   int unsigned                          last_pulse      [ NUM_PORTS];
-  sample_t                              arrival_last;
+  sample_t                              arrival_last    [     LANES];
   sample_t                              scan_last;
-  sample_t                              arrival_now;
+  sample_t                              arrival_now     [     LANES];
   int unsigned                          scan_expect;
   logic        [        NUM_GROUPS-1:0] xoff_expect;
   logic        [         NUM_PORTS-1:0] send_expect;
@@ -104,6 +104,7 @@ module tb_pfc_gen;
   int unsigned                          commits;
   int unsigned                          id_xoffs;
   int unsigned                          renewals;
+  int unsigned                          pair_arrivals;
 
   // Ports whose quanta or period the commit of this cycle changed
   bit          [         NUM_PORTS-1:0] renew;
@@ -187,16 +188,24 @@ module tb_pfc_gen;
     end
   endtask
 
-  task automatic drive_arrival(input sample_t s);
-    pfc.arr_valid = s.valid;
-    pfc.arr_group = group_t'(s.group);
-    pfc.arr_shared = occ_t'(s.shared);
-    pfc.arr_headroom = occ_t'(s.headroom);
-    pfc.arr_limit = occ_t'(s.limit);
-    pfc.arr_ids = ids_t'(s.ids);
-    pfc.arr_id_room = ids_t'(s.id_room);
-    pfc.arr_id_headroom = ids_t'(s.id_headroom);
+  task automatic drive_arrival(input int unsigned lane, input sample_t s);
+    pfc.arr_valid[lane] = s.valid;
+    pfc.arr_group[lane] = group_t'(s.group);
+    pfc.arr_shared[lane] = occ_t'(s.shared);
+    pfc.arr_headroom[lane] = occ_t'(s.headroom);
+    pfc.arr_limit[lane] = occ_t'(s.limit);
+    pfc.arr_ids[lane] = ids_t'(s.ids);
+    pfc.arr_id_room[lane] = ids_t'(s.id_room);
+    pfc.arr_id_headroom[lane] = ids_t'(s.id_headroom);
   endtask
+
+  // Whether an arrival of any lane carries group g
+  function automatic bit arrives(input sample_t lanes[LANES], input int unsigned g);
+    foreach (lanes[l]) begin
+      if (lanes[l].valid && lanes[l].group == g) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   task automatic drive_scan(input sample_t s);
     pfc.scan_shared = occ_t'(s.shared);
@@ -218,8 +227,8 @@ module tb_pfc_gen;
       sent[p] = '0;
       last_pulse[p] = 0;
     end
-    arrival_last = '{default: 0};
-    scan_last = '{default: 0};
+    foreach (arrival_last[l]) arrival_last[l] = '{default: 0};
+    scan_last   = '{default: 0};
     scan_expect = 0;
     xoff_expect = '0;
     send_expect = '0;
@@ -299,10 +308,17 @@ module tb_pfc_gen;
 
   // A random packet after its charge: shared while it fits under the limit, headroom
   // otherwise, and now and then lower counts as when a reversal lands in the same cycle
-  function automatic sample_t random_arrival();
+  function automatic sample_t random_arrival(input int excluded);
     sample_t s;
     int unsigned cells;
-    s = counters_of(hot_groups[$urandom_range(hot_groups.size()-1)]);
+    int unsigned others[$];
+    if (excluded < 0) begin
+      s = counters_of(hot_groups[$urandom_range(hot_groups.size()-1)]);
+    end else begin
+      others = hot_groups.find(g) with (g != excluded);
+      if (others.size() == 0) return '{default: 0};
+      s = counters_of(others[$urandom_range(others.size()-1)]);
+    end
     cells = ($urandom_range(3) == 0) ? $urandom_range(36, 1) : $urandom_range(4, 1);
     if ($urandom_range(19) == 0) begin
       s.headroom = 0;
@@ -364,12 +380,14 @@ module tb_pfc_gen;
 
     check_outputs();
 
-    if (arrival_last.valid) begin
-      cnt_shared[arrival_last.group]      = arrival_last.shared;
-      cnt_headroom[arrival_last.group]    = arrival_last.headroom;
-      cnt_ids[arrival_last.group]         = arrival_last.ids;
-      cnt_id_room[arrival_last.group]     = arrival_last.id_room;
-      cnt_id_headroom[arrival_last.group] = arrival_last.id_headroom;
+    foreach (arrival_last[l]) begin
+      if (arrival_last[l].valid) begin
+        cnt_shared[arrival_last[l].group]      = arrival_last[l].shared;
+        cnt_headroom[arrival_last[l].group]    = arrival_last[l].headroom;
+        cnt_ids[arrival_last[l].group]         = arrival_last[l].ids;
+        cnt_id_room[arrival_last[l].group]     = arrival_last[l].id_room;
+        cnt_id_headroom[arrival_last[l].group] = arrival_last[l].id_headroom;
+      end
     end
     if (random_on) begin
       random_departures();
@@ -394,29 +412,38 @@ module tb_pfc_gen;
     end
 
     arrival_now = arrival_request;
-    arrival_request = '{default: 0};
-    if (!arrival_now.valid && random_on && $urandom_range(99) < arrival_percent) begin
-      arrival_now = random_arrival();
+    foreach (arrival_request[l]) arrival_request[l] = '{default: 0};
+    if (!arrival_now[0].valid && random_on && $urandom_range(99) < arrival_percent) begin
+      arrival_now[0] = random_arrival(-1);
     end
-    drive_arrival(arrival_now);
+    // Lanes after the first take another group than lane 0 in the same cycle
+    for (int unsigned l = 1; l < LANES; l++) begin
+      if (!arrival_now[l].valid && random_on && $urandom_range(99) < arrival_percent) begin
+        arrival_now[l] = random_arrival(arrival_now[0].valid ? int'(arrival_now[0].group) : -1);
+      end
+      if (arrival_now[0].valid && arrival_now[l].valid) pair_arrivals++;
+    end
+    foreach (arrival_now[l]) drive_arrival(l, arrival_now[l]);
 
     scan_now = counters_of(scan_expect);
     drive_scan(scan_now);
-    if (arrival_now.valid && arrival_now.group == scan_expect) stale_scans++;
+    if (arrives(arrival_now, scan_expect)) stale_scans++;
 
     // Rule on last cycle's samples. A scan of the group that an arrival charged in the
     // same cycle read the counts before that charge, so only the arrival counts.
     for (int unsigned g = 0; g < NUM_GROUPS; g++) next_xoff[g] = state[g];
-    if (scan_last.valid && !(arrival_last.valid && arrival_last.group == scan_last.group)) begin
+    if (scan_last.valid && !arrives(arrival_last, scan_last.group)) begin
       if (ids_xoff(scan_last) && !state[scan_last.group]) id_xoffs++;
       if (rule_xoff(scan_last)) next_xoff[scan_last.group] = 1'b1;
       else if (rule_xon(scan_last, live_hyst[scan_last.group])) next_xoff[scan_last.group] = 1'b0;
     end
-    if (arrival_last.valid) begin
-      if (ids_xoff(arrival_last) && !state[arrival_last.group]) id_xoffs++;
-      if (rule_xoff(arrival_last)) next_xoff[arrival_last.group] = 1'b1;
-      else if (rule_xon(arrival_last, live_hyst[arrival_last.group]))
-        next_xoff[arrival_last.group] = 1'b0;
+    foreach (arrival_last[l]) begin
+      if (arrival_last[l].valid) begin
+        if (ids_xoff(arrival_last[l]) && !state[arrival_last[l].group]) id_xoffs++;
+        if (rule_xoff(arrival_last[l])) next_xoff[arrival_last[l].group] = 1'b1;
+        else if (rule_xon(arrival_last[l], live_hyst[arrival_last[l].group]))
+          next_xoff[arrival_last[l].group] = 1'b0;
+      end
     end
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
       if (next_xoff[g] && !state[g]) xoff_rises++;
@@ -446,9 +473,7 @@ module tb_pfc_gen;
 
     // XON rule met with no arrival, on the counts the scan reads now
     for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-      if ((arrival_now.valid && arrival_now.group == g) || !rule_xon(
-              counters_of(g), live_hyst[g]
-          )) begin
+      if (arrives(arrival_now, g) || !rule_xon(counters_of(g), live_hyst[g])) begin
         xon_run[g] = 0;
       end else begin
         xon_run[g]++;
@@ -476,10 +501,10 @@ module tb_pfc_gen;
     rst_n = 1'b0;
     random_on = 1'b0;
     commit_request = 1'b0;
-    arrival_request = '{default: 0};
+    foreach (arrival_request[l]) arrival_request[l] = '{default: 0};
     counters_clear();
     settings_default();
-    drive_arrival('{default: 0});
+    for (int unsigned l = 0; l < LANES; l++) drive_arrival(l, '{default: 0});
     drive_scan(counters_of(0));
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -503,18 +528,28 @@ module tb_pfc_gen;
 
   task automatic arrive(input int unsigned g, input int unsigned shared,
                         input int unsigned headroom);
-    arrival_request = counters_of(g);
-    arrival_request.shared = shared;
-    arrival_request.headroom = headroom;
+    arrival_request[0] = counters_of(g);
+    arrival_request[0].shared = shared;
+    arrival_request[0].headroom = headroom;
     step();
   endtask
 
   task automatic arrive_ids(input int unsigned g, input int unsigned ids,
                             input int unsigned id_room, input int unsigned id_headroom);
-    arrival_request = counters_of(g);
-    arrival_request.ids = ids;
-    arrival_request.id_room = id_room;
-    arrival_request.id_headroom = id_headroom;
+    arrival_request[0] = counters_of(g);
+    arrival_request[0].ids = ids;
+    arrival_request[0].id_room = id_room;
+    arrival_request[0].id_headroom = id_headroom;
+    step();
+  endtask
+
+  // Two-lane build: one arrival on each lane in the same cycle
+  task automatic arrive_lanes(input int unsigned g0, input int unsigned headroom0,
+                              input int unsigned g1, input int unsigned headroom1);
+    arrival_request[0] = counters_of(g0);
+    arrival_request[0].headroom = headroom0;
+    arrival_request[LANES-1] = counters_of(g1);
+    arrival_request[LANES-1].headroom = headroom1;
     step();
   endtask
 
@@ -842,8 +877,9 @@ module tb_pfc_gen;
       step();
     end
     if (cycle - from != period)
-      fail($sformatf("%s: refresh %0d cycles after the commit frame, period %0d", what,
-                     cycle - from, period));
+      fail($sformatf(
+           "%s: refresh %0d cycles after the commit frame, period %0d", what, cycle - from, period
+           ));
   endtask
 
   // A commit of new quanta or a new period resends a paused port's frame at once and restarts
@@ -956,11 +992,49 @@ module tb_pfc_gen;
         partner_run(6, $urandom_range(20, 2), pause_until);
       end
       shadow_quanta[6] = low_quanta[pair];
-      commit_request = 1'b1;
+      commit_request   = 1'b1;
       partner_run(6, 2 * low_refresh[pair], pause_until);
     end
     if (pfc_xoff[55:48] != 8'h04) fail("no lapse: port 6 left XOFF");
     $display("no lapse: ok");
+  endtask
+
+  // Both lanes' arrivals of one cycle reach the outputs together and on time, whatever the
+  // other lane carries, and a lane-1 arrival wins over a stale scan of its group
+  task automatic test_two_lanes();
+    reset_dut();
+    set_port(2, 8'h08, RESET_REFRESH);
+    set_port(5, 8'h02, RESET_REFRESH);
+    run(2);
+
+    // XOFF on both lanes, ports 2 and 5
+    arrive_lanes(19, 3, 41, 1);
+    for (int unsigned c = 1; c <= OUTPUT_LATENCY; c++) begin
+      step();
+      if (c < OUTPUT_LATENCY && (pfc_xoff[19] || pfc_xoff[41])) fail("two lanes: pause early");
+    end
+    expect_bit(19, 1'b1, "two lanes, lane 0");
+    expect_bit(41, 1'b1, "two lanes, lane 1");
+    if (!pfc_send[2] || !pfc_send[5]) fail("two lanes: a frame missing");
+
+    // XON on lane 1 and XOFF on lane 0 in one cycle, on the same port
+    set_port(2, 8'h18, RESET_REFRESH);
+    run(2);
+    cnt_headroom[19] = 0;
+    arrive_lanes(20, 2, 19, 0);
+    run(OUTPUT_LATENCY);
+    expect_bit(20, 1'b1, "lane 0 XOFF beside a lane 1 XON");
+    expect_bit(19, 1'b0, "lane 1 XON beside a lane 0 XOFF");
+    if (!pfc_send[2] || pfc_xoff[23:16] != 8'h10) fail("two lanes: wrong frame on port 2");
+
+    // A lane-1 arrival over a stale scan of the same group
+    cnt_headroom[41] = 0;
+    step_to_scan(41);
+    arrive_lanes(20, 2, 41, 4);
+    run(OUTPUT_LATENCY);
+    expect_bit(41, 1'b1, "lane 1 arrival over a stale scan");
+    hold_bit(41, 1'b1, 100, "lane 1 XOFF after the stale scan");
+    $display("two lanes: ok");
   endtask
 
   task automatic test_random(input int unsigned cycles, input int unsigned groups);
@@ -978,7 +1052,8 @@ module tb_pfc_gen;
     commit_request = 1'b1;
     hot_groups.delete();
     repeat (groups) hot_groups.push_back($urandom_range(NUM_GROUPS - 1));
-    arrival_percent = 30;
+    // The same arrival rate in total, shared by the lanes
+    arrival_percent = 30 / LANES;
     depart_percent = 60;
     random_on = 1'b1;
     run(cycles);
@@ -997,6 +1072,7 @@ module tb_pfc_gen;
     commits = 0;
     id_xoffs = 0;
     renewals = 0;
+    pair_arrivals = 0;
 
     test_sr1();
     test_dr10();
@@ -1010,6 +1086,7 @@ module tb_pfc_gen;
     test_ids();
     test_commit_frame();
     test_no_lapse();
+    if (LANES > 1) test_two_lanes();
     test_random(20000, 64);
     test_random(20000, 6);
     test_random(20000, 2);
@@ -1020,6 +1097,10 @@ module tb_pfc_gen;
     if (refresh_pulses == 0 || renewals < 20 || xoff_rises < 100 || xon_falls < 100 ||
         stale_scans == 0 || id_xoffs < 100) begin
       fail("random traffic missed a case");
+    end
+    if (LANES > 1) begin
+      $display("%0d cycles with arrivals on both lanes", pair_arrivals);
+      if (pair_arrivals < 1000) fail("random traffic made too few arrivals on both lanes");
     end
     $display("PASS");
     $finish;

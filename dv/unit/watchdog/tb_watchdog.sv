@@ -8,7 +8,7 @@ module tb_watchdog;
 
   always #1 clk = ~clk;
 
-  ltm_queue_if queue ();
+  ltm_queue_if queue[HALVES] ();
   ltm_thresh_if thresh ();
   ltm_wd_if wd ();
 
@@ -16,7 +16,7 @@ module tb_watchdog;
       .clk     (clk),
       .rst_n   (rst_n),
       .rx_pause(rx_pause),
-      .queue   (queue.mon),
+      .queue   (queue),
       .thresh  (thresh.wd),
       .wd      (wd.wd)
   );
@@ -24,6 +24,39 @@ module tb_watchdog;
   int unsigned cycle;
   int unsigned entries;
   int unsigned commits;
+  int unsigned double_pops;
+
+  // The dequeue halves, reached by index. A queue is popped and reported empty by its own
+  // half, and the other half shows it empty.
+  virtual ltm_queue_if half_if[HALVES];
+
+  function automatic int unsigned half_of(input int unsigned q);
+    return int'(half_of_queue(queue_t'(q)));
+  endfunction
+
+  function automatic bit queue_empty(input int unsigned q);
+    return half_if[half_of(q)].empty[q];
+  endfunction
+
+  function automatic bit queue_popped(input int unsigned q);
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      if (half_if[h].pop_valid && half_if[h].pop_queue == queue_t'(q)) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
+
+  task automatic set_empty(input int unsigned q, input bit value);
+    half_if[half_of(q)].empty[q] = value;
+  endtask
+
+  task automatic pop(input int unsigned q);
+    half_if[half_of(q)].pop_valid = 1'b1;
+    half_if[half_of(q)].pop_queue = queue_t'(q);
+  endtask
+
+  task automatic no_pops();
+    for (int unsigned h = 0; h < HALVES; h++) half_if[h].pop_valid = 1'b0;
+  endtask
 
   task automatic fail(input string text);
     $fatal(1, "FAIL cycle %0d: %s", cycle, text);
@@ -62,7 +95,7 @@ module tb_watchdog;
       entered = 1'b0;
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
         bit held;
-        held = m_pause[q] && !queue.empty[q] && !(queue.pop_valid && queue.pop_queue == q);
+        held = m_pause[q] && !queue_empty(q) && !queue_popped(q);
         if (!m_enabled || !lossless_of(q)) begin
           m_storm[q] = 1'b0;
           m_run[q]   = 0;
@@ -112,14 +145,16 @@ module tb_watchdog;
   // Stimulus, changed on the falling edge
   task automatic quiet();
     rx_pause = '0;
-    queue.pop_valid = 1'b0;
-    queue.pop_queue = '0;
-    queue.pop_tier = TIER_DWRR;
-    queue.done_valid = 1'b0;
-    queue.done_queue = '0;
-    queue.done_desc = '0;
-    queue.done_tier = TIER_DWRR;
-    queue.empty = '1;
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      half_if[h].pop_valid = 1'b0;
+      half_if[h].pop_queue = '0;
+      half_if[h].pop_tier = TIER_DWRR;
+      half_if[h].done_valid = 1'b0;
+      half_if[h].done_queue = '0;
+      half_if[h].done_desc = '0;
+      half_if[h].done_tier = TIER_DWRR;
+      half_if[h].empty = '1;
+    end
     for (int p = 0; p < NUM_PORTS; p++) thresh.lossless[p] = '0;
     wd.timeout = '0;
     wd.restore = '0;
@@ -166,7 +201,7 @@ module tb_watchdog;
     thresh.lossless[2] = 8'h08;
     foreach (timeouts[i]) begin
       settings(timeouts[i], 0);
-      queue.empty[q] = 1'b0;
+      set_empty(q, 1'b0);
       rx_pause[q] = 1'b1;
       run_until_storm(q, 1000, cycles);
       // One edge into the pause register, then the timeout in held cycles
@@ -177,7 +212,7 @@ module tb_watchdog;
       @(negedge clk);
       if (wd.storm_event) fail("storm_event longer than one cycle");
       // Still in storm with the queue empty while the pause holds
-      queue.empty[q] = 1'b1;
+      set_empty(q, 1'b1);
       idle(20);
       if (!wd.storm[q]) fail("storm ended while paused");
       rx_pause[q] = 1'b0;
@@ -193,13 +228,12 @@ module tb_watchdog;
     q = queue_of(5, 6);
     thresh.lossless[5] = 8'h40;
     settings(20, 0);
-    queue.empty[q] = 1'b0;
+    set_empty(q, 1'b0);
     rx_pause[q] = 1'b1;
     idle(15);
-    queue.pop_valid = 1'b1;
-    queue.pop_queue = queue_t'(q);
+    pop(q);
     @(negedge clk);
-    queue.pop_valid = 1'b0;
+    no_pops();
     run_until_storm(q, 100, cycles);
     if (cycles != 20) fail($sformatf("storm %0d cycles after a pop, expected 20", cycles));
     rx_pause[q] = 1'b0;
@@ -207,17 +241,16 @@ module tb_watchdog;
     // A pop of another queue does not restart it
     rx_pause[q] = 1'b1;
     idle(10);
-    queue.pop_valid = 1'b1;
-    queue.pop_queue = queue_t'(q + 1);
+    pop(q + 1);
     @(negedge clk);
-    queue.pop_valid = 1'b0;
-    queue.empty[q]  = 1'b1;
+    no_pops();
+    set_empty(q, 1'b1);
     idle(2);
-    queue.empty[q] = 1'b0;
+    set_empty(q, 1'b0);
     run_until_storm(q, 100, cycles);
     if (cycles != 20) fail($sformatf("storm %0d cycles after an empty queue, expected 20", cycles));
     rx_pause[q] = 1'b0;
-    queue.empty[q] = 1'b1;
+    set_empty(q, 1'b1);
     idle(3);
   endtask
 
@@ -228,7 +261,7 @@ module tb_watchdog;
     q = queue_of(0, 0);
     thresh.lossless[0] = 8'h01;
     settings(4, 30);
-    queue.empty[q] = 1'b0;
+    set_empty(q, 1'b0);
     rx_pause[q] = 1'b1;
     run_until_storm(q, 100, cycles);
     rx_pause[q] = 1'b0;
@@ -245,7 +278,7 @@ module tb_watchdog;
     // One edge into the pause register, then 30 clear cycles
     if (cycles != 31)
       fail($sformatf("storm ended %0d cycles after the pause, expected 31", cycles));
-    queue.empty[q] = 1'b1;
+    set_empty(q, 1'b1);
     settings(4, 0);
   endtask
 
@@ -256,7 +289,7 @@ module tb_watchdog;
     q = queue_of(7, 1);
     thresh.lossless[7] = 8'h00;
     settings(5, 0);
-    queue.empty[q] = 1'b0;
+    set_empty(q, 1'b0);
     rx_pause[q] = 1'b1;
     idle(50);
     if (wd.storm != '0) fail("storm on a lossy class");
@@ -272,7 +305,7 @@ module tb_watchdog;
     if (wd.storm[q]) fail("storm came back with the lossless bit");
     run_until_storm(q, 100, cycles);
     rx_pause[q] = 1'b0;
-    queue.empty[q] = 1'b1;
+    set_empty(q, 1'b1);
     idle(3);
   endtask
 
@@ -283,7 +316,7 @@ module tb_watchdog;
     q = queue_of(3, 4);
     thresh.lossless[3] = 8'h10;
     settings(1000, 0);
-    queue.empty[q] = 1'b0;
+    set_empty(q, 1'b0);
     rx_pause[q] = 1'b1;
     idle(200);
     if (wd.storm[q]) fail("storm before the timeout");
@@ -296,7 +329,7 @@ module tb_watchdog;
     settings(7, 0);
     run_until_storm(q, 100, cycles);
     rx_pause[q] = 1'b0;
-    queue.empty[q] = 1'b1;
+    set_empty(q, 1'b1);
     idle(3);
   endtask
 
@@ -307,10 +340,17 @@ module tb_watchdog;
     for (int unsigned n = 0; n < cycles; n++) begin
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
         if ($urandom_range(pause_odds) == 0) rx_pause[q] = !rx_pause[q];
-        if ($urandom_range(50) == 0) queue.empty[q] = !queue.empty[q];
+        if ($urandom_range(50) == 0) set_empty(q, !queue_empty(q));
       end
-      queue.pop_valid = $urandom_range(7) == 0;
-      queue.pop_queue = queue_t'($urandom);
+      // One pop a half, each of its own queues
+      for (int unsigned h = 0; h < HALVES; h++) begin
+        queue_t popped;
+        half_if[h].pop_valid = $urandom_range(7) == 0;
+        popped = queue_t'($urandom);
+        if (HALVES > 1) popped[CLASS_W] = h[0];
+        half_if[h].pop_queue = popped;
+      end
+      if (HALVES > 1 && half_if[0].pop_valid && half_if[HALVES-1].pop_valid) double_pops++;
       wd.commit = 1'b0;
       if ($urandom_range(999) == 0) begin
         wd.timeout = ($urandom_range(9) == 0) ? '0 : WD_TIME_W'($urandom_range(60, 1));
@@ -325,10 +365,68 @@ module tb_watchdog;
     settings(0, 0);
   endtask
 
+  // Two-lane build: both halves pop in one cycle, and a half's pops leave the other half's
+  // queues alone
+  task automatic test_halves();
+    int unsigned even_queue;
+    int unsigned odd_queue;
+    int unsigned cycles;
+    even_queue = queue_of(2, 5);
+    odd_queue = queue_of(3, 5);
+    thresh.lossless[2] = 8'h20;
+    thresh.lossless[3] = 8'h20;
+    settings(30, 0);
+    set_empty(even_queue, 1'b0);
+    set_empty(odd_queue, 1'b0);
+    rx_pause[even_queue] = 1'b1;
+    rx_pause[odd_queue]  = 1'b1;
+    idle(10);
+
+    // Pops of other queues in both halves every cycle restart neither timer
+    for (int unsigned n = 0; n < 20; n++) begin
+      pop(even_queue + NUM_CLASSES * 2);
+      pop(odd_queue + NUM_CLASSES * 2);
+      @(negedge clk);
+    end
+    no_pops();
+    run_until_storm(odd_queue, 100, cycles);
+    if (!wd.storm[even_queue]) fail("storms of the two halves apart");
+    rx_pause[even_queue] = 1'b0;
+    rx_pause[odd_queue]  = 1'b0;
+    idle(3);
+
+    // Both queues popped together restart both, one popped restarts only its own
+    rx_pause[even_queue] = 1'b1;
+    rx_pause[odd_queue]  = 1'b1;
+    idle(20);
+    pop(even_queue);
+    pop(odd_queue);
+    @(negedge clk);
+    no_pops();
+    idle(20);
+    pop(odd_queue);
+    @(negedge clk);
+    no_pops();
+    run_until_storm(even_queue, 100, cycles);
+    if (cycles != 9) fail($sformatf("even queue storm %0d cycles after the pops", cycles));
+    if (wd.storm[odd_queue]) fail("odd queue storm despite its own pop");
+    run_until_storm(odd_queue, 100, cycles);
+    if (cycles != 21) fail($sformatf("odd queue storm %0d cycles after the even one", cycles));
+    rx_pause[even_queue] = 1'b0;
+    rx_pause[odd_queue]  = 1'b0;
+    set_empty(even_queue, 1'b1);
+    set_empty(odd_queue, 1'b1);
+    idle(3);
+    $display("halves: ok");
+  endtask
+
   initial begin
-    cycle   = 0;
+    half_if[0] = queue[0];
+    half_if[HALVES-1] = queue[HALVES-1];
+    cycle = 0;
     entries = 0;
     commits = 0;
+    double_pops = 0;
     quiet();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -339,6 +437,7 @@ module tb_watchdog;
     test_restore();
     test_lossless();
     test_off();
+    if (HALVES > 1) test_halves();
     test_random(20000, 8);
     test_random(20000, 100);
     test_random(20000, 1000);
@@ -346,7 +445,7 @@ module tb_watchdog;
     // Reset ends every storm
     thresh.lossless[1] = 8'h01;
     settings(3, 100);
-    queue.empty[8] = 1'b0;
+    set_empty(8, 1'b0);
     rx_pause[8] = 1'b1;
     idle(10);
     if (!wd.storm[8]) fail("no storm before the reset");
@@ -357,8 +456,10 @@ module tb_watchdog;
     idle(20);
     if (wd.storm != '0) fail("storm after reset with the watchdog off");
 
-    $display("%0d storm entries, %0d commits", entries, commits);
+    $display("%0d storm entries, %0d commits, %0d cycles with two pops", entries, commits,
+             double_pops);
     if (entries < 100) fail("random traffic made too few storms");
+    if (HALVES > 1 && double_pops < 500) fail("random traffic made too few double pops");
     $display("PASS");
     $finish;
   end
