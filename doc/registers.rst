@@ -3,6 +3,11 @@ Ludza-TM is configured and observed through an APB4 slave on the core clock
 16-bit byte offset from the block's base. ``pprot`` is ignored. The C header
 ``sw/ltm_regs.h`` gives every offset, field mask and shift in this map.
 
+The map is the same in the one-lane build and the two-lane build (400G port
+group) except where a section says otherwise: the breakout codes that
+``MODE`` accepts and its reset value, and the ``WRONG_LANE`` status bit and
+event counter, which only the two-lane build has.
+
 Transfers
 ~~~~~~~~~
 
@@ -77,7 +82,7 @@ Global registers
 ======  ===============  ======  ============  ======================================
 Offset  Name             Access  Reset         Description
 ======  ===============  ======  ============  ======================================
-0x0000  MODE             RW      0x0           Breakout mode
+0x0000  MODE             RW      0x0 or 0x1    Breakout mode
 0x0004  PORT_ENABLE      RW      0x00          Port enable, bit p for port p
 0x0008  PORT_DRAINED     RO      live          Port drained, bit p for port p
 0x000C  DWRR_QUANTUM     RW      0x4800        DWRR quantum in bytes (18,432)
@@ -93,10 +98,22 @@ Offset  Name             Access  Reset         Description
 MODE
 ^^^^
 
-``MODE[1:0]`` selects the breakout mode: 0 for 2x100G (ports 0 and 1), 1 for
-4x50G (ports 0 to 3) and 2 for 8x25G (ports 0 to 7). A write of 3 or above is
-refused. A write that changes the mode is refused unless every port inside the
-old or the new mode is drained. Writing the current mode is always accepted.
+``MODE[1:0]`` selects the breakout mode. A code names the same ports in both
+builds, and the two-lane build runs them at twice the speed:
+
+====  ===========  ================  ================
+Code  Ports        One-lane build    Two-lane build
+====  ===========  ================  ================
+0     0 and 1      2x100G, reset     refused
+1     0 to 3       4x50G             4x100G, reset
+2     0 to 7       8x25G             8x50G
+====  ===========  ================  ================
+
+A write of 3 or above is refused, and so is code 0 in the two-lane build. A
+200G port would own a whole dequeue half, and its queue could be popped only
+every second cycle, below the packet rate of one 200G stream.
+A write that changes the mode is refused unless every port inside the old or
+the new mode is drained. Writing the current mode is always accepted.
 
 For example, going from 2x100G to 4x50G needs ports 0 to 3 drained, which in
 practice means disabling ports 0 and 1 and waiting for ``PORT_DRAINED[1:0]``.
@@ -171,10 +188,15 @@ Bit  Name             Set by
 10   CREDIT_EARLY     A credit ignored because it came before ``init_done``
 11   LOSSLESS_DROP    A lossless packet dropped because its headroom was full
 12   STORM            A lossless class of a port entered a pause storm
+13   WRONG_LANE       A packet on the enqueue lane that its ingress port is not
+                      bound to (two-lane build only)
 ===  ===============  ===========================================================
 
-Bits 1 to 7 follow the admission event of the same name, and their packets are
-dropped.
+Bits 1 to 7 and 13 follow the admission event of the same name, and their
+packets are dropped. In the two-lane build ingress port p enqueues on lane
+p mod 2, and a packet whose ``enq_src_port`` belongs to the other lane sets
+``WRONG_LANE``. The one-lane build has no bit 13, which reads as zero there and
+ignores a written one. An event on either lane sets its bit.
 
 Event counters
 ~~~~~~~~~~~~~~
@@ -204,11 +226,15 @@ Index  Offset  Name                Counts
 15     0x013C  CNT_AGED            Aged packets removed from their queues
 16     0x0140  CNT_WD_DROP         Packets dropped because their queue is in a
                                    pause storm
+17     0x0144  CNT_WRONG_LANE      Packets dropped on the wrong enqueue lane
+                                   (two-lane build only, unmapped otherwise)
 =====  ======  ==================  ==============================================
 
 Counters 0 to 9 and 12 to 14 count the admission events of those names, and
 ``CNT_AGED`` counts aged packets at their removal. A credit
 pulse on several ports in one cycle adds one per port to ``CNT_CREDIT_EARLY``.
+In the two-lane build an event on both lanes in one cycle adds two, and so do
+aged packets removed by both halves in one cycle.
 
 The event pulses reach the counters and the status bits through two
 registers. An event sampled in cycle t is seen by a read whose setup phase is
@@ -412,9 +438,9 @@ Offset  Name                Counts
                             multicast drop (lack of replica ids)
 +0x30   Q_DROP_LOSSLESS     Lossless packets dropped with full headroom, of
                             cells or of replica ids
-+0x38   Q_DROP_STREAM       Packets dropped for a bad length or
-                            ``enq_discard``, and admitted packets that broke
-                            the stream rules later
++0x38   Q_DROP_STREAM       Packets dropped for a bad length,
+                            ``enq_discard`` or the wrong enqueue lane, and
+                            admitted packets that broke the stream rules later
 +0x40   Q_DROP_PORT_DOWN    Packets to the queue while its port was down, and
                             packets removed from the queue by the port's drain
 +0x48   Q_DROP_AGED         Aged packets removed from the queue
@@ -428,8 +454,8 @@ queue the packet was addressed to, so a packet with an empty mask or without a
 first beat is counted only by the event counters. Each addressed queue counts a
 dropped packet under one cause. A port that is disabled or outside the breakout
 mode counts it as port down whatever else is wrong with the packet. The other
-ports of a multicast packet count it as a stream drop for a bad length or
-``enq_discard``, as a storm drop if their queue is in a pause storm, and
+ports of a multicast packet count it as a stream drop for a bad length,
+``enq_discard`` or the wrong lane, as a storm drop if their queue is in a pause storm, and
 otherwise under the threshold or lossless cause that dropped the packet. A
 packet that fails after its decision counts as admitted at its decision and as
 a stream drop when it fails, on every queue it was admitted to.
@@ -456,7 +482,9 @@ admission does not stall. Events land in small per-queue delta registers, and a
 round-robin pass folds one row of a queue's counters per cycle into the counter
 RAM, so a multicast packet that updates eight queues in one cycle loses nothing
 (DR-5). A read takes the fold slot of its counter's row and adds the pending
-delta.
+delta. In the two-lane build both lanes' decisions and both halves' removals
+of one cycle reach the counters together, so the rule above holds for both
+lanes.
 
 Pause-storm watchdog
 ~~~~~~~~~~~~~~~~~~~~

@@ -237,6 +237,8 @@ Priority flow control
 
 The PFC generator keeps one XOFF bit per priority group. Admission reports every admitted packet's group with its cell and replica id counts after the charge, and the generator scans one group per cycle, which admission answers from its counter registers. Both are registered, and the rule of the interface document is applied in the next cycle together with each port's pause vector, so an XOFF shows on ``pfc_xoff`` and ``pfc_send`` two cycles after the packet's decision, five after its first beat was accepted, and an XON by the scan within 65 cycles. The ``pfc_xoff`` register also holds the vector of the port's last frame, so a frame goes out whenever the vector changes, and a 24-bit counter per port, restarted by every frame, sends the refresh once it reaches ``PFC_REFRESH`` while the vector is not zero. A commit that changes a port's quanta or period also sends a frame while its vector is not zero, in the cycle the new quanta reach ``pfc_quanta``. We find the change by comparing the live values in the commit cycle with the quanta output register and a copy of the live period from the cycle before. The partner keeps the quanta of the last frame, so without this frame a longer period could outlast the old quanta.
 
+In the two-lane build admission reports one arrival per lane and cycle, each with its own group and counts, lane 0 first. The generator registers both and applies them in the same rule cycle as the scan, so an XOFF from either lane still shows two cycles after its decision. The two arrivals of one cycle never carry the same group, because their ingress ports differ, so they update different XOFF bits and their order does not matter. A scan of a group that either lane charged in the same cycle is stale and loses to that arrival, as in the one-lane build. For example, with group 19 (port 2) arriving on lane 0 in headroom and group 41 (port 5) arriving on lane 1 below its XON level in cycle t, both changes reach ``pfc_xoff`` at t + 2, and ports 2 and 5 each send a frame in that cycle. The scan still reads one group per cycle, so XON is seen within 65 cycles in both builds.
+
 .. include:: headroom.rst
 
 Special cases
@@ -305,6 +307,27 @@ Counters and watchdog
 ~~~~~~~~~~~~~~~~~~~~~
 
 Admission reports each decision one cycle after it, with its length, its kept ports, the kept ports whose packet or replica is marked, and one port mask per drop cause, so every port of the packet's mask counts the packet exactly once. The per-queue counters keep eleven 48-bit counts per queue in two rows of a 128 x 288-bit RAM tiled from five register-file macros, the first six counts in the queue's even row and the other five in its odd row. One row of 528 bits per queue would take nine macros and leave half of every macro empty. A packet removed by a maintenance pop is classed by the state its queue had when the scheduler sampled the drain request, two cycles before the pop: aged, port down (from the register block's own port enables and mode), storm, or a flush that is not counted. Each event is added to a small delta register of its queue, and a pass folds one row per cycle into the RAM by read-modify-write with forwarding of the row written the cycle before, while a counter read takes the pass's slot for the row of its counter and returns the fold's sum after three wait states (DR-5). A fold clears only the delta fields of its own row. The pass visits every row in 128 cycles, and reads, which come at most once in five cycles, can stretch that to 160, so the deltas are sized for 160 cycles of events. Compared with one row per queue, this costs one more bit in each of the two byte fields of every delta (128 flops) and a written flag per row instead of per queue (64 flops). Queue and group watermarks are flops beside admission's counters, updated from the counters' next values.
+
+The two-lane build reports a decision and a failure per lane and a removal per dequeue half, all in the same cycle, and the counters add them in that cycle, so a read sees both lanes' packets of a cycle together. A queue belongs to one half, so only that half can remove from it, and two decisions and two failures can reach one queue in a cycle (two ingress ports on different lanes sending to the same queue). The fold and the RAM are unchanged, one row per cycle, and the deltas grow by one bit per field. The widths follow from 160 cycles of the worst case, with lengths up to 16,383 bytes because a bad length is counted as dropped bytes too:
+
+=================================  ====================  ================  ================
+Delta field                        Events per cycle      One-lane width    Two-lane width
+=================================  ====================  ================  ================
+enqueued, marked, threshold and    1 per lane            8 bits (160)      9 bits (320)
+lossless packets
+stream, port-down and storm drops  2 per lane            9 bits (320)      10 bits (640)
+enqueued and marked bytes          16,383 per lane       22 bits           23 bits
+dropped bytes                      16,383 x (2 per lane  23 bits           24 bits
+                                   + 1)                  (7,863,840)       (13,106,400)
+=================================  ====================  ================  ================
+
+A port-down or storm drop takes at most one decision per lane plus one removal, and an aged packet one removal, so they fit the widths of the stream and packet fields. The checker on the counters adds every event to its own model of each delta and fails if any delta would pass its width, and the unit testbench drives every cause at full rate on one queue from both lanes at once while reads hold the pass, so the widest case is run on both builds. The extra bit costs 11 flops per queue (704 in all).
+
+Watermarks keep their rule with two charges per cycle. A watermark is compared with the counts at the end of each cycle, after both lanes' charges and the cycle's departures, so a count that only lasts between two charges of one cycle is not a watermark in either build.
+
+The watchdog takes each queue's pops and empty bit from the half that owns the queue, so each half's pops restart only the timers of its own queues, and both halves can restart one timer each in the same cycle.
+
+Admission raises ``EV_WRONG_LANE`` for a packet whose ingress port is bound to the other lane and drops it. The register block counts it in ``CNT_WRONG_LANE`` and sets the ``WRONG_LANE`` status bit, and admission reports it per queue as a stream drop. Event counters add the pulses of both lanes, so two drops of one kind in a cycle add two. The one-lane build has neither the bit nor the counter, so its map reads as before.
 
 The pause-storm watchdog keeps a 24-bit timer per port and lossless class that counts the cycles in which the class is paused, its queue holds a packet and nothing of it is popped. A queue whose timer reaches ``WD_TIMEOUT`` is in a storm: the dequeue engine drains it by maintenance pops like a flushed queue, admission drops its new packets before the threshold rules, and the storm ends once its pause has been clear for ``WD_RESTORE`` cycles.
 

@@ -9,6 +9,10 @@
 #define LTM_MODE_2X100G           0u
 #define LTM_MODE_4X50G            1u
 #define LTM_MODE_8X25G            2u
+/* The two-lane build (400G port group) keeps the codes at twice the port speed and refuses 0 */
+#define LTM_MODE_4X100G           1u
+#define LTM_MODE_8X50G            2u
+#define LTM_MODE_RESET_TWO_LANE   LTM_MODE_4X100G
 
 #define LTM_PORT_ENABLE           0x0004u
 #define LTM_PORT_DRAINED          0x0008u
@@ -51,6 +55,9 @@
 #define LTM_INT_LOSSLESS_DROP     (1u << 11)
 #define LTM_INT_STORM             (1u << 12)
 #define LTM_INT_MASK              0x1fffu
+/* Two-lane build only: a packet on the lane its ingress port is not bound to */
+#define LTM_INT_WRONG_LANE        (1u << 13)
+#define LTM_INT_MASK_TWO_LANE     0x3fffu
 
 /* Event counters, 32 bits, saturating */
 #define LTM_CNT(i)                (0x0100u + 4u * (i))
@@ -72,6 +79,9 @@
 #define LTM_CNT_AGED              0x013cu
 #define LTM_CNT_WD_DROP           0x0140u
 #define LTM_NUM_CNT               17u
+/* Two-lane build only, unmapped in the one-lane build */
+#define LTM_CNT_WRONG_LANE        0x0144u
+#define LTM_NUM_CNT_TWO_LANE      18u
 
 /* Port settings */
 #define LTM_CREDIT_DEPTH(p)       (0x0200u + 4u * (p))
