@@ -22,6 +22,7 @@ bind ltm_csr ltm_csr_check #(
     .weight_m1       (weight_m1_q),
     .int_enable      (int_enable_q),
     .int_status      (int_status),
+    .adm_event       (cfg.adm_event),
     .flush_valid     (flush_valid_q),
     .drained         (cfg.drained),
     .apply           (apply),

@@ -4,30 +4,31 @@ module ltm_csr_check
 #(
     parameter int unsigned INT_W = 12
 ) (
-    input logic                         clk,
-    input logic                         rst_n,
-    input logic                         psel,
-    input logic                         penable,
-    input logic                         pwrite,
-    input logic      [  APB_ADDR_W-1:0] paddr,
-    input logic      [  APB_DATA_W-1:0] pwdata,
-    input logic      [APB_DATA_W/8-1:0] pstrb,
-    input logic      [             2:0] pprot,
-    input logic      [  APB_DATA_W-1:0] prdata,
-    input logic                         pready,
-    input logic                         pslverr,
-    input logic                         irq,
-    input breakout_e                    mode,
-    input logic      [   NUM_PORTS-1:0] port_enable,
-    input logic      [   QUANTUM_W-1:0] quantum,
-    input logic      [    CREDIT_W-1:0] credit_depth[ NUM_PORTS],
-    input logic      [    WEIGHT_W-1:0] weight_m1   [NUM_QUEUES],
-    input logic      [       INT_W-1:0] int_enable,
-    input logic      [       INT_W-1:0] int_status,
-    input logic                         flush_valid,
-    input logic      [   NUM_PORTS-1:0] drained,
-    input logic                         apply,
-    input logic                         commit_write,
+    input logic                                       clk,
+    input logic                                       rst_n,
+    input logic                                       psel,
+    input logic                                       penable,
+    input logic                                       pwrite,
+    input logic      [  APB_ADDR_W-1:0]               paddr,
+    input logic      [  APB_DATA_W-1:0]               pwdata,
+    input logic      [APB_DATA_W/8-1:0]               pstrb,
+    input logic      [             2:0]               pprot,
+    input logic      [  APB_DATA_W-1:0]               prdata,
+    input logic                                       pready,
+    input logic                                       pslverr,
+    input logic                                       irq,
+    input breakout_e                                  mode,
+    input logic      [   NUM_PORTS-1:0]               port_enable,
+    input logic      [   QUANTUM_W-1:0]               quantum,
+    input logic      [    CREDIT_W-1:0]               credit_depth[ NUM_PORTS],
+    input logic      [    WEIGHT_W-1:0]               weight_m1   [NUM_QUEUES],
+    input logic      [       INT_W-1:0]               int_enable,
+    input logic      [       INT_W-1:0]               int_status,
+    input logic      [       LANES-1:0][ADM_EV_W-1:0] adm_event,
+    input logic                                       flush_valid,
+    input logic      [   NUM_PORTS-1:0]               drained,
+    input logic                                       apply,
+    input logic                                       commit_write,
 
     // Live admission and PFC settings
     input occ_t                    egress_pool,
@@ -238,6 +239,24 @@ module ltm_csr_check
   // Mode changes and port enables need drained ports, sampled in the setup phase
   a_mode_drained :
   assert property (mode_changed && $past(rst_n) |-> (changed_ports & ~$past(drained, 2)) == '0);
+
+  // An admission event on any lane sets its status bit two cycles later. Bits 1 to 7 follow
+  // events 1 to 7, and bit 13 the wrong-lane drops of the two-lane build.
+  localparam int unsigned INT_LOSSLESS_DROP = 11;
+  localparam int unsigned INT_WRONG_LANE = 13;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    for (genvar e = EV_NO_SOP; e <= EV_MCAST; e++) begin : g_stream_event
+      a_event_status :
+      assert property (adm_event[l][e] |-> ##2 int_status[e]);
+    end
+    a_lossless_status :
+    assert property (adm_event[l][EV_LOSSLESS] |-> ##2 int_status[INT_LOSSLESS_DROP]);
+    if (INT_W > INT_WRONG_LANE) begin : g_wrong_lane
+      a_wrong_lane_status :
+      assert property (adm_event[l][EV_WRONG_LANE] |-> ##2 int_status[INT_WRONG_LANE]);
+    end
+  end
 
   for (genvar g = 0; g < NUM_GROUPS; g++) begin : g_group
     a_id_fields_range :
