@@ -230,7 +230,7 @@ Index  Offset  Name                Counts
                                    (two-lane build only, unmapped otherwise)
 =====  ======  ==================  ==============================================
 
-Counters 0 to 9 and 12 to 14 count the admission events of those names, and
+Counters 0 to 9, 12 to 14 and 17 count the admission events of those names, and
 ``CNT_AGED`` counts aged packets at their removal. A credit
 pulse on several ports in one cycle adds one per port to ``CNT_CREDIT_EARLY``.
 In the two-lane build an event on both lanes in one cycle adds two, and so do
@@ -455,7 +455,8 @@ first beat is counted only by the event counters. Each addressed queue counts a
 dropped packet under one cause. A port that is disabled or outside the breakout
 mode counts it as port down whatever else is wrong with the packet. The other
 ports of a multicast packet count it as a stream drop for a bad length,
-``enq_discard`` or the wrong lane, as a storm drop if their queue is in a pause storm, and
+``enq_discard`` or the wrong lane, as a storm drop if their queue is in a pause
+storm, and
 otherwise under the threshold or lossless cause that dropped the packet. A
 packet that fails after its decision counts as admitted at its decision and as
 a stream drop when it fails, on every queue it was admitted to.
