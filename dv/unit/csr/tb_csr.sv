@@ -853,7 +853,7 @@ module tb_csr;
       up_seen_2 = '0;
       up_seen_3 = '0;
       enable_model = '0;
-      mode_model = 0;
+      mode_model = LANES > 1 ? 1 : 0;
       down_pop_half = '{default: 1'b0};
       storm_pop_half = '{default: 1'b0};
     end else begin
