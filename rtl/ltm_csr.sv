@@ -1,12 +1,12 @@
-// Configuration and status registers behind the APB4 slave.
+// Configuration and status registers behind the APB4 slave, fed by every enqueue lane and
+// dequeue half.
 // We decode every transfer in its setup phase and register its error, its write target and
 // its read word, which the register groups give in that phase, so the access cycle only
 // adds the statistics or the counter word onto prdata. A statistics or group id read loads
 // the queue or group select in its setup phase and returns the owner's registered value
 // after one wait state, and a per-queue counter read of a low word takes three. The
 // shadowed settings sit in ltm_csr_adm_set, ltm_csr_sched_set and ltm_csr_wd_set, and a
-// COMMIT write copies all three to their live sets. The two-lane build takes the events of
-// both lanes and the pops of both halves, and adds a wrong-lane status bit and counter.
+// COMMIT write copies all three to their live sets.
 module ltm_csr
   import ltm_pkg::*;
 (

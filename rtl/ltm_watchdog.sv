@@ -1,9 +1,9 @@
-// Pause-storm watchdog. Each lossless class of a port has a timer that counts the cycles in
-// a row in which the class is paused, its queue holds a packet and nothing of the queue is
-// popped. At WD_TIMEOUT the queue enters storm, which makes the dequeue engine drain it and
-// admission drop its arrivals. In storm the same timer counts the cycles in a row without
-// pause, and at WD_RESTORE the class is lossless again. Each queue is watched through the
-// pops and empty bits of the dequeue half that owns it.
+// Pause-storm watchdog, which sees each queue through its own dequeue half. Each lossless
+// class of a port has a timer that counts the cycles in a row in which the class is paused,
+// its queue holds a packet and nothing of the queue is popped. At WD_TIMEOUT the queue
+// enters storm, which makes the dequeue engine drain it and admission drop its arrivals. In
+// storm the same timer counts the cycles in a row without pause, and at WD_RESTORE the class
+// is lossless again.
 module ltm_watchdog
   import ltm_pkg::*;
 (
