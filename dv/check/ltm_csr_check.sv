@@ -240,16 +240,20 @@ module ltm_csr_check
   a_mode_drained :
   assert property (mode_changed && $past(rst_n) |-> (changed_ports & ~$past(drained, 2)) == '0);
 
-  // An admission event on any lane sets its status bit two cycles later. Bits 1 to 7 follow
-  // events 1 to 7, and bit 13 the wrong-lane drops of the two-lane build.
+  // An admission event on any lane sets its status bit two cycles later. Bits 1 to 6 follow
+  // events 1 to 6, bit 7 multicast drops, bit 11 lossless drops and bit 13 the wrong-lane
+  // drops of the two-lane build.
+  localparam int unsigned INT_MCAST = 7;
   localparam int unsigned INT_LOSSLESS_DROP = 11;
   localparam int unsigned INT_WRONG_LANE = 13;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
-    for (genvar e = EV_NO_SOP; e <= EV_MCAST; e++) begin : g_stream_event
+    for (genvar e = EV_NO_SOP; e <= EV_PORT_DOWN; e++) begin : g_stream_event
       a_event_status :
       assert property (adm_event[l][e] |-> ##2 int_status[e]);
     end
+    a_mcast_status :
+    assert property (adm_event[l][EV_MCAST] |-> ##2 int_status[INT_MCAST]);
     a_lossless_status :
     assert property (adm_event[l][EV_LOSSLESS] |-> ##2 int_status[INT_LOSSLESS_DROP]);
     if (INT_W > INT_WRONG_LANE) begin : g_wrong_lane
