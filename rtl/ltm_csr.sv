@@ -1,4 +1,5 @@
-// Configuration and status registers behind the APB4 slave.
+// Configuration and status registers behind the APB4 slave, fed by every enqueue lane and
+// dequeue half.
 // We decode every transfer in its setup phase and register its error, its write target and
 // its read word, which the register groups give in that phase, so the access cycle only
 // adds the statistics or the counter word onto prdata. A statistics or group id read loads
@@ -27,13 +28,15 @@ module ltm_csr
            ltm_thresh_if.csr                       thresh,
            ltm_sched_cfg_if.csr                    sched_cfg,
            ltm_cfg_if.csr                          cfg,
-           ltm_qevent_if.csr                       qevent,
-           ltm_queue_if.mon                        queue,
+           ltm_qevent_if.csr                       qevent   [ LANES],
+           ltm_queue_if.mon                        queue    [HALVES],
            ltm_wd_if.csr                           wd
 );
 
-  localparam int unsigned INT_W = 13;
-  localparam int unsigned NUM_COUNTERS = 17;
+  // The wrong-lane bit and counter exist only in the two-lane build, so the one-lane map
+  // reads exactly as before
+  localparam int unsigned INT_W = LANES > 1 ? 14 : 13;
+  localparam int unsigned NUM_COUNTERS = LANES > 1 ? 18 : 17;
   localparam int unsigned COUNTER_W = $clog2(NUM_COUNTERS);
   localparam int unsigned INDEX_W = 6;
   // Written data kept for the access cycle, up to the id headroom field of G_MC_IDS. The
