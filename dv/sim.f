@@ -40,6 +40,7 @@ dv/check/ltm_aging_bind.sv
 dv/check/ltm_pfc_gen_check.sv
 dv/check/ltm_pfc_gen_bind.sv
 dv/check/ltm_mc_replicator_check.sv
+dv/check/ltm_replica_ids_check.sv
 dv/check/ltm_mc_replicator_bind.sv
 dv/check/ltm_csr_counters_check.sv
 dv/check/ltm_csr_counters_bind.sv

@@ -7,7 +7,7 @@ rtl/ifc/ltm_slot_if.sv
 rtl/ifc/ltm_port_if.sv
 rtl/ifc/ltm_egress_if.sv
 rtl/ifc/ltm_cfg_if.sv
-rtl/ifc/ltm_replica_if.sv
+rtl/ifc/ltm_id_return_if.sv
 rtl/ifc/ltm_wd_if.sv
 rtl/common/ltm_fifo.sv
 rtl/ltm_port_walker.sv

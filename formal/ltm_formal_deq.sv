@@ -90,7 +90,7 @@ module ltm_formal_deq
   end
 
   ltm_link_if link ();
-  ltm_replica_if replica ();
+  ltm_id_return_if id_return ();
   ltm_queue_if queue ();
   ltm_cell_link_if cell_link ();
   ltm_release_if maint_rel ();
@@ -141,7 +141,7 @@ module ltm_formal_deq
       .chain    (chain.sink),
       .egress   (egress.deq),
       .port     (port.deq),
-      .replica  (replica.deq),
+      .ret      (id_return.deq),
       .wd       (wd.deq),
       .cfg      (cfg.deq)
   );
@@ -303,7 +303,7 @@ module ltm_formal_deq
       for (int unsigned id = 0; id < NUM_REPLICAS; id++) begin
         if (link.app_valid && link.app_node[NODE_W-1] && app_id == REPLICA_W'(id)) begin
           id_busy[id] <= 1'b1;
-        end else if (replica.return_valid && replica.return_id == REPLICA_W'(id)) begin
+        end else if (id_return.valid && id_return.id == REPLICA_W'(id)) begin
           id_busy[id] <= 1'b0;
         end
       end

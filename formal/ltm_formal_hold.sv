@@ -55,7 +55,7 @@ module ltm_formal_hold
   ltm_chain_if chain ();
   ltm_egress_if egress ();
   ltm_port_if port ();
-  ltm_replica_if replica ();
+  ltm_id_return_if id_return ();
   ltm_wd_if wd ();
   ltm_cfg_if cfg ();
 
@@ -86,7 +86,7 @@ module ltm_formal_hold
       .chain    (chain.sink),
       .egress   (egress.deq),
       .port     (port.deq),
-      .replica  (replica.deq),
+      .ret      (id_return.deq),
       .wd       (wd.deq),
       .cfg      (cfg.deq)
   );

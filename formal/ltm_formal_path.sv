@@ -60,7 +60,7 @@ module ltm_formal_path
   ltm_discharge_if discharge ();
   ltm_cfg_if cfg ();
   ltm_link_if link ();
-  ltm_replica_if replica ();
+  ltm_id_return_if id_return ();
   ltm_queue_if queue ();
   ltm_cell_link_if cell_link ();
   ltm_chain_if chain ();
@@ -127,7 +127,7 @@ module ltm_formal_path
       .chain    (chain.sink),
       .egress   (egress.deq),
       .port     (port.deq),
-      .replica  (replica.deq),
+      .ret      (id_return.deq),
       .wd       (wd.deq),
       .cfg      (cfg.deq)
   );

@@ -1,5 +1,5 @@
-// Proof harness of the multicast replicator, with admission and the dequeue engine
-// played by the harness
+// Proof harness of the multicast replicator and the replica id list of the one-lane
+// build, with admission and the dequeue engine played by the harness
 module ltm_formal_repl
   import ltm_pkg::*;
 #(
@@ -47,14 +47,24 @@ module ltm_formal_repl
   ltm_link_if adm_link ();
   ltm_link_if link ();
   ltm_replica_if replica ();
+  ltm_replica_take_if take[1] ();
+  ltm_id_return_if ret[1] ();
   ltm_port_if port ();
+
+  ltm_replica_ids u_ids (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .replica(replica.repl),
+      .take   (take),
+      .ret    (ret)
+  );
 
   ltm_mc_replicator u_repl (
       .clk     (clk),
       .rst_n   (rst_n),
       .adm_link(adm_link.dst),
       .link    (link.src),
-      .replica (replica.repl),
+      .take    (take[0].repl),
       .port    (port.repl)
   );
 
@@ -71,8 +81,8 @@ module ltm_formal_repl
   assign replica.reserve_count = reserve_count;
   assign replica.cancel_valid = cancel_valid;
   assign replica.cancel_count = cancel_count;
-  assign replica.return_valid = return_valid;
-  assign replica.return_id = return_id;
+  assign ret[0].valid = return_valid;
+  assign ret[0].id = return_id;
 
   // Appends in and out
   logic     in_unicast;
@@ -361,17 +371,17 @@ module ltm_formal_repl
     for (int unsigned id = 0; id < NUM_REPLICAS; id++) begin
       tally_t places;
       places = tally_t'(id_out[id]);
-      if (id / PACK >= u_repl.u_id_list.fresh_word) begin
+      if (id / PACK >= u_ids.g_list[0].u_list.fresh_word) begin
         places = places + 1'b1;
       end
-      if (u_repl.u_id_list.refill_valid && u_repl.u_id_list.refill_word == id / PACK) begin
+      if (u_ids.g_list[0].u_list.refill_valid && u_ids.g_list[0].u_list.refill_word == id / PACK) begin
         places = places + 1'b1;
       end
       for (int unsigned slot = 0; slot < PREFETCH_DEPTH; slot++) begin
         logic [3:0] offset;
-        offset = 4'(slot) - u_repl.u_id_list.prefetch_head;
-        if (5'(offset) < u_repl.u_id_list.prefetch_level
-            && u_repl.u_id_list.prefetch[slot] == REPLICA_W'(id)) begin
+        offset = 4'(slot) - u_ids.g_list[0].u_list.prefetch_head;
+        if (5'(offset) < u_ids.g_list[0].u_list.prefetch_level
+            && u_ids.g_list[0].u_list.prefetch[slot] == REPLICA_W'(id)) begin
           places = places + 1'b1;
         end
       end
@@ -383,10 +393,10 @@ module ltm_formal_repl
   always_comb begin
     if (rst_n) begin
       l_ids_open :
-      assert (tally_t'(u_repl.id_open) + out_count + reserved == tally_t'(NUM_REPLICAS));
+      assert (tally_t'(u_ids.id_open) + out_count + reserved == tally_t'(NUM_REPLICAS));
       l_ranges :
       assert (reserved <= tally_t'(NUM_REPLICAS) && out_count <= tally_t'(NUM_REPLICAS)
-          && u_repl.id_open <= NUM_REPLICAS);
+          && u_ids.id_open <= NUM_REPLICAS);
       l_owed : assert (owed <= reserved && $countones(id_out) == out_count);
       a_available :
       assert (tally_t'(replica.available) == ((tally_t'(NUM_REPLICAS) - out_count
@@ -398,14 +408,14 @@ module ltm_formal_repl
   always_comb begin
     if (rst_n) begin
       l_list_empty :
-      assert (u_repl.u_id_list.spill_level == '0 && u_repl.u_id_list.ram_words == '0);
+      assert (u_ids.g_list[0].u_list.spill_level == '0 && u_ids.g_list[0].u_list.ram_words == '0);
       l_list_refill :
-      assert (!u_repl.u_id_list.refill_valid || (u_repl.u_id_list.refill_fresh
-          && u_repl.u_id_list.refill_word == u_repl.u_id_list.fresh_word - 1'b1));
+      assert (!u_ids.g_list[0].u_list.refill_valid || (u_ids.g_list[0].u_list.refill_fresh
+          && u_ids.g_list[0].u_list.refill_word == u_ids.g_list[0].u_list.fresh_word - 1'b1));
       l_list_level :
-      assert (u_repl.u_id_list.prefetch_level <= NUM_REPLICAS
-          && 4'(u_repl.u_id_list.prefetch_tail - u_repl.u_id_list.prefetch_head)
-          == 4'(u_repl.u_id_list.prefetch_level) && u_repl.u_id_list.fresh_word <= 2);
+      assert (u_ids.g_list[0].u_list.prefetch_level <= NUM_REPLICAS
+          && 4'(u_ids.g_list[0].u_list.prefetch_tail - u_ids.g_list[0].u_list.prefetch_head)
+          == 4'(u_ids.g_list[0].u_list.prefetch_level) && u_ids.g_list[0].u_list.fresh_word <= 2);
       l_list_once : assert (id_once == '1);
     end
   end
@@ -501,7 +511,7 @@ module ltm_formal_repl
         assert (link.app_node >= node_t'(REPLICA_BASE) && link.app_node < node_t'(NUM_NODES));
         a_id_fresh : assert (!id_out[out_id]);
       end
-      a_id_count : assert (tally_t'(u_repl.id_free_count) + out_count == tally_t'(NUM_REPLICAS));
+      a_id_count : assert (tally_t'(u_ids.id_free_count) + out_count == tally_t'(NUM_REPLICAS));
     end
   end
 `endif

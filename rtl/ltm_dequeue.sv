@@ -22,7 +22,7 @@ module ltm_dequeue
            ltm_chain_if.sink                       chain,
            ltm_egress_if.deq                       egress,
            ltm_port_if.deq                         port,
-           ltm_replica_if.deq                      replica,
+           ltm_id_return_if.deq                    ret,
            ltm_wd_if.deq                           wd,
            ltm_cfg_if.deq                          cfg
 );
@@ -112,9 +112,9 @@ module ltm_dequeue
     done_tag.pri       = queue.done_desc.pri;
   end
 
-  // Ids of popped replica nodes go back to the replicator
-  assign replica.return_valid = queue.done_valid && queue.done_node[NODE_W-1];
-  assign replica.return_id = queue.done_node[REPLICA_W-1:0];
+  // Ids of popped replica nodes go back to the id list
+  assign ret.valid = queue.done_valid && queue.done_node[NODE_W-1];
+  assign ret.id = queue.done_node[REPLICA_W-1:0];
 
   // Port walkers
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port

@@ -11,6 +11,8 @@ rtl/ifc/ltm_port_if.sv
 rtl/ifc/ltm_egress_if.sv
 rtl/ifc/ltm_cfg_if.sv
 rtl/ifc/ltm_replica_if.sv
+rtl/ifc/ltm_replica_take_if.sv
+rtl/ifc/ltm_id_return_if.sv
 rtl/ifc/ltm_pfc_if.sv
 rtl/ifc/ltm_thresh_if.sv
 rtl/ifc/ltm_sched_cfg_if.sv
@@ -46,6 +48,7 @@ rtl/ltm_csr_sched_set.sv
 rtl/ltm_sched_shaper.sv
 rtl/ltm_sched_guar.sv
 rtl/ltm_adm_check.sv
+rtl/ltm_replica_ids.sv
 rtl/ltm_mc_replicator.sv
 rtl/ltm_csr_counters.sv
 rtl/ltm_csr_wd_set.sv

@@ -1,35 +1,35 @@
-// Multicast replicator on the link path between admission and the queue link
-// manager. Cell-link writes and unicast appends pass straight through. A multicast
-// append waits in a side FIFO of NUM_REPLICAS / 2 packets in a two-port RAM, and in
-// every cycle without a unicast append we append one replica of the head packet, lowest
-// port first, under a replica id from a second free list. The head packet and up to two
-// behind it sit in flops, so the next packet is ready in the cycle after the last replica.
-// Each replica carries its own ECN mark, kept in a narrow RAM beside the side FIFO.
+// Multicast replicator of one enqueue lane, on the link path between admission and the
+// queue link manager. Cell-link writes and unicast appends pass straight through. A multicast
+// append waits in a side FIFO of NUM_REPLICAS / 2 packets in a two-port RAM, and in every
+// cycle without a unicast append we append one replica of the head packet, lowest port
+// first, under an id taken from the replica id list. The head packet and up to two behind it
+// sit in flops, so the next packet is ready in the cycle after the last replica. Each
+// replica carries its own ECN mark, kept in a narrow RAM beside the side FIFO.
 module ltm_mc_replicator
   import ltm_pkg::*;
-(
-    input logic               clk,
-    input logic               rst_n,
-          ltm_link_if.dst     adm_link,
-          ltm_link_if.src     link,
-          ltm_replica_if.repl replica,
-          ltm_port_if.repl    port
+#(
+    parameter int unsigned LANE = 0
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+          ltm_link_if.dst          adm_link,
+          ltm_link_if.src          link,
+          ltm_replica_take_if.repl take,
+          ltm_port_if.repl         port
 );
+
+  if (LANE >= LANES) begin : g_lane_check
+    $error("ltm_mc_replicator: LANE %0d in a build of %0d lanes", LANE, LANES);
+  end
 
   localparam int unsigned SIDE_DEPTH = NUM_REPLICAS / 2;
   localparam int unsigned SIDE_ADDR_W = $clog2(SIDE_DEPTH);
   localparam int unsigned SIDE_COUNT_W = $clog2(SIDE_DEPTH + 1);
   localparam int unsigned STAGE_DEPTH = 3;
   localparam int unsigned STAGE_COUNT_W = 2;
-  localparam int unsigned REPLICA_COUNT_W = replica.REPLICA_COUNT_W;
-  localparam int unsigned ID_COUNT_W = $clog2(NUM_REPLICAS + 1);
   localparam int unsigned PENDING_W = $clog2(SIDE_DEPTH + 1);
-  localparam int unsigned DELTA_W = REPLICA_COUNT_W + 2;
-  localparam int unsigned FREE_LANES = 2;
 
-  typedef logic [ID_COUNT_W-1:0] id_count_t;
   typedef logic [PENDING_W-1:0] pending_t;
-  typedef logic signed [DELTA_W-1:0] delta_t;
   typedef logic [SIDE_ADDR_W-1:0] side_addr_t;
   typedef logic [SIDE_COUNT_W-1:0] side_count_t;
   typedef logic [STAGE_COUNT_W-1:0] stage_count_t;
@@ -45,54 +45,46 @@ module ltm_mc_replicator
   } packet_t;
 
   // Input appends
-  logic                          in_unicast;
-  logic                          in_mcast;
-  side_entry_t                   in_entry;
+  logic                         in_unicast;
+  logic                         in_mcast;
+  side_entry_t                  in_entry;
 
   // Show-ahead stage, entry 0 is the head packet
-  side_entry_t                   stage          [STAGE_DEPTH];
-  side_entry_t                   stage_next     [STAGE_DEPTH];
-  stage_count_t                  stage_count;
-  stage_count_t                  stage_kept;
-  stage_count_t                  push_slot;
-  logic                          stage_room;
-  logic                          side_bypass;
+  side_entry_t                  stage          [STAGE_DEPTH];
+  side_entry_t                  stage_next     [STAGE_DEPTH];
+  stage_count_t                 stage_count;
+  stage_count_t                 stage_kept;
+  stage_count_t                 push_slot;
+  logic                         stage_room;
+  logic                         side_bypass;
 
   // Packets behind the stage in the RAM
-  side_addr_t                    read_addr;
-  side_addr_t                    write_addr;
-  side_count_t                   ram_count;
-  logic                          ram_read;
-  logic                          ram_write;
-  logic                          read_pending;
-  side_entry_t                   read_entry;
+  side_addr_t                   read_addr;
+  side_addr_t                   write_addr;
+  side_count_t                  ram_count;
+  logic                         ram_read;
+  logic                         ram_write;
+  logic                         read_pending;
+  side_entry_t                  read_entry;
 
   // Head packet
-  packet_t                       head;
-  logic                          side_empty;
-  logic                          side_pop;
-  logic         [ NUM_PORTS-1:0] head_done;
-  logic         [ NUM_PORTS-1:0] head_left;
-  logic         [ NUM_PORTS-1:0] head_pick;
-  port_t                         head_port;
-  logic                          head_last;
-  logic         [  RCOUNT_W-1:0] head_rcount_m1;
+  packet_t                      head;
+  logic                         side_empty;
+  logic                         side_pop;
+  logic         [NUM_PORTS-1:0] head_done;
+  logic         [NUM_PORTS-1:0] head_left;
+  logic         [NUM_PORTS-1:0] head_pick;
+  port_t                        head_port;
+  logic                         head_last;
+  logic         [ RCOUNT_W-1:0] head_rcount_m1;
 
   // Replica appends and ids
-  logic                          replica_go;
-  logic                          id_valid;
-  replica_t                      id_entry;
-  logic         [FREE_LANES-1:0] id_push_valid;
-  replica_t                      id_push_entry  [ FREE_LANES];
-  logic         [ID_COUNT_W-1:0] id_free_count;
-
-  // Reservations
-  id_count_t                     id_open;
-  id_count_t                     id_open_next;
-  delta_t                        id_delta;
+  logic                         replica_go;
+  logic                         id_valid;
+  replica_t                     id_entry;
 
   // Replicas held per port
-  pending_t                      pending        [  NUM_PORTS];
+  pending_t                     pending        [  NUM_PORTS];
 
   // Input appends
   assign in_unicast = adm_link.app_valid && (adm_link.app_mask == '0);
@@ -251,53 +243,11 @@ module ltm_mc_replicator
   assign link.app_mask = '0;
   assign link.app_marks = '0;
 
-  // Replica ids, returned by the dequeue engine on the first lane
-  assign id_push_valid = {1'b0, replica.return_valid};
-  assign id_push_entry[0] = replica.return_id;
-  assign id_push_entry[1] = '0;
-
-  ltm_free_list #(
-      .WIDTH(REPLICA_W),
-      .COUNT(NUM_REPLICAS)
-  ) u_id_list (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .push_valid(id_push_valid),
-      .push_entry(id_push_entry),
-      .pop_valid (id_valid),
-      .pop_ready (replica_go),
-      .pop_entry (id_entry),
-      .free_count(id_free_count)
-  );
-
-  // Ids open to admission. An appended replica spends an id that was reserved, so
-  // it leaves the open count alone.
-  always_comb begin
-    id_delta = delta_t'(replica.return_valid);
-    if (replica.cancel_valid) begin
-      id_delta = id_delta + delta_t'(replica.cancel_count);
-    end
-    if (replica.reserve_valid) begin
-      id_delta = id_delta - delta_t'(replica.reserve_count);
-    end
-    // The delta is cut to the count width at the proof size, where it is wider. The sum
-    // stays within 0 to NUM_REPLICAS, so the wrap is exact.
-    id_open_next = id_open + $unsigned(ID_COUNT_W'(id_delta));
-  end
-
-  always_ff @(posedge clk) begin
-    if (!rst_n) begin
-      id_open           <= id_count_t'(NUM_REPLICAS);
-      replica.available <= REPLICA_COUNT_W'(NUM_PORTS);
-    end else begin
-      id_open <= id_open_next;
-      if (id_open_next >= id_count_t'(NUM_PORTS)) begin
-        replica.available <= REPLICA_COUNT_W'(NUM_PORTS);
-      end else begin
-        replica.available <= REPLICA_COUNT_W'(id_open_next);
-      end
-    end
-  end
+  // Replica ids from the id list
+  assign id_valid = take.avail;
+  assign id_entry = take.id;
+  assign take.take = replica_go;
+  assign take.need = !side_empty;
 
   // Idle report: replicas still held for each port, one cycle late
   logic [NUM_PORTS-1:0] arrive;

@@ -70,6 +70,8 @@ module ltm_top
   ltm_link_if adm_link ();
   ltm_link_if link ();
   ltm_replica_if replica ();
+  ltm_replica_take_if replica_take[LANES] ();
+  ltm_id_return_if id_return[HALVES] ();
   ltm_queue_if queue ();
   ltm_cell_link_if cell_link ();
   ltm_release_if drop_rel ();
@@ -136,13 +138,24 @@ module ltm_top
       .cfg          (cfg.adm)
   );
 
+  // Replica id list
+  ltm_replica_ids u_replica_ids (
+      .clk    (clk),
+      .rst_n  (rst_n),
+      .replica(replica.repl),
+      .take   (replica_take),
+      .ret    (id_return)
+  );
+
   // Multicast replicator
-  ltm_mc_replicator u_mc_replicator (
+  ltm_mc_replicator #(
+      .LANE(0)
+  ) u_mc_replicator (
       .clk     (clk),
       .rst_n   (rst_n),
       .adm_link(adm_link.dst),
       .link    (link.src),
-      .replica (replica.repl),
+      .take    (replica_take[0].repl),
       .port    (port.repl)
   );
 
@@ -201,7 +214,7 @@ module ltm_top
       .chain    (chain.sink),
       .egress   (egress.deq),
       .port     (port.deq),
-      .replica  (replica.deq),
+      .ret      (id_return[0].deq),
       .wd       (wd.deq),
       .cfg      (cfg.deq)
   );

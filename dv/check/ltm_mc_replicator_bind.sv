@@ -1,8 +1,8 @@
-// Checker bind for the multicast replicator
+// Checker binds of the multicast replicator and the replica id list
 bind ltm_mc_replicator ltm_mc_replicator_check #(
-    .SIDE_DEPTH     (SIDE_DEPTH),
-    .STAGE_DEPTH    (STAGE_DEPTH),
-    .REPLICA_COUNT_W(REPLICA_COUNT_W)
+    .LANE       (LANE),
+    .SIDE_DEPTH (SIDE_DEPTH),
+    .STAGE_DEPTH(STAGE_DEPTH)
 ) u_mc_replicator_check (
     .clk           (clk),
     .rst_n         (rst_n),
@@ -24,13 +24,6 @@ bind ltm_mc_replicator ltm_mc_replicator_check #(
     .out_app_desc  (link.app_desc),
     .out_app_mask  (link.app_mask),
     .out_app_marks (link.app_marks),
-    .available     (replica.available),
-    .reserve_valid (replica.reserve_valid),
-    .reserve_count (replica.reserve_count),
-    .cancel_valid  (replica.cancel_valid),
-    .cancel_count  (replica.cancel_count),
-    .return_valid  (replica.return_valid),
-    .return_id     (replica.return_id),
     .side_empty    (side_empty),
     .side_pop      (side_pop),
     .side_bypass   (side_bypass),
@@ -42,7 +35,29 @@ bind ltm_mc_replicator ltm_mc_replicator_check #(
     .read_addr     (read_addr),
     .write_addr    (write_addr),
     .id_valid      (id_valid),
-    .id_free_count (id_free_count),
+    .id_offer      (take.id),
+    .id_take       (take.take),
+    .id_need       (take.need),
     .replica_go    (replica_go),
     .repl_idle     (port.repl_idle)
+);
+
+bind ltm_replica_ids ltm_replica_ids_check #(
+    .REPLICA_COUNT_W(REPLICA_COUNT_W)
+) u_replica_ids_check (
+    .clk          (clk),
+    .rst_n        (rst_n),
+    .available    (replica.available),
+    .reserve_valid(replica.reserve_valid),
+    .reserve_count(replica.reserve_count),
+    .cancel_valid (replica.cancel_valid),
+    .cancel_count (replica.cancel_count),
+    .list_valid   (list_valid),
+    .take_avail   (lane_avail),
+    .take_id      (lane_id),
+    .take_take    (lane_take),
+    .take_need    (lane_need),
+    .ret_valid    (ret_valid),
+    .ret_id       (ret_id),
+    .id_free_count(id_free_count)
 );

@@ -1,14 +1,14 @@
-// Checker bound into ltm_mc_replicator: pass-through, replica ids, reservations
-// and the side FIFO against a shadow copy
+// Checker bound into ltm_mc_replicator: pass-through, replica order and the side FIFO
+// against a shadow copy
 module ltm_mc_replicator_check
   import ltm_pkg::*;
 #(
-    parameter  int unsigned SIDE_DEPTH      = 4096,
-    parameter  int unsigned STAGE_DEPTH     = 3,
-    parameter  int unsigned REPLICA_COUNT_W = 4,
-    localparam int unsigned SIDE_ADDR_W     = $clog2(SIDE_DEPTH),
-    localparam int unsigned SIDE_COUNT_W    = $clog2(SIDE_DEPTH + 1),
-    localparam int unsigned ID_COUNT_W      = $clog2(NUM_REPLICAS + 1)
+    parameter  int unsigned LANE         = 0,
+    parameter  int unsigned SIDE_DEPTH   = 4096,
+    parameter  int unsigned STAGE_DEPTH  = 3,
+    localparam int unsigned SIDE_ADDR_W  = $clog2(SIDE_DEPTH),
+    localparam int unsigned SIDE_COUNT_W = $clog2(SIDE_DEPTH + 1),
+    localparam int unsigned ID_COUNT_W   = $clog2(NUM_REPLICAS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -35,15 +35,6 @@ module ltm_mc_replicator_check
     input logic   [NUM_PORTS-1:0] out_app_mask,
     input logic   [NUM_PORTS-1:0] out_app_marks,
 
-    // Replica ids and reservations
-    input logic [REPLICA_COUNT_W-1:0] available,
-    input logic                       reserve_valid,
-    input logic [REPLICA_COUNT_W-1:0] reserve_count,
-    input logic                       cancel_valid,
-    input logic [REPLICA_COUNT_W-1:0] cancel_count,
-    input logic                       return_valid,
-    input logic [      REPLICA_W-1:0] return_id,
-
     // Side FIFO: show-ahead stage and RAM
     input logic                    side_empty,
     input logic                    side_pop,
@@ -56,11 +47,13 @@ module ltm_mc_replicator_check
     input logic [ SIDE_ADDR_W-1:0] read_addr,
     input logic [ SIDE_ADDR_W-1:0] write_addr,
 
-    // Id list and idle report
-    input logic                  id_valid,
-    input logic [ID_COUNT_W-1:0] id_free_count,
-    input logic                  replica_go,
-    input logic [ NUM_PORTS-1:0] repl_idle
+    // Ids and idle report
+    input logic                     id_valid,
+    input replica_t                 id_offer,
+    input logic                     id_take,
+    input logic                     id_need,
+    input logic                     replica_go,
+    input logic     [NUM_PORTS-1:0] repl_idle
 );
   default clocking cb @(posedge clk);
   endclocking
@@ -76,49 +69,37 @@ module ltm_mc_replicator_check
     desc_t                desc;
   } packet_t;
 
-  logic                       in_unicast;
-  logic                       in_mcast;
-  logic    [   REPLICA_W-1:0] out_id;
-  port_t                      out_port;
-  tally_t                     in_replicas;
-  tally_t                     in_spent;
-  tally_t                     unspent;
-  tally_t                     open_ids;
-  tally_t                     expect_available;
+  logic                      in_unicast;
+  logic                      in_mcast;
+  logic    [  REPLICA_W-1:0] out_id;
+  port_t                     out_port;
+  tally_t                    in_replicas;
 
-  // Scoreboard: ids handed out and not yet returned, reserved ids not yet spent,
-  // ids owed to packets already in the side FIFO
-  logic    [NUM_REPLICAS-1:0] id_out;
-  tally_t                     out_count;
-  tally_t                     resv_ids;
-  tally_t                     owed_ids;
-  tally_t                     held             [ NUM_PORTS];
+  // Scoreboard: ids owed to packets already in the side FIFO
+  tally_t                    owed_ids;
+  tally_t                    held          [ NUM_PORTS];
 
   // Shadow side FIFO in push order, and the replicas of its head already appended
-  packet_t                    shadow           [SIDE_DEPTH];
-  logic    [ SIDE_ADDR_W-1:0] shadow_first;
-  logic    [ SIDE_ADDR_W-1:0] shadow_last;
-  tally_t                     shadow_count;
-  logic    [   NUM_PORTS-1:0] shadow_done;
-  packet_t                    expect_packet;
-  logic    [   NUM_PORTS-1:0] expect_left;
-  port_t                      expect_port;
-  logic    [   NUM_PORTS-1:0] expect_pick;
-  logic                       expect_final;
+  packet_t                   shadow        [SIDE_DEPTH];
+  logic    [SIDE_ADDR_W-1:0] shadow_first;
+  logic    [SIDE_ADDR_W-1:0] shadow_last;
+  tally_t                    shadow_count;
+  logic    [  NUM_PORTS-1:0] shadow_done;
+  packet_t                   expect_packet;
+  logic    [  NUM_PORTS-1:0] expect_left;
+  port_t                     expect_port;
+  logic    [  NUM_PORTS-1:0] expect_pick;
+  logic                      expect_final;
 
-  assign in_unicast       = in_app_valid && (in_app_mask == '0);
-  assign in_mcast         = in_app_valid && (in_app_mask != '0);
-  assign out_id           = out_app_node[REPLICA_W-1:0];
-  assign out_port         = port_of_queue(out_app_queue);
-  assign in_replicas      = tally_t'($countones(in_app_mask));
-  assign in_spent         = in_mcast ? in_replicas : tally_t'(0);
-  assign unspent          = resv_ids - owed_ids;
-  assign open_ids         = tally_t'(id_free_count) - resv_ids;
-  assign expect_available = (open_ids > tally_t'(NUM_PORTS)) ? tally_t'(NUM_PORTS) : open_ids;
+  assign in_unicast    = in_app_valid && (in_app_mask == '0);
+  assign in_mcast      = in_app_valid && (in_app_mask != '0);
+  assign out_id        = out_app_node[REPLICA_W-1:0];
+  assign out_port      = port_of_queue(out_app_queue);
+  assign in_replicas   = tally_t'($countones(in_app_mask));
 
   // Next replica of the shadow head
-  assign expect_packet    = shadow[shadow_first];
-  assign expect_left      = expect_packet.mask & ~shadow_done;
+  assign expect_packet = shadow[shadow_first];
+  assign expect_left   = expect_packet.mask & ~shadow_done;
 
   always_comb begin
     expect_port = '0;
@@ -147,9 +128,6 @@ module ltm_mc_replicator_check
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      id_out       <= '0;
-      out_count    <= '0;
-      resv_ids     <= '0;
       owed_ids     <= '0;
       shadow_first <= '0;
       shadow_last  <= '0;
@@ -159,30 +137,13 @@ module ltm_mc_replicator_check
         held[p] <= '0;
       end
     end else begin
-      tally_t ids;
       tally_t owed;
       logic   shift;
 
-      if (replica_go) begin
-        id_out[out_id] <= 1'b1;
-      end
-      if (return_valid) begin
-        id_out[return_id] <= 1'b0;
-      end
-      out_count <= out_count + tally_t'(replica_go) - tally_t'(return_valid);
-
-      ids  = resv_ids - tally_t'(replica_go);
       owed = owed_ids - tally_t'(replica_go);
-      if (reserve_valid) begin
-        ids = ids + tally_t'(reserve_count);
-      end
-      if (cancel_valid) begin
-        ids = ids - tally_t'(cancel_count);
-      end
       if (in_mcast) begin
         owed = owed + in_replicas;
       end
-      resv_ids <= ids;
       owed_ids <= owed;
 
       shift = replica_go && shadow_count > 0 && expect_final;
@@ -200,30 +161,19 @@ module ltm_mc_replicator_check
     end
   end
 
-  // Replicas of each head cell, owed by packets in the side FIFO and on loan. Packets may
-  // share a head cell here, so each tally adds over them.
+  // Replicas of each head cell owed by packets in the side FIFO. Packets may share a
+  // head cell here, so each tally adds over them.
   tally_t cell_owed[NUM_CELLS];
-  tally_t cell_out[NUM_CELLS];
-  cell_t id_cell[NUM_REPLICAS];
-  cell_t in_head;
-  cell_t out_head;
-  cell_t return_head;
+  cell_t  in_head;
+  cell_t  out_head;
 
-  assign in_head     = in_app_desc.head;
-  assign out_head    = out_app_desc.head;
-  assign return_head = id_cell[return_id];
-
-  always_ff @(posedge clk) begin
-    if (replica_go) begin
-      id_cell[out_id] <= out_head;
-    end
-  end
+  assign in_head  = in_app_desc.head;
+  assign out_head = out_app_desc.head;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       for (int unsigned c = 0; c < NUM_CELLS; c++) begin
         cell_owed[c] <= '0;
-        cell_out[c]  <= '0;
       end
     end else begin
       if (in_mcast && replica_go && in_head == out_head) begin
@@ -236,21 +186,12 @@ module ltm_mc_replicator_check
           cell_owed[out_head] <= cell_owed[out_head] - 1;
         end
       end
-
-      if (!(replica_go && return_valid && out_head == return_head)) begin
-        if (replica_go) begin
-          cell_out[out_head] <= cell_out[out_head] + 1;
-        end
-        if (return_valid) begin
-          cell_out[return_head] <= cell_out[return_head] - 1;
-        end
-      end
     end
   end
 
   // Pass-through, in the same cycle and ahead of any replica
   a_known :
-  assert property (!$isunknown({out_link_valid, out_app_valid, available, repl_idle}));
+  assert property (!$isunknown({out_link_valid, out_app_valid, id_take, id_need, repl_idle}));
   a_link_through :
   assert property (out_link_valid == in_link_valid);
   a_link_fields :
@@ -268,7 +209,9 @@ module ltm_mc_replicator_check
   a_out_only :
   assert property (out_app_valid |-> in_unicast || replica_go);
 
-  // Appends from admission
+  // Appends from admission, from source ports of this lane only
+  a_own_lane :
+  assert property (in_app_valid |-> lane_of_port(in_app_desc.src_port) == lane_t'(LANE));
   a_unicast_form :
   assert property (in_unicast |-> !in_app_desc.mcast);
   a_mcast_form :
@@ -323,29 +266,20 @@ module ltm_mc_replicator_check
   )));
   a_cell_owed :
   assert property (replica_go |-> cell_owed[out_head] > 0);
-  a_cell_return :
-  assert property (return_valid |-> cell_out[return_head] > 0);
   a_replica_owed :
   assert property (replica_go |-> owed_ids > 0);
-  a_id_fresh :
-  assert property (replica_go |-> !id_out[out_id]);
-  a_return_held :
-  assert property (return_valid |-> id_out[return_id]);
-  a_ids_conserved :
-  assert property (tally_t'(id_free_count) + out_count == tally_t'(NUM_REPLICAS));
+  a_owed_positive :
+  assert property (owed_ids >= 0);
 
-  // Reservations
-  a_reserve_fits :
-  assert property (reserve_valid |-> reserve_count >= REPLICA_COUNT_W'(2'd2)
-      && reserve_count <= REPLICA_COUNT_W'(NUM_PORTS) && reserve_count <= available);
-  a_push_reserved :
-  assert property (in_mcast |-> in_replicas <= unspent);
-  a_cancel_reserved :
-  assert property (cancel_valid |-> tally_t'(cancel_count) + in_spent <= unspent);
-  a_reserved_held :
-  assert property (resv_ids >= owed_ids && owed_ids >= 0);
-  a_available_exact :
-  assert property (tally_t'(available) == expect_available);
+  // Ids: taken only when offered, and asked for while a packet waits
+  a_take_offered :
+  assert property (id_take |-> id_valid);
+  a_take_is_append :
+  assert property (id_take == replica_go);
+  a_node_of_id :
+  assert property (replica_go |-> out_id == id_offer);
+  a_need_waiting :
+  assert property (id_need == !side_empty);
 
   // Drained status: a port is reported busy from the cycle after its
   // replica arrives until the cycle after its replica is appended

@@ -7,7 +7,11 @@ interface ltm_replica_take_if;
   replica_t id;
   logic     take;
 
-  modport ids(output avail, output id, input take);
+  // The replicator has a packet waiting for ids. It comes from flops, so the
+  // list can share out a lone id without a path from one lane's take to the other.
+  logic     need;
 
-  modport repl(input avail, input id, output take);
+  modport ids(output avail, output id, input take, input need);
+
+  modport repl(input avail, input id, output take, output need);
 endinterface
