@@ -77,7 +77,10 @@ Units
      - timestamp tick, judges of queue heads, aged-queue flags
    * - Multicast replicator
      - ``ltm_mc_replicator``
-     - unicast pass-through, side FIFO of multicast packets, replica ids
+     - unicast pass-through, side FIFO of multicast packets, one instance per enqueue lane
+   * - Replica id list
+     - ``ltm_replica_ids``
+     - free lists of replica ids, count of ids open to admission
 
 The units talk through SystemVerilog interfaces (``rtl/ifc``), each with a modport per unit that uses it. ``ltm_top`` has flat ports and holds nothing but the instances and the interfaces.
 
@@ -141,7 +144,7 @@ RAMs
      - 3,072 of 3,072
      - 70 of 128
    * - Replica ids
-     - replicator
+     - replica id list
      - single port
      - 2,048 x 52
      - 256 x 40
@@ -263,7 +266,9 @@ Port down is a state (DR-7). While a port is disabled its queues are drained by 
 Multicast replication
 ~~~~~~~~~~~~~~~~~~~~~
 
-The replicator sits between admission and the queue link manager. Unicast appends pass through in their cycle, and each multicast packet waits in a side FIFO of ``NUM_REPLICAS`` / 2 packets, from which one replica is appended, lowest port first, in every cycle without a unicast append, each under its own id from a second instance of the free-list module holding ``NUM_REPLICAS`` ids. The dequeue engine returns an id when its replica node is popped, by a pick or by maintenance. The release counts of the cell pool free each cell at its R-th release, and a flushed or aged replica releases its cells with the same tag through the maintenance walker, so the count still reaches R. The side FIFO sits in a two-port RAM behind a flop stage of three packets, the head and the two behind it. The stage always holds the next packet when the last replica of the head leaves, because a packet stays at the head for at least two cycles, so packets follow each other without a gap, and a packet that arrives into an empty FIFO bypasses the RAM and gives its first replica in the next cycle. A RAM entry keeps only what the replicas need (61 bits, the replica count is rebuilt from the mask), and the per-replica ECN marks sit in a second RAM at the same address, eight to a macro word, which keeps the main entry within one macro width. A replica's descriptor takes the mark of its own port. The FIFO cannot overflow while admission keeps to the id rules, as every packet in it holds at least two ids, so it has no guard of its own besides an assertion.
+The replicator sits between admission and the queue link manager. Unicast appends pass through in their cycle, and each multicast packet waits in a side FIFO of ``NUM_REPLICAS`` / 2 packets, from which one replica is appended, lowest port first, in every cycle without a unicast append, each under its own id from the replica id list (``ltm_replica_ids``). The dequeue engine returns an id to the list when its replica node is popped, by a pick or by maintenance. The release counts of the cell pool free each cell at its R-th release, and a flushed or aged replica releases its cells with the same tag through the maintenance walker, so the count still reaches R. The side FIFO sits in a two-port RAM behind a flop stage of three packets, the head and the two behind it. The stage always holds the next packet when the last replica of the head leaves, because a packet stays at the head for at least two cycles, so packets follow each other without a gap, and a packet that arrives into an empty FIFO bypasses the RAM and gives its first replica in the next cycle. A RAM entry keeps only what the replicas need (61 bits, the replica count is rebuilt from the mask), and the per-replica ECN marks sit in a second RAM at the same address, eight to a macro word, which keeps the main entry within one macro width. A replica's descriptor takes the mark of its own port. The FIFO cannot overflow while admission keeps to the id rules, as every packet in it holds at least two ids, so it has no guard of its own besides an assertion.
+
+In the one-lane build the id list is one instance of the free-list module holding all ``NUM_REPLICAS`` ids. It offers its head id to the replicator, which takes it in the cycle it appends a replica, and each popped id goes back into the list on one of its two push ports. The list also keeps the count of free ids that admission has not reserved, described with the reservations below.
 
 A replica id has a width of its own, ``REPLICA_W`` bits (type ``replica_t``), and the node width ``NODE_W`` is one bit more than the wider of ``CELL_W`` and ``REPLICA_W``. The replicator forms a replica's node id with ``replica_node()`` from the package, which sets the top node bit above the id, and the dequeue engine takes the id back from the low ``REPLICA_W`` bits of a popped node whose top bit is set. Replica node i is entry ``REPLICA_BASE`` + i of the packet link RAM, where ``REPLICA_BASE`` is 2 to the power ``NODE_W`` - 1, and the RAM has ``NUM_NODES`` = ``REPLICA_BASE`` + ``NUM_REPLICAS`` entries. In every build the cells are the wider, so the replica nodes follow the cells with no gap. A build with more ids than cells would leave unused entries between the last cell and the first replica node. Such a build (16 cells and 64 ids) has been elaborated but never simulated or proved.
 
@@ -299,7 +304,24 @@ A replica id has a width of its own, ``REPLICA_W`` bits (type ``replica_t``), an
      - 5
      - 24
 
-The replicator's count of ids open to admission is ``$clog2(NUM_REPLICAS + 1)`` bits wide and its signed change per cycle is 6 bits. At the proof size the change is the wider, so it is cut to the count width before the add. That is exact, because the count always stays between 0 and ``NUM_REPLICAS``.
+Admission reserves R ids in the cycle it admits a multicast packet with R kept replicas, and cancels them in one step if the packet fails before its append. The id list keeps the count of free ids that are neither reserved nor handed out, and registers it saturated at 8 as ``available``, so a reserve or cancel of cycle t shows from t + 1 and a decision needs no forwarding. An appended replica spends an id that was already reserved, so it leaves the count alone, and a returned id adds one. The count is ``$clog2(NUM_REPLICAS + 1)`` bits wide and its signed change per cycle is 6 bits, enough for two reserves, two cancels and two returns. At the proof size the change is the wider, so it is cut to the count width before the add. That is exact, because the count always stays between 0 and ``NUM_REPLICAS``.
+
+Two-lane build
+^^^^^^^^^^^^^^
+
+Each enqueue lane has its own replicator (``ltm_mc_replicator`` with ``LANE`` = 0 or 1) and its own side FIFO of ``NUM_REPLICAS`` / 2 packets. A replicator sees only the appends of its own lane and drives only its own lane's link interface, so its replicas go to its lane's sub-queues, in its lane's cycles without a unicast append, lowest port first as before. Nothing else about the replicator changes. The two side FIFOs together never hold more than ``NUM_REPLICAS`` / 2 packets, because they share one pool of ids and every packet holds at least two.
+
+The id list must hand out two ids and take back two per cycle, one per lane and one per dequeue half. The free-list module pops one entry per cycle, so we split the ids over two instances of it by the top id bit: list 0 holds ids 0 to ``NUM_REPLICAS`` / 2 - 1 and list 1 the rest. A returned id goes back to the list that owns it, and each list takes both halves' returns in one cycle on its two push ports, so a list never holds more than its own half of the ids. Each lane is offered an id as follows:
+
+* Both lists have an id ready. Lane 0 is offered list 0's head and lane 1 list 1's, so two takes in one cycle always get different ids.
+* Only one list has an id ready. It is offered to the lane whose replicator has a packet waiting. If both have one, it goes to the lane that holds the turn, and the turn passes to the other lane once the holder takes an id this way.
+* Neither list has an id ready. No lane is offered one.
+
+The waiting flag (``need`` on the take interface) comes from the side FIFO's registered count, so no path runs from one lane's take to the other lane's offer. For example, when lane 1 has used up list 1 while both lanes still have packets waiting, the two lanes take list 0's ids in turn. A lane that holds the turn but has a unicast append in that cycle keeps it, so the other lane waits for its next idle append cycle and never loses its place for good.
+
+Both lanes decide against the same registered ``available`` of their cycle, and the list accepts a reserve and a cancel from each lane in one cycle. Lane 0 may reserve R0 <= ``available``. Lane 1 counts lane 0's multicast packet of the same cycle at the largest number of ids it can reserve (C0), whatever lane 0 decides, and may reserve R1 only if C0 + R1 <= ``available``. So the two reserves of a cycle never exceed the count. Because ``available`` saturates at 8, a lane-1 multicast packet decided beside a lane-0 multicast packet can take at most 8 - C0 ids in that cycle, however many ids are free. A lane-1 packet of four replicas beside a lane-0 packet of eight ports is dropped for ids even with thousands free.
+
+Each free list of the two-lane build holds 1,024 words of four 12-bit ids in the full build and 128 words of four 9-bit ids in the reduced build. By the RAM wrapper's rule that is 8 ``fakeram7_128x64`` per list in the full build and one in the reduced build, the same number of macros as the one-lane list.
 
 Counters and watchdog
 ~~~~~~~~~~~~~~~~~~~~~

@@ -28,8 +28,8 @@ module ltm_replica_ids
   typedef logic signed [DELTA_W-1:0] delta_t;
   typedef logic [LIST_W-1:0] entry_t;
 
-  function automatic int unsigned list_of(input replica_t id);
-    return (LISTS > 1) ? int'(id[REPLICA_W-1]) : 0;
+  function automatic logic list_of(input replica_t id);
+    return (LISTS > 1) && id[REPLICA_W-1];
   endfunction
 
   // Returns and takes as plain vectors
@@ -73,7 +73,7 @@ module ltm_replica_ids
 
     for (genvar h = 0; h < PUSH_PORTS; h++) begin : g_push
       if (h < HALVES) begin : g_half
-        assign push_valid[h] = ret_valid[h] && list_of(ret_id[h]) == k;
+        assign push_valid[h] = ret_valid[h] && list_of(ret_id[h]) == (k != 0);
         assign push_entry[h] = ret_id[h][LIST_W-1:0];
       end else begin : g_unused
         assign push_valid[h] = 1'b0;
@@ -129,14 +129,14 @@ module ltm_replica_ids
     end
 
     for (genvar l = 0; l < LANES; l++) begin : g_offer
-      assign source[l]     = lone ? lone_list : 1'(l);
+      assign source[l]     = lone ? lone_list : (l != 0);
       assign lane_avail[l] = (&list_valid) || (lone && lone_lane == lane_t'(l));
       assign lane_id[l]    = list_id[source[l]];
     end
 
     for (genvar k = 0; k < LISTS; k++) begin : g_pop
       assign list_pop[k] = (&list_valid) ? lane_take[k]
-          : lone && lone_list == 1'(k) && lane_take[lone_lane];
+          : lone && lone_list == (k != 0) && lane_take[lone_lane];
     end
 
     // The lane holding the turn keeps it until it takes the lone id, so a lane with
