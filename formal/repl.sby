@@ -1,15 +1,18 @@
-# Multicast replicator: replica ids, replicas of each packet in order, releases of a cell
+# Multicast replicator: replica ids, replicas of each packet in order, releases of a cell,
+# and the id list of the two-lane build
 [tasks]
-ids
-order
-release
-cover
+ids one
+order one
+release one
+ids_two two
+cover one cover_mode
+cover_two two cover_mode
 
 [options]
-cover: mode cover
-cover: depth 20
-~cover: mode prove
-~cover: depth 8
+cover_mode: mode cover
+cover_mode: depth 20
+~cover_mode: mode prove
+~cover_mode: depth 8
 
 [engines]
 smtbmc bitwuzla
@@ -19,7 +22,10 @@ ids: read_slang -D LTM_FORMAL -D PROVE_IDS -f formal/repl.f --top ltm_formal_rep
 order: read_slang -D LTM_FORMAL -D PROVE_ORDER -f formal/repl.f --top ltm_formal_repl
 release: read_slang -D LTM_FORMAL -D PROVE_RELEASE -f formal/repl.f --top ltm_formal_repl
 cover: read_slang -D LTM_FORMAL -D COVER -f formal/repl.f --top ltm_formal_repl
-prep -top ltm_formal_repl
+ids_two: read_slang -D LTM_FORMAL -D LTM_TWO_LANE -f formal/repl_ids.f --top ltm_formal_repl_ids
+cover_two: read_slang -D LTM_FORMAL -D LTM_TWO_LANE -D COVER -f formal/repl_ids.f --top ltm_formal_repl_ids
+one: prep -top ltm_formal_repl
+two: prep -top ltm_formal_repl_ids
 memory_map
 opt -fast
 
