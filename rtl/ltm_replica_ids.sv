@@ -1,10 +1,9 @@
-// Replica id list shared by the multicast replicators of every lane. Ids go out to each
-// lane's replicator on its take interface and come back from each dequeue half when their
-// replica node is popped. The one-lane build keeps every id in one free list. The two-lane
-// build splits the ids over two lists by their top bit, so two can leave in one cycle: each
-// lane takes from its own list, and when only one list has an id ready it goes to the lane
-// that needs one, taking turns when both do. We also keep admission's count of free ids
-// that are not reserved.
+// Replica id list shared by the multicast replicators of all lanes. Ids go out to each
+// lane's replicator on its take interface and come back from the dequeue halves when their
+// replica nodes are popped. The two-lane build splits the ids over two free lists by their
+// top bit so that two ids can leave in one cycle, and a lone ready id goes to the lane that
+// needs one, in turns when both do. We also keep admission's count of free ids that are
+// not reserved.
 module ltm_replica_ids
   import ltm_pkg::*;
 (
