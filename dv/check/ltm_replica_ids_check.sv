@@ -33,10 +33,11 @@ module ltm_replica_ids_check
   // Wide enough for any sum below, so a broken contract cannot wrap
   typedef logic signed [ID_COUNT_W+2:0] tally_t;
 
-  // Scoreboard: ids on loan and reserved ids not yet taken
+  // Scoreboard: ids on loan, and reserved ids not yet taken in all and per lane
   logic   [NUM_REPLICAS-1:0] id_out;
   tally_t                    out_count;
   tally_t                    resv_ids;
+  tally_t                    resv_lane        [LANES];
   tally_t                    takes;
   tally_t                    returns;
   tally_t                    reserves;
@@ -66,6 +67,9 @@ module ltm_replica_ids_check
       id_out    <= '0;
       out_count <= '0;
       resv_ids  <= '0;
+      for (int unsigned l = 0; l < LANES; l++) begin
+        resv_lane[l] <= '0;
+      end
     end else begin
       tally_t ids;
 
@@ -88,6 +92,19 @@ module ltm_replica_ids_check
         end
       end
       resv_ids <= ids;
+
+      // A lane's replicator appends only its own lane's packets
+      for (int unsigned l = 0; l < LANES; l++) begin
+        tally_t lane_ids;
+        lane_ids = resv_lane[l] - tally_t'(take_take[l]);
+        if (reserve_valid[l]) begin
+          lane_ids = lane_ids + tally_t'(reserve_count[l]);
+        end
+        if (cancel_valid[l]) begin
+          lane_ids = lane_ids - tally_t'(cancel_count[l]);
+        end
+        resv_lane[l] <= lane_ids;
+      end
     end
   end
 
@@ -111,6 +128,8 @@ module ltm_replica_ids_check
         && reserve_count[l] <= REPLICA_COUNT_W'(NUM_PORTS));
     a_take_offered :
     assert property (take_take[l] |-> take_avail[l]);
+    a_lane_takes_reserved :
+    assert property (resv_lane[l] >= 0);
     a_id_fresh :
     assert property (take_take[l] |-> !id_out[take_id[l]]);
     a_id_known :

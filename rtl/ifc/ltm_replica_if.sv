@@ -18,8 +18,8 @@ interface ltm_replica_if;
   logic [          LANES-1:0][REPLICA_COUNT_W-1:0] reserve_count;
 
   // A packet that fails after its decision is never appended, so admission
-  // hands back its R ids in one cancel, in any later cycle. A reserve and a
-  // cancel may come in the same cycle, on either lane.
+  // hands back its R ids in one cancel, in any later cycle, on the lane that
+  // reserved them. A lane may reserve and cancel in the same cycle.
   logic [          LANES-1:0]                      cancel_valid;
   logic [          LANES-1:0][REPLICA_COUNT_W-1:0] cancel_count;
 
