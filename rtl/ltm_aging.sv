@@ -5,7 +5,9 @@
 // aged stays due until any pop of it is requested.
 module ltm_aging
   import ltm_pkg::*;
-(
+#(
+    parameter int unsigned HALF = 0
+) (
     input logic                  clk,
     input logic                  rst_n,
           ltm_age_if.aging       age,
@@ -18,38 +20,54 @@ module ltm_aging
   localparam int unsigned NUM_JUDGES = 2;
   localparam int unsigned SCAN = 0;
   localparam int unsigned FOLLOW = 1;
+  localparam int unsigned INDEX_W = $clog2(HALF_QUEUES);
+
+  localparam logic [HALVES-1:0] HALF_BIT = 1 << HALF;
+
+  typedef logic [INDEX_W-1:0] index_t;
+
+  // Queues of this half by local index: port number divided by HALVES, then the class
+  function automatic queue_t half_queue(input index_t index);
+    return queue_t'(((32'(index) / NUM_CLASSES) * HALVES + HALF) * NUM_CLASSES
+                    + 32'(index) % NUM_CLASSES);
+  endfunction
+
+  function automatic index_t queue_index(input queue_t number);
+    return index_t'((32'(number) / NUM_CLASSES / HALVES) * NUM_CLASSES + 32'(number) % NUM_CLASSES);
+  endfunction
 
   typedef logic [TS_W-1:0] stamp_t;
   typedef logic [AGE_LIMIT_W-1:0] limit_t;
 
   // Timestamp
-  logic   [AGE_TICK_W-1:0] tick_count;
-  logic                    tick;
-  stamp_t                  now;
+  logic   [ AGE_TICK_W-1:0] tick_count;
+  logic                     tick;
+  stamp_t                   now;
 
-  // Queues to judge
-  queue_t                  scan_queue;
-  logic                    follow_valid;
-  queue_t                  follow_queue;
-  logic   [NUM_QUEUES-1:0] pop_hit;
+  // Queues to judge, and pops of this half's queues by local index
+  index_t                   scan_index;
+  logic                     follow_valid;
+  queue_t                   follow_queue;
+  logic   [HALF_QUEUES-1:0] pop_hit;
 
   // Judge stage 0: read the head
-  logic   [NUM_JUDGES-1:0] read_valid;
-  queue_t                  read_queue   [NUM_JUDGES];
-  limit_t                  read_limit   [NUM_JUDGES];
-  logic   [NUM_JUDGES-1:0] read_ok;
+  logic   [ NUM_JUDGES-1:0] read_valid;
+  queue_t                   read_queue   [NUM_JUDGES];
+  limit_t                   read_limit   [NUM_JUDGES];
+  logic   [ NUM_JUDGES-1:0] read_ok;
 
   // Judge stage 1: compare its age
-  logic   [NUM_JUDGES-1:0] judge_valid;
-  queue_t                  judge_queue  [NUM_JUDGES];
-  stamp_t                  judge_ts     [NUM_JUDGES];
-  limit_t                  judge_limit  [NUM_JUDGES];
-  stamp_t                  judge_age    [NUM_JUDGES];
-  logic   [NUM_JUDGES-1:0] judge_aged;
+  logic   [ NUM_JUDGES-1:0] judge_valid;
+  queue_t                   judge_queue  [NUM_JUDGES];
+  stamp_t                   judge_ts     [NUM_JUDGES];
+  limit_t                   judge_limit  [NUM_JUDGES];
+  stamp_t                   judge_age    [NUM_JUDGES];
+  logic   [ NUM_JUDGES-1:0] judge_aged;
 
-  // Aged queues
-  logic   [NUM_QUEUES-1:0] aged_set;
-  logic   [NUM_QUEUES-1:0] aged;
+  // Aged queues by local index
+  logic   [HALF_QUEUES-1:0] aged_set;
+  logic   [HALF_QUEUES-1:0] aged;
+  logic   [HALF_QUEUES-1:0] inflight;
 
   // Timestamp, restarted with the live set
   assign tick = tick_count >= sched_cfg.age_tick;
@@ -75,17 +93,18 @@ module ltm_aging
   assign age.now = now;
 
   // Pops requested this cycle
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_pop
-    assign pop_hit[q] = queue.pop_valid && (queue.pop_queue == queue_t'(q));
+  for (genvar q = 0; q < HALF_QUEUES; q++) begin : g_pop
+    assign pop_hit[q]  = queue.pop_valid && (queue.pop_queue == half_queue(index_t'(q)));
+    assign inflight[q] = egress.inflight[half_queue(index_t'(q))];
   end
 
   // Queues to judge: the scan, and the queue whose pop returned last cycle
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      scan_queue   <= '0;
+      scan_index   <= '0;
       follow_valid <= 1'b0;
     end else begin
-      scan_queue   <= scan_queue + queue_t'(1);
+      scan_index   <= scan_index + index_t'(1);
       follow_valid <= queue.done_valid;
     end
   end
@@ -97,7 +116,7 @@ module ltm_aging
   end
 
   assign read_valid[SCAN]   = 1'b1;
-  assign read_queue[SCAN]   = scan_queue;
+  assign read_queue[SCAN]   = half_queue(scan_index);
   assign read_valid[FOLLOW] = follow_valid;
   assign read_queue[FOLLOW] = follow_queue;
 
@@ -107,8 +126,9 @@ module ltm_aging
   for (genvar j = 0; j < NUM_JUDGES; j++) begin : g_judge
     assign read_limit[j] = sched_cfg.age_limit[read_queue[j][CLASS_W-1:0]];
     assign read_ok[j] = read_valid[j] && age.head_ok[read_queue[j]] && !queue.empty[read_queue[j]]
-        && !egress.inflight[read_queue[j]] && !pop_hit[read_queue[j]] && !sched_cfg.commit
-        && (read_limit[j] != '0);
+        && !egress.inflight[read_queue[j]] && !pop_hit[queue_index(
+        read_queue[j]
+    )] && !sched_cfg.commit && (read_limit[j] != '0);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -127,11 +147,14 @@ module ltm_aging
     end
 
     // The age is taken modulo 2^16. The limit is at most 32,767 ticks and every queue
-    // is judged at least once per tick (64 queues in 64 cycles, AGE_TICK 64 or more), so
+    // is judged at least once per tick (the half's 64 or 32 queues in as many cycles,
+    // AGE_TICK 64 or more), so
     // a head is found aged within a tick of crossing its limit, long before its age wraps.
     assign judge_age[j] = now - judge_ts[j];
     assign judge_aged[j] = judge_valid[j] && (judge_age[j] > stamp_t'(judge_limit[j]))
-        && !pop_hit[judge_queue[j]] && !egress.inflight[judge_queue[j]] && !sched_cfg.commit;
+        && !pop_hit[queue_index(
+        judge_queue[j]
+    )] && !egress.inflight[judge_queue[j]] && !sched_cfg.commit;
   end
 
   // Aged queues, cleared by any pop request and by a commit
@@ -139,7 +162,7 @@ module ltm_aging
     aged_set = '0;
     for (int unsigned j = 0; j < NUM_JUDGES; j++) begin
       if (judge_aged[j]) begin
-        aged_set[judge_queue[j]] = 1'b1;
+        aged_set[queue_index(judge_queue[j])] = 1'b1;
       end
     end
   end
@@ -156,9 +179,16 @@ module ltm_aging
 
   // A pop requested this cycle or answered now, or a commit, hides the queue at once,
   // because the register clears only at the end of the cycle.
-  assign age.due = sched_cfg.commit ? '0 : aged & ~pop_hit & ~egress.inflight;
+  // The other half's queues are never due.
+  always_comb begin
+    age.due = '0;
+    for (int unsigned q = 0; q < HALF_QUEUES; q++) begin
+      age.due[half_queue(index_t'(q))] = !sched_cfg.commit && aged[q] && !pop_hit[q] &&
+          !inflight[q];
+    end
+  end
 
-  // Removed aged packets
-  assign cfg.age_event = queue.done_valid && (queue.done_tier == TIER_AGE);
+  // Removed aged packets, on this half's bit of the event
+  assign cfg.age_event = (queue.done_valid && (queue.done_tier == TIER_AGE)) ? HALF_BIT : '0;
 
 endmodule

@@ -4,7 +4,9 @@
 // packets, using the cell-link read port in cycles the ports leave free.
 module ltm_dequeue
   import ltm_pkg::*;
-(
+#(
+    parameter int unsigned HALF = 0
+) (
     input  logic                                   clk,
     input  logic                                   rst_n,
     output logic                   [NUM_PORTS-1:0] egr_valid,
@@ -39,6 +41,21 @@ module ltm_dequeue
   localparam int unsigned COUNT_W = $clog2((DESC_DEPTH + 1) * MAX_PKT_CELLS + 1);
   localparam int unsigned COMMIT_W = egress.COMMIT_W;
   localparam int unsigned STARVE_W = $clog2(STARVE_LIMIT + 1);
+  localparam int unsigned HALF_PORT_W = $clog2(HALF_PORTS);
+
+  // Ports and queues of this half by local index. A port's local index is its number
+  // divided by HALVES, and a queue's is that of its port followed by its class.
+  function automatic port_t half_port(input int unsigned index);
+    return port_t'(index * HALVES + HALF);
+  endfunction
+
+  function automatic queue_t half_queue(input int unsigned index);
+    return {half_port(index / NUM_CLASSES), CLASS_W'(index % NUM_CLASSES)};
+  endfunction
+
+  function automatic logic [HALF_PORT_W-1:0] port_index(input port_t number);
+    return HALF_PORT_W'(32'(number) / HALVES);
+  endfunction
 
   // Popped descriptors
   logic                     done_maint;
@@ -48,22 +65,23 @@ module ltm_dequeue
   tag_t                     done_tag;
 
   // Port walkers
-  logic   [  NUM_PORTS-1:0] walker_push;
-  logic   [  NUM_PORTS-1:0] walker_ready;
-  logic   [  NUM_PORTS-1:0] walker_more;
-  cell_t                    walker_cell      [NUM_PORTS];
-  logic   [  NUM_PORTS-1:0] walker_sop;
-  logic   [      LEN_W-1:0] walker_len       [NUM_PORTS];
-  logic   [    CLASS_W-1:0] walker_tc        [NUM_PORTS];
-  logic   [  NUM_PORTS-1:0] walker_ce;
-  tag_t                     walker_tag       [NUM_PORTS];
-  logic   [PKT_CELLS_W-1:0] walker_cells_left[NUM_PORTS];
-  logic   [PKT_CELLS_W-1:0] walker_resv_left [NUM_PORTS];
-  logic   [  NUM_PORTS-1:0] walker_idle;
-  logic   [    COUNT_W-1:0] walker_committed [NUM_PORTS];
+  logic   [ HALF_PORTS-1:0] walker_push;
+  logic   [ HALF_PORTS-1:0] walker_ready;
+  logic   [ HALF_PORTS-1:0] walker_more;
+  cell_t                    walker_cell      [HALF_PORTS];
+  logic   [ HALF_PORTS-1:0] walker_sop;
+  logic   [      LEN_W-1:0] walker_len       [HALF_PORTS];
+  logic   [    CLASS_W-1:0] walker_tc        [HALF_PORTS];
+  logic   [ HALF_PORTS-1:0] walker_ce;
+  tag_t                     walker_tag       [HALF_PORTS];
+  logic   [PKT_CELLS_W-1:0] walker_cells_left[HALF_PORTS];
+  logic   [PKT_CELLS_W-1:0] walker_resv_left [HALF_PORTS];
+  logic   [ HALF_PORTS-1:0] walker_idle;
+  logic   [    COUNT_W-1:0] walker_committed [HALF_PORTS];
 
   // Emission and the cell-link read port
-  logic   [  NUM_PORTS-1:0] emit;
+  logic   [ HALF_PORTS-1:0] emit;
+  logic   [HALF_PORT_W-1:0] slot_index;
   logic                     port_read;
   logic                     maint_want;
   logic                     maint_grant;
@@ -72,9 +90,9 @@ module ltm_dequeue
   cell_t                    maint_cell;
 
   // Hand-off of down ports, partial chains and the work queue
-  logic   [  NUM_PORTS-1:0] hand_req;
-  logic   [  NUM_PORTS-1:0] hand_off;
-  port_t                    hand_port;
+  logic   [ HALF_PORTS-1:0] hand_req;
+  logic   [ HALF_PORTS-1:0] hand_off;
+  logic   [HALF_PORT_W-1:0] hand_port;
   logic                     chain_held;
   cell_t                    chain_head;
   logic   [PKT_CELLS_W-1:0] chain_cells;
@@ -93,10 +111,10 @@ module ltm_dequeue
   queue_t                   work_queue;
   logic                     work_room;
   logic                     drain_room;
-  logic   [ NUM_QUEUES-1:0] queue_busy;
+  logic   [HALF_QUEUES-1:0] queue_busy;
 
   // Flush state
-  logic   [ NUM_QUEUES-1:0] flush_pending;
+  logic   [HALF_QUEUES-1:0] flush_pending;
 
   // Popped descriptors
   assign done_maint = queue.done_valid && maint_tier(queue.done_tier);
@@ -116,9 +134,11 @@ module ltm_dequeue
   assign replica.return_valid = queue.done_valid && queue.done_node[NODE_W-1];
   assign replica.return_id = queue.done_node[REPLICA_W-1:0];
 
-  // Port walkers
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
-    assign walker_push[p] = done_emit && (done_port == port_t'(p));
+  // Port walkers of this half, by local index
+  for (genvar p = 0; p < HALF_PORTS; p++) begin : g_port
+    localparam port_t PORT = half_port(p);
+
+    assign walker_push[p] = done_emit && (done_port == PORT);
 
     ltm_port_walker #(
         .DESC_DEPTH(DESC_DEPTH),
@@ -154,31 +174,45 @@ module ltm_dequeue
     // Emission in the port's slot, against credit. A multicast cell waits while
     // the cell pool holds multicast, also in mid-packet, so that the counted
     // egress releases run out and the walker's counted release gets through.
-    assign emit[p] = slot.slot_valid && (slot.slot_port == port_t'(p)) && slot.credit_ok[p]
-        && port.up[p] && walker_ready[p] && !(walker_more[p] && maint_forced)
+    assign emit[p] = slot.slot_valid && (slot.slot_port == PORT) && slot.credit_ok[PORT]
+        && port.up[PORT] && walker_ready[p] && !(walker_more[p] && maint_forced)
         && !(walker_tag[p].mcast && maint_rel.mcast_hold);
 
     if (COUNT_W > COMMIT_W) begin : g_saturate
-      assign egress.committed[p] = (walker_committed[p] > COUNT_W'({COMMIT_W{1'b1}})) ?
+      assign egress.committed[PORT] = (walker_committed[p] > COUNT_W'({COMMIT_W{1'b1}})) ?
           '1 : COMMIT_W'(walker_committed[p]);
     end else if (COUNT_W == COMMIT_W) begin : g_direct
-      assign egress.committed[p] = walker_committed[p];
+      assign egress.committed[PORT] = walker_committed[p];
     end else begin : g_extend
-      assign egress.committed[p] = COMMIT_W'(walker_committed[p]);
+      assign egress.committed[PORT] = COMMIT_W'(walker_committed[p]);
     end
 
-    assign hand_req[p] = walker_ready[p] && !port.up[p];
+    assign hand_req[p] = walker_ready[p] && !port.up[PORT];
+  end
+
+  // Ports of the other half: nothing committed, nothing sent
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_other_port
+    if (half_of_port(port_t'(p)) != half_t'(HALF)) begin : g_other
+      assign egress.committed[p] = '0;
+    end
   end
 
   // Egress outputs
-  assign egr_valid = emit;
-  assign egr_cell = walker_cell[slot.slot_port];
-  assign egr_sop = walker_sop[slot.slot_port];
-  assign egr_eop = !walker_more[slot.slot_port];
-  assign egr_len = walker_len[slot.slot_port];
-  assign egr_tc = walker_tc[slot.slot_port];
-  assign egr_ce = walker_ce[slot.slot_port];
-  assign egr_tag = walker_tag[slot.slot_port];
+  always_comb begin
+    egr_valid = '0;
+    for (int unsigned p = 0; p < HALF_PORTS; p++) begin
+      egr_valid[half_port(p)] = emit[p];
+    end
+  end
+
+  assign slot_index = port_index(slot.slot_port);
+  assign egr_cell = walker_cell[slot_index];
+  assign egr_sop = walker_sop[slot_index];
+  assign egr_eop = !walker_more[slot_index];
+  assign egr_len = walker_len[slot_index];
+  assign egr_tc = walker_tc[slot_index];
+  assign egr_ce = walker_ce[slot_index];
+  assign egr_tag = walker_tag[slot_index];
   assign slot.emit_valid = |emit;
   assign slot.emit_port = slot.slot_port;
 
@@ -225,9 +259,9 @@ module ltm_dequeue
   // Lowest down port with a packet in its read address register
   always_comb begin
     hand_port = '0;
-    for (int p = NUM_PORTS - 1; p >= 0; p--) begin
-      if (hand_req[p]) begin
-        hand_port = port_t'(p);
+    for (int unsigned p = HALF_PORTS; p > 0; p--) begin
+      if (hand_req[p-1]) begin
+        hand_port = HALF_PORT_W'(p - 1);
       end
     end
   end
@@ -240,8 +274,9 @@ module ltm_dequeue
   assign take_hand  = side_room && (hand_req != '0) && !take_chain;
   assign work_push  = done_maint || take_chain || take_hand;
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_hand
-    assign hand_off[p] = take_hand && (hand_port == port_t'(p));
+  always_comb begin
+    hand_off = '0;
+    hand_off[hand_port] = take_hand;
   end
 
   always_ff @(posedge clk) begin
@@ -279,11 +314,12 @@ module ltm_dequeue
       work_tag.resv   = 1'b0;
       work_charged    = 1'b1;
       work_tracked    = 1'b1;
-      work_queue      = {hand_port, walker_tc[hand_port]};
+      work_queue      = {half_port(32'(hand_port)), walker_tc[hand_port]};
     end
   end
 
   ltm_maint_walker #(
+      .HALF         (HALF),
       .WORK_DEPTH   (WORK_DEPTH),
       .DRAIN_RESERVE(DRAIN_LEAD + 1)
   ) u_maint_walker (
@@ -308,14 +344,16 @@ module ltm_dequeue
   );
 
   // Queue flush, pending until the queue is empty and its packets are freed
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+  for (genvar q = 0; q < HALF_QUEUES; q++) begin : g_queue
+    localparam queue_t QUEUE = half_queue(q);
     logic start;
     logic maint_done;
     logic finished;
 
-    assign start = cfg.flush_valid && (cfg.flush_queue == queue_t'(q));
-    assign maint_done = done_maint && (queue.done_queue == queue_t'(q));
-    assign finished = queue.empty[q] && !egress.inflight[q] && !queue_busy[q] && !maint_done;
+    assign start = cfg.flush_valid && (cfg.flush_queue == QUEUE);
+    assign maint_done = done_maint && (queue.done_queue == QUEUE);
+    assign finished = queue.empty[QUEUE] && !egress.inflight[QUEUE] && !queue_busy[q]
+        && !maint_done;
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin
@@ -328,19 +366,35 @@ module ltm_dequeue
     end
 
     // Drain requests, a queue in a pause storm is drained like a flushed one
-    assign egress.drain[q] = (flush_pending[q] || !port.up[q/NUM_CLASSES] || wd.storm[q])
-        && drain_room;
+    assign egress.drain[QUEUE] = (flush_pending[q] || !port.up[port_of_queue(
+        QUEUE
+    )] || wd.storm[QUEUE]) && drain_room;
+
+    assign cfg.flush_done[QUEUE] = !flush_pending[q];
+  end
+
+  // Queues of the other half are neither drained nor reported flushed
+  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_other_queue
+    if (half_of_queue(queue_t'(q)) != half_t'(HALF)) begin : g_other
+      assign egress.drain[q]   = 1'b0;
+      assign cfg.flush_done[q] = 1'b0;
+    end
   end
 
   // Aging pops share the drain reserve, one maintenance pick per slot for both
   assign egress.maint_room = drain_room;
 
-  assign cfg.flush_done = ~flush_pending;
-
-  // Idle reports for the drained status
+  // Idle reports for the drained status, the other half's ports read as idle
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_idle
-    assign port.deq_idle[p] = walker_idle[p] && (queue_busy[p*NUM_CLASSES+:NUM_CLASSES] == '0)
-        && !(queue.done_valid && (done_port == port_t'(p)));
+    if (half_of_port(port_t'(p)) != half_t'(HALF)) begin : g_other
+      assign port.deq_idle[p] = 1'b1;
+    end else begin : g_own
+      localparam int unsigned INDEX = p / HALVES;
+
+      assign port.deq_idle[p] = walker_idle[INDEX]
+          && (queue_busy[INDEX*NUM_CLASSES+:NUM_CLASSES] == '0)
+          && !(queue.done_valid && (done_port == port_t'(p)));
+    end
   end
 
 endmodule

@@ -6,6 +6,7 @@
 module ltm_maint_walker
   import ltm_pkg::*;
 #(
+    parameter int unsigned HALF = 0,
     parameter int unsigned WORK_DEPTH = 8,
     parameter int unsigned DRAIN_RESERVE = 5
 ) (
@@ -33,8 +34,8 @@ module ltm_maint_walker
     // Internal release port
     ltm_release_if.src maint_rel,
 
-    // Queues with items in the walker
-    output logic [NUM_QUEUES-1:0] queue_busy
+    // Queues of this half with items in the walker
+    output logic [HALF_QUEUES-1:0] queue_busy
 );
 
   typedef struct packed {
@@ -162,14 +163,16 @@ module ltm_maint_walker
     maint_rel.tag.resv = cur_tag.resv || (cur_resv_left != '0);
   end
 
-  // Items per queue
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+  // Items per queue of this half, by local index (port number divided by HALVES, class)
+  for (genvar q = 0; q < HALF_QUEUES; q++) begin : g_queue
+    localparam queue_t QUEUE = queue_t'(((q / NUM_CLASSES) * HALVES + HALF) * NUM_CLASSES
+                                        + q % NUM_CLASSES);
     logic [ITEMS_W-1:0] items;
     logic               add;
     logic               sub;
 
-    assign add = push && push_tracked && (push_queue == queue_t'(q));
-    assign sub = finish && cur_tracked && (cur_queue == queue_t'(q));
+    assign add = push && push_tracked && (push_queue == QUEUE);
+    assign sub = finish && cur_tracked && (cur_queue == QUEUE);
 
     always_ff @(posedge clk) begin
       if (!rst_n) begin

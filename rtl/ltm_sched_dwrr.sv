@@ -6,21 +6,23 @@
 module ltm_sched_dwrr
   import ltm_pkg::*;
 #(
+    parameter  int unsigned PORTS     = NUM_PORTS,
+    localparam int unsigned QUEUES    = PORTS * NUM_CLASSES,
     localparam int unsigned DEFICIT_W = QUANTUM_W + 3
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
+    input  logic                 clk,
+    input  logic                 rst_n,
     // Queue has a packet to pick, is not paused or draining, and its port is up
-    input  logic [NUM_QUEUES-1:0] eligible,
+    input  logic [   QUEUES-1:0] eligible,
     // Queue has no packet left to pop
-    input  logic [NUM_QUEUES-1:0] empty,
-    input  logic [  WEIGHT_W-1:0] weight    [NUM_QUEUES],
-    input  logic [ QUANTUM_W-1:0] quantum,
+    input  logic [   QUEUES-1:0] empty,
+    input  logic [ WEIGHT_W-1:0] weight    [QUEUES],
+    input  logic [QUANTUM_W-1:0] quantum,
     // Length of a DWRR pick, returned by its pop, one-hot by queue
-    input  logic [NUM_QUEUES-1:0] charge_hit,
-    input  logic [     LEN_W-1:0] charge_len,
+    input  logic [   QUEUES-1:0] charge_hit,
+    input  logic [    LEN_W-1:0] charge_len,
     // Deficit above zero
-    output logic [NUM_QUEUES-1:0] credit
+    output logic [   QUEUES-1:0] credit
 );
 
   function automatic logic [WEIGHT_W-1:0] bit_reverse(input logic [WEIGHT_W-1:0] value);
@@ -31,19 +33,19 @@ module ltm_sched_dwrr
     return result;
   endfunction
 
-  logic [ DEFICIT_W-1:0] deficit      [NUM_QUEUES];
-  logic [  WEIGHT_W-1:0] subround     [ NUM_PORTS];
-  logic [ NUM_PORTS-1:0] settle;
-  logic [NUM_QUEUES-1:0] grant;
-  logic [NUM_QUEUES-1:0] grant_next;
-  logic [ NUM_PORTS-1:0] advance;
-  logic [  WEIGHT_W-1:0] next_subround[ NUM_PORTS];
+  logic [DEFICIT_W-1:0] deficit      [QUEUES];
+  logic [ WEIGHT_W-1:0] subround     [ PORTS];
+  logic [    PORTS-1:0] settle;
+  logic [   QUEUES-1:0] grant;
+  logic [   QUEUES-1:0] grant_next;
+  logic [    PORTS-1:0] advance;
+  logic [ WEIGHT_W-1:0] next_subround[ PORTS];
 
   // Sub-round step per port
   // A grant lands one cycle after the step, so a port that has just stepped waits
   // one cycle for the new deficits before it may step again.
   always_comb begin
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+    for (int unsigned p = 0; p < PORTS; p++) begin
       logic [NUM_CLASSES-1:0] port_eligible;
       logic [NUM_CLASSES-1:0] port_credit;
       logic [WEIGHT_W-1:0] heavy;
@@ -81,13 +83,13 @@ module ltm_sched_dwrr
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      for (int unsigned p = 0; p < PORTS; p++) begin
         subround[p] <= '0;
       end
       settle <= '0;
       grant  <= '0;
     end else begin
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      for (int unsigned p = 0; p < PORTS; p++) begin
         if (advance[p]) begin
           subround[p] <= next_subround[p];
         end
@@ -104,12 +106,12 @@ module ltm_sched_dwrr
   // the carry chain.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      for (int unsigned q = 0; q < QUEUES; q++) begin
         deficit[q] <= '0;
       end
       credit <= '0;
     end else begin
-      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      for (int unsigned q = 0; q < QUEUES; q++) begin
         logic [DEFICIT_W-1:0] gain;
         logic [DEFICIT_W-1:0] cost;
         logic [DEFICIT_W-1:0] sum;

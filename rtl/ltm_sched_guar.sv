@@ -6,34 +6,36 @@
 module ltm_sched_guar
   import ltm_pkg::*;
 #(
+    parameter  int unsigned PORTS     = NUM_PORTS,
+    localparam int unsigned QUEUES    = PORTS * NUM_CLASSES,
     localparam int unsigned BALANCE_W = GUAR_W + 2
 ) (
-    input  logic                  clk,
-    input  logic                  rst_n,
+    input  logic                clk,
+    input  logic                rst_n,
     // Restart every port's period
-    input  logic                  load,
-    input  logic [    GUAR_W-1:0] guar_bytes [NUM_QUEUES],
-    input  logic [  PERIOD_W-1:0] guar_period[ NUM_PORTS],
+    input  logic                load,
+    input  logic [  GUAR_W-1:0] guar_bytes [QUEUES],
+    input  logic [PERIOD_W-1:0] guar_period[ PORTS],
     // Returned length of a guaranteed pick, one-hot by queue
-    input  logic [NUM_QUEUES-1:0] charge_hit,
-    input  logic [     LEN_W-1:0] charge_len,
+    input  logic [  QUEUES-1:0] charge_hit,
+    input  logic [   LEN_W-1:0] charge_len,
     // Credit above zero
-    output logic [NUM_QUEUES-1:0] guar_ok
+    output logic [  QUEUES-1:0] guar_ok
 );
 
-  logic [BALANCE_W-1:0] credit       [NUM_QUEUES];
-  logic [ PERIOD_W-1:0] remaining    [ NUM_PORTS];
-  logic [NUM_PORTS-1:0] period_start;
+  logic [BALANCE_W-1:0] credit       [QUEUES];
+  logic [ PERIOD_W-1:0] remaining    [ PORTS];
+  logic [    PORTS-1:0] period_start;
 
   // Round period per port
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      for (int unsigned p = 0; p < PORTS; p++) begin
         remaining[p] <= '0;
       end
       period_start <= '0;
     end else begin
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      for (int unsigned p = 0; p < PORTS; p++) begin
         if (load || remaining[p] == '0) begin
           remaining[p] <= guar_period[p] - 1'b1;
           period_start[p] <= 1'b1;
@@ -50,12 +52,12 @@ module ltm_sched_guar
   // zero test follows the carry chain.
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      for (int unsigned q = 0; q < QUEUES; q++) begin
         credit[q] <= '0;
       end
       guar_ok <= '0;
     end else begin
-      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      for (int unsigned q = 0; q < QUEUES; q++) begin
         logic                 start;
         logic [BALANCE_W-1:0] gain;
         logic [BALANCE_W-1:0] kept;
@@ -63,7 +65,7 @@ module ltm_sched_guar
         logic [BALANCE_W-1:0] sum;
         logic [BALANCE_W-1:0] sum_less_one;
 
-        start = period_start[port_of_queue(queue_t'(q))];
+        start = period_start[q/NUM_CLASSES];
         gain = start ? BALANCE_W'(guar_bytes[q]) : '0;
         kept = (start && !credit[q][BALANCE_W-1]) ? '0 : credit[q];
         cost = charge_hit[q] ? BALANCE_W'(charge_len) : '0;

@@ -7,7 +7,9 @@
 // the pick, and the same length finishes the commit limit check of the port's next pick.
 module ltm_scheduler
   import ltm_pkg::*;
-(
+#(
+    parameter int unsigned HALF = 0
+) (
     input logic                                              clk,
     input logic                                              rst_n,
     input logic                  [NUM_PORTS*NUM_CLASSES-1:0] rx_pause,
@@ -25,14 +27,47 @@ module ltm_scheduler
   localparam int unsigned LIMIT_W = COMMIT_W + 1;
   localparam int unsigned ROOM_W = 3;
   localparam logic [CLASS_W-1:0] MAINT_GAP = '1;
+  localparam int unsigned INDEX_W = $clog2(HALF_QUEUES);
+  localparam int unsigned HALF_PORT_W = $clog2(HALF_PORTS);
+
+  typedef logic [HALF_PORT_W-1:0] port_index_t;
 
   typedef logic [NUM_CLASSES-1:0] class_vec_t;
+
+  // Ports and queues of this half by local index. A port's local index is its number
+  // divided by HALVES, and a queue's is that of its port followed by its class.
+  function automatic port_t half_port(input int unsigned index);
+    return port_t'(index * HALVES + HALF);
+  endfunction
+
+  function automatic queue_t half_queue(input int unsigned index);
+    return {half_port(index / NUM_CLASSES), CLASS_W'(index % NUM_CLASSES)};
+  endfunction
+
+  function automatic int unsigned port_index(input port_t number);
+    return 32'(number) / HALVES;
+  endfunction
+
+  function automatic int unsigned queue_index(input queue_t number);
+    return port_index(port_of_queue(number)) * NUM_CLASSES + 32'(number) % NUM_CLASSES;
+  endfunction
+
+  // Slot sequence of a half. In the two-lane build each half runs the one-lane sequence
+  // with half as many ports as the mode has.
+  function automatic breakout_e half_sequence(input breakout_e mode);
+    if (LANES == 1) return mode;
+    if (mode == MODE_4X100G) return MODE_2X100G;
+    if (mode == MODE_8X50G) return MODE_4X50G;
+    return MODE_8X25G;
+  endfunction
 
   // Pick-to-emission latency in slots of the port: two cycles to the pop, one to
   // the returned descriptor and two more to its first cell, rounded up to whole
   // slots, plus the slot in which the oldest committed cell leaves.
   function automatic logic [LIMIT_W-1:0] pick_limit(input breakout_e mode);
-    case (mode)
+    case (half_sequence(
+        mode
+    ))
       MODE_2X100G: return LIMIT_W'(4);
       MODE_4X50G:  return LIMIT_W'(3);
       MODE_8X25G:  return LIMIT_W'(2);
@@ -73,37 +108,50 @@ module ltm_scheduler
     return result;
   endfunction
 
-  // Queue state
-  logic [PKTS_W-1:0] packets[NUM_QUEUES];
-  logic [NUM_QUEUES-1:0] pause_q;
-  logic [NUM_QUEUES-1:0] has_packet;
-  logic [NUM_QUEUES-1:0] one_packet;
-  logic [NUM_QUEUES-1:0] strict_q;
-  logic [NUM_QUEUES-1:0] open_q;
-  logic [NUM_QUEUES-1:0] dwrr_eligible;
-  logic [NUM_QUEUES-1:0] credit;
-  logic [NUM_QUEUES-1:0] guar_ok;
-  logic [NUM_QUEUES-1:0] queue_open;
-  logic [NUM_PORTS-1:0] port_open;
+  // Queue state of this half, by local index
+  logic [PKTS_W-1:0] packets[HALF_QUEUES];
+  logic [HALF_QUEUES-1:0] pause_q;
+  logic [HALF_QUEUES-1:0] has_packet;
+  logic [HALF_QUEUES-1:0] one_packet;
+  logic [HALF_QUEUES-1:0] strict_q;
+  logic [HALF_QUEUES-1:0] open_q;
+  logic [HALF_QUEUES-1:0] dwrr_eligible;
+  logic [HALF_QUEUES-1:0] credit;
+  logic [HALF_QUEUES-1:0] guar_ok;
+  logic [HALF_QUEUES-1:0] queue_open;
+  logic [HALF_PORTS-1:0] port_open;
+
+  logic [LANES-1:0] app_valid;
+  queue_t [LANES-1:0] app_queue;
+
+  // Settings of this half's queues and ports
+  logic [WEIGHT_W-1:0] dwrr_weight[HALF_QUEUES];
+  logic [GUAR_W-1:0] guar_bytes[HALF_QUEUES];
+  logic [PERIOD_W-1:0] guar_period[HALF_PORTS];
+  rate_t q_rate[HALF_QUEUES];
+  burst_t q_burst[HALF_QUEUES];
+  rate_t p_rate[HALF_PORTS];
+  burst_t p_burst[HALF_PORTS];
 
   // Settings loaded after reset and after every commit
   logic load;
 
   // Per-port pointers and maintenance spacing
-  logic [CLASS_W-1:0] dwrr_next[NUM_PORTS];
-  logic [CLASS_W-1:0] guar_next[NUM_PORTS];
-  logic [CLASS_W-1:0] maint_next[NUM_PORTS];
-  logic [CLASS_W-1:0] since_maint[NUM_PORTS];
+  logic [CLASS_W-1:0] dwrr_next[HALF_PORTS];
+  logic [CLASS_W-1:0] guar_next[HALF_PORTS];
+  logic [CLASS_W-1:0] maint_next[HALF_PORTS];
+  logic [CLASS_W-1:0] since_maint[HALF_PORTS];
 
   // Returned lengths, one-hot by queue and port, by tier
-  logic [NUM_QUEUES-1:0] charge_dwrr;
-  logic [NUM_QUEUES-1:0] charge_guar;
-  logic [NUM_QUEUES-1:0] charge_queue;
-  logic [NUM_PORTS-1:0] charge_port;
+  logic [HALF_QUEUES-1:0] charge_dwrr;
+  logic [HALF_QUEUES-1:0] charge_guar;
+  logic [HALF_QUEUES-1:0] charge_queue;
+  logic [HALF_PORTS-1:0] charge_port;
   logic [LEN_W-1:0] charge_len;
 
   // Stage 1
   port_t s1_port;
+  port_index_t s1_index;
   class_vec_t s1_maint_vec;
   class_vec_t s1_drain_vec;
   class_vec_t s1_strict_vec;
@@ -120,7 +168,8 @@ module ltm_scheduler
 
   // Stage 2
   logic s2_valid;
-  port_t s2_port;
+  // Local index of the slot's port
+  port_index_t s2_port;
   class_vec_t s2_maint_vec;
   class_vec_t s2_drain_vec;
   class_vec_t s2_strict_vec;
@@ -153,7 +202,24 @@ module ltm_scheduler
     if (!rst_n) begin
       pause_q <= '0;
     end else begin
-      pause_q <= rx_pause;
+      for (int unsigned i = 0; i < HALF_QUEUES; i++) begin
+        pause_q[i] <= rx_pause[half_queue(i)];
+      end
+    end
+  end
+
+  // Settings of this half
+  always_comb begin
+    for (int unsigned i = 0; i < HALF_QUEUES; i++) begin
+      dwrr_weight[i] = cfg.dwrr_weight[half_queue(i)];
+      guar_bytes[i]  = sched_cfg.guar_bytes[half_queue(i)];
+      q_rate[i]      = sched_cfg.q_rate[half_queue(i)];
+      q_burst[i]     = sched_cfg.q_burst[half_queue(i)];
+    end
+    for (int unsigned i = 0; i < HALF_PORTS; i++) begin
+      guar_period[i] = sched_cfg.guar_period[half_port(i)];
+      p_rate[i]      = sched_cfg.p_rate[half_port(i)];
+      p_burst[i]     = sched_cfg.p_burst[half_port(i)];
     end
   end
 
@@ -170,33 +236,38 @@ module ltm_scheduler
   // Eligible in any tier but aging: backlogged, not paused, not draining, port up, shapers
   // not negative. Strict queues stay out of DWRR.
   always_comb begin
-    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+    for (int unsigned i = 0; i < HALF_QUEUES; i++) begin
       port_t queue_port;
-      queue_port = port_of_queue(queue_t'(q));
-      strict_q[q] = sched_cfg.strict[queue_port][q%NUM_CLASSES];
-      open_q[q] = has_packet[q] && !pause_q[q] && !egress.drain[q] && port.up[queue_port]
-                  && queue_open[q] && port_open[queue_port];
-      dwrr_eligible[q] = open_q[q] && !strict_q[q];
+      queue_port = half_port(i / NUM_CLASSES);
+      strict_q[i] = sched_cfg.strict[queue_port][i%NUM_CLASSES];
+      open_q[i] = has_packet[i] && !pause_q[i] && !egress.drain[half_queue(i)] &&
+          port.up[queue_port] && queue_open[i] && port_open[i/NUM_CLASSES];
+      dwrr_eligible[i] = open_q[i] && !strict_q[i];
     end
   end
+
+  // Appends of the cycle, one per enqueue lane
+  assign app_valid = queue.app_valid;
+  assign app_queue = queue.app_queue;
 
   // Packets not yet popped, per queue, with registered zero and one flags
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
-        packets[q] <= '0;
+      for (int unsigned i = 0; i < HALF_QUEUES; i++) begin
+        packets[i] <= '0;
       end
       has_packet <= '0;
       one_packet <= '0;
     end else begin
-      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      for (int unsigned i = 0; i < HALF_QUEUES; i++) begin
         logic [PKTS_W-1:0] next_packets;
-        next_packets = packets[q]
-                       + PKTS_W'(queue.app_valid && queue.app_queue == queue_t'(q))
-                       - PKTS_W'(s3_valid && s3_queue == queue_t'(q));
-        packets[q] <= next_packets;
-        has_packet[q] <= next_packets != '0;
-        one_packet[q] <= next_packets == PKTS_W'(1'b1);
+        next_packets = packets[i] - PKTS_W'(s3_valid && s3_queue == half_queue(i));
+        for (int unsigned l = 0; l < LANES; l++) begin
+          next_packets = next_packets + PKTS_W'(app_valid[l] && app_queue[l] == half_queue(i));
+        end
+        packets[i] <= next_packets;
+        has_packet[i] <= next_packets != '0;
+        one_packet[i] <= next_packets == PKTS_W'(1'b1);
       end
     end
   end
@@ -216,59 +287,63 @@ module ltm_scheduler
       charge_queue <= '0;
       charge_port  <= '0;
       if (queue.done_valid && !maint_tier(queue.done_tier)) begin
-        charge_queue[queue.done_queue] <= 1'b1;
-        charge_port[port_of_queue(queue.done_queue)] <= 1'b1;
-        charge_dwrr[queue.done_queue] <= queue.done_tier == TIER_DWRR;
-        charge_guar[queue.done_queue] <= queue.done_tier == TIER_GUAR;
+        charge_queue[queue_index(queue.done_queue)] <= 1'b1;
+        charge_port[port_index(port_of_queue(queue.done_queue))] <= 1'b1;
+        charge_dwrr[queue_index(queue.done_queue)] <= queue.done_tier == TIER_DWRR;
+        charge_guar[queue_index(queue.done_queue)] <= queue.done_tier == TIER_GUAR;
       end
       charge_len <= queue.done_desc.len;
     end
   end
 
-  ltm_sched_dwrr u_dwrr (
+  ltm_sched_dwrr #(
+      .PORTS(HALF_PORTS)
+  ) u_dwrr (
       .clk       (clk),
       .rst_n     (rst_n),
       .eligible  (dwrr_eligible),
       .empty     (~has_packet),
-      .weight    (cfg.dwrr_weight),
+      .weight    (dwrr_weight),
       .quantum   (cfg.dwrr_quantum),
       .charge_hit(charge_dwrr),
       .charge_len(charge_len),
       .credit    (credit)
   );
 
-  ltm_sched_guar u_guar (
+  ltm_sched_guar #(
+      .PORTS(HALF_PORTS)
+  ) u_guar (
       .clk        (clk),
       .rst_n      (rst_n),
       .load       (load),
-      .guar_bytes (sched_cfg.guar_bytes),
-      .guar_period(sched_cfg.guar_period),
+      .guar_bytes (guar_bytes),
+      .guar_period(guar_period),
       .charge_hit (charge_guar),
       .charge_len (charge_len),
       .guar_ok    (guar_ok)
   );
 
   ltm_sched_shaper #(
-      .COUNT(NUM_QUEUES)
+      .COUNT(HALF_QUEUES)
   ) u_queue_shaper (
       .clk       (clk),
       .rst_n     (rst_n),
       .load      (load),
-      .rate      (sched_cfg.q_rate),
-      .burst     (sched_cfg.q_burst),
+      .rate      (q_rate),
+      .burst     (q_burst),
       .charge_hit(charge_queue),
       .charge_len(charge_len),
       .open      (queue_open)
   );
 
   ltm_sched_shaper #(
-      .COUNT(NUM_PORTS)
+      .COUNT(HALF_PORTS)
   ) u_port_shaper (
       .clk       (clk),
       .rst_n     (rst_n),
       .load      (load),
-      .rate      (sched_cfg.p_rate),
-      .burst     (sched_cfg.p_burst),
+      .rate      (p_rate),
+      .burst     (p_burst),
       .charge_hit(charge_port),
       .charge_len(charge_len),
       .open      (port_open)
@@ -287,25 +362,28 @@ module ltm_scheduler
     logic [LIMIT_W-1:0] s1_commit;
 
     s1_port = slot.slot_port;
+    s1_index = HALF_PORT_W'(port_index(s1_port));
 
     // An aged head is only taken while no pop of its queue is in the pipeline, because
     // the due bit of a queue whose pick is in flight refers to a head that has left. A
     // stage 2 pick is never of this port, so a pick there blocks aging only by its port.
-    s1_age_blocked = s2_valid && s2_port == s1_port;
+    s1_age_blocked = s2_valid && s2_port == s1_index;
 
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
       queue_t q;
-      logic   popping;
+      logic [INDEX_W-1:0] i;
+      logic popping;
       q = {s1_port, CLASS_W'(c)};
+      i = INDEX_W'(queue_index(q));
       popping = (s3_valid && s3_queue == q) || (s4_valid && s4_queue == q);
-      avail[c] = has_packet[q] && !(s3_valid && s3_queue == q && one_packet[q]);
+      avail[c] = has_packet[i] && !(s3_valid && s3_queue == q && one_packet[i]);
       s1_drain_vec[c] = avail[c] && egress.drain[q];
       due[c] = avail[c] && age.due[q] && !popping && !s1_age_blocked && egress.maint_room;
-      s1_open[c] = avail[c] && open_q[q];
-      regular[c] = s1_open[c] && !strict_q[q];
-      s1_strict_vec[c] = s1_open[c] && strict_q[q];
-      s1_guar_vec[c] = regular[c] && guar_ok[q];
-      with_credit[c] = regular[c] && credit[q];
+      s1_open[c] = avail[c] && open_q[i];
+      regular[c] = s1_open[c] && !strict_q[i];
+      s1_strict_vec[c] = s1_open[c] && strict_q[i];
+      s1_guar_vec[c] = regular[c] && guar_ok[i];
+      with_credit[c] = regular[c] && credit[i];
     end
     s1_maint_vec = s1_drain_vec | due;
 
@@ -314,10 +392,10 @@ module ltm_scheduler
     // length is charged as usual.
     s1_dwrr_vec = (with_credit != '0) ? with_credit : regular;
 
-    s1_maint_due = !port.up[s1_port] || since_maint[s1_port] == MAINT_GAP;
+    s1_maint_due = !port.up[s1_port] || since_maint[s1_index] == MAINT_GAP;
 
     // Picks of this port not yet counted in its committed cells
-    pick_in_s2 = s2_valid && s2_port == s1_port && s2_pick_ok;
+    pick_in_s2 = s2_valid && s2_port == s1_index && s2_pick_ok;
     pick_in_s3 = s3_valid && !maint_tier(s3_tier) && port_of_queue(s3_queue) == s1_port;
     pick_in_s4 = s4_valid && !maint_tier(s4_tier) && port_of_queue(s4_queue) == s1_port;
     s1_in_flight = 2'(pick_in_s2) + 2'(pick_in_s3) + 2'(pick_in_s4);
@@ -351,7 +429,7 @@ module ltm_scheduler
       s2_len_max        <= '0;
     end else begin
       s2_valid          <= slot.slot_valid;
-      s2_port           <= s1_port;
+      s2_port           <= s1_index;
       s2_maint_vec      <= s1_maint_vec;
       s2_drain_vec      <= s1_drain_vec;
       s2_strict_vec     <= s1_strict_vec;
@@ -408,11 +486,11 @@ module ltm_scheduler
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        dwrr_next[p]   <= '0;
-        guar_next[p]   <= '0;
-        maint_next[p]  <= '0;
-        since_maint[p] <= MAINT_GAP;
+      for (int unsigned i = 0; i < HALF_PORTS; i++) begin
+        dwrr_next[i]   <= '0;
+        guar_next[i]   <= '0;
+        maint_next[i]  <= '0;
+        since_maint[i] <= MAINT_GAP;
       end
     end else if (s2_valid) begin
       if (s2_take_pick && s2_tier == TIER_DWRR) begin
@@ -440,7 +518,7 @@ module ltm_scheduler
       s4_tier  <= TIER_DWRR;
     end else begin
       s3_valid <= s2_take_maint || s2_take_pick;
-      s3_queue <= {s2_port, s2_class};
+      s3_queue <= {half_port(32'(s2_port)), s2_class};
       s3_tier  <= s2_tier;
       s4_valid <= s3_valid;
       s4_queue <= s3_queue;
@@ -463,7 +541,7 @@ module ltm_scheduler
       logic busy_s2;
       logic busy_s3;
       logic busy_s4;
-      busy_s2 = s2_valid && s2_port == port_t'(p) && (s2_pick_ok || s2_take_maint);
+      busy_s2 = s2_valid && half_port(32'(s2_port)) == port_t'(p) && (s2_pick_ok || s2_take_maint);
       busy_s3 = s3_valid && port_of_queue(s3_queue) == port_t'(p);
       busy_s4 = s4_valid && port_of_queue(s4_queue) == port_t'(p);
       port.sched_idle[p] = !(busy_s2 || busy_s3 || busy_s4);

@@ -1,5 +1,7 @@
 // Checker bind for the port calendar
-bind ltm_port_calendar ltm_port_calendar_check u_port_calendar_check (
+bind ltm_port_calendar ltm_port_calendar_check #(
+    .HALF(HALF)
+) u_port_calendar_check (
     .clk        (clk),
     .rst_n      (rst_n),
     .init_done  (cfg.init_done),

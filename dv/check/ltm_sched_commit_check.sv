@@ -22,7 +22,13 @@ module ltm_sched_commit_check
 
   typedef int unsigned count_t;
 
+  // A half of the two-lane build runs the one-lane sequence with half the ports
   function automatic count_t limit_of(input breakout_e m);
+    if (LANES > 1) begin
+      if (m == MODE_4X100G) return 4;
+      if (m == MODE_8X50G) return 3;
+      return 2;
+    end
     case (m)
       MODE_2X100G: return 4;
       MODE_4X50G:  return 3;

@@ -2,23 +2,25 @@
 module ltm_sched_dwrr_check
   import ltm_pkg::*;
 #(
-    parameter int unsigned DEFICIT_W = QUANTUM_W + 3
+    parameter  int unsigned PORTS     = NUM_PORTS,
+    parameter  int unsigned DEFICIT_W = QUANTUM_W + 3,
+    localparam int unsigned QUEUES    = PORTS * NUM_CLASSES
 ) (
-    input logic                  clk,
-    input logic                  rst_n,
-    input logic [NUM_QUEUES-1:0] empty,
-    input logic [NUM_QUEUES-1:0] grant,
-    input logic [NUM_QUEUES-1:0] credit,
-    input logic [NUM_QUEUES-1:0] eligible,
-    input logic [ NUM_PORTS-1:0] settle,
-    input logic [ DEFICIT_W-1:0] deficit [NUM_QUEUES]
+    input logic                 clk,
+    input logic                 rst_n,
+    input logic [   QUEUES-1:0] empty,
+    input logic [   QUEUES-1:0] grant,
+    input logic [   QUEUES-1:0] credit,
+    input logic [   QUEUES-1:0] eligible,
+    input logic [    PORTS-1:0] settle,
+    input logic [DEFICIT_W-1:0] deficit [QUEUES]
 );
   default clocking cb @(posedge clk);
   endclocking
   default disable iff (!rst_n);
 
-  logic [NUM_QUEUES-1:0] eligible_last;
-  logic [NUM_QUEUES-1:0] empty_last;
+  logic [QUEUES-1:0] eligible_last;
+  logic [QUEUES-1:0] empty_last;
 
   always_ff @(posedge clk) begin
     eligible_last <= eligible;
@@ -35,7 +37,7 @@ module ltm_sched_dwrr_check
   a_empty_no_credit :
   assert property ((empty_last & credit) == '0);
 
-  for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_queue
+  for (genvar q = 0; q < QUEUES; q++) begin : g_queue
     // Deficit far from the wrap in both directions
     a_deficit_range :
     assert property (deficit[q][DEFICIT_W-1] == deficit[q][DEFICIT_W-2]);
@@ -43,7 +45,7 @@ module ltm_sched_dwrr_check
     assert property (credit[q] == (!deficit[q][DEFICIT_W-1] && deficit[q] != '0));
   end
 
-  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_port
+  for (genvar p = 0; p < PORTS; p++) begin : g_port
     // One step per port until its grant has landed
     a_settle_no_grant :
     assert property (settle[p] |=> grant[p*NUM_CLASSES+:NUM_CLASSES] == '0);

@@ -1,5 +1,7 @@
 // Checker binds for the egress scheduler and its DWRR block
-bind ltm_scheduler ltm_scheduler_check u_scheduler_check (
+bind ltm_scheduler ltm_scheduler_check #(
+    .HALF(HALF)
+) u_scheduler_check (
     .clk       (clk),
     .rst_n     (rst_n),
     .slot_valid(slot.slot_valid),
@@ -27,6 +29,7 @@ bind ltm_scheduler ltm_scheduler_check u_scheduler_check (
 );
 
 bind ltm_sched_dwrr ltm_sched_dwrr_check #(
+    .PORTS    (PORTS),
     .DEFICIT_W(DEFICIT_W)
 ) u_dwrr_check (
     .clk     (clk),
