@@ -21,6 +21,7 @@ module ltm_aging
   localparam int unsigned SCAN = 0;
   localparam int unsigned FOLLOW = 1;
   localparam int unsigned INDEX_W = $clog2(HALF_QUEUES);
+  localparam int unsigned HALF_SHIFT = $clog2(HALVES);
 
   localparam logic [HALVES-1:0] HALF_BIT = 1 << HALF;
 
@@ -28,12 +29,13 @@ module ltm_aging
 
   // Queues of this half by local index: port number divided by HALVES, then the class
   function automatic queue_t half_queue(input index_t index);
-    return queue_t'(((32'(index) / NUM_CLASSES) * HALVES + HALF) * NUM_CLASSES
-                    + 32'(index) % NUM_CLASSES);
+    port_t number;
+    number = port_t'((32'(index >> CLASS_W) << HALF_SHIFT) + HALF);
+    return {number, index[CLASS_W-1:0]};
   endfunction
 
   function automatic index_t queue_index(input queue_t number);
-    return index_t'((32'(number) / NUM_CLASSES / HALVES) * NUM_CLASSES + 32'(number) % NUM_CLASSES);
+    return index_t'({port_of_queue(number) >> HALF_SHIFT, number[CLASS_W-1:0]});
   endfunction
 
   typedef logic [TS_W-1:0] stamp_t;

@@ -42,6 +42,7 @@ module ltm_dequeue
   localparam int unsigned COMMIT_W = egress.COMMIT_W;
   localparam int unsigned STARVE_W = $clog2(STARVE_LIMIT + 1);
   localparam int unsigned HALF_PORT_W = $clog2(HALF_PORTS);
+  localparam int unsigned HALF_SHIFT = $clog2(HALVES);
 
   // Ports and queues of this half by local index. A port's local index is its number
   // divided by HALVES, and a queue's is that of its port followed by its class.
@@ -54,7 +55,7 @@ module ltm_dequeue
   endfunction
 
   function automatic logic [HALF_PORT_W-1:0] port_index(input port_t number);
-    return HALF_PORT_W'(32'(number) / HALVES);
+    return HALF_PORT_W'(number >> HALF_SHIFT);
   endfunction
 
   // Popped descriptors

@@ -28,6 +28,7 @@ module ltm_scheduler
   localparam int unsigned ROOM_W = 3;
   localparam logic [CLASS_W-1:0] MAINT_GAP = '1;
   localparam int unsigned INDEX_W = $clog2(HALF_QUEUES);
+  localparam int unsigned HALF_SHIFT = $clog2(HALVES);
   localparam int unsigned HALF_PORT_W = $clog2(HALF_PORTS);
 
   typedef logic [HALF_PORT_W-1:0] port_index_t;
@@ -45,11 +46,11 @@ module ltm_scheduler
   endfunction
 
   function automatic int unsigned port_index(input port_t number);
-    return 32'(number) / HALVES;
+    return 32'(number >> HALF_SHIFT);
   endfunction
 
   function automatic int unsigned queue_index(input queue_t number);
-    return port_index(port_of_queue(number)) * NUM_CLASSES + 32'(number) % NUM_CLASSES;
+    return 32'({port_of_queue(number) >> HALF_SHIFT, number[CLASS_W-1:0]});
   endfunction
 
   // Slot sequence of a half. In the two-lane build each half runs the one-lane sequence

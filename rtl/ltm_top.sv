@@ -11,36 +11,36 @@ module ltm_top
     output cell_t [LANES-1:0] alloc_cell,
 
     // Enqueue, one beat per lane
-    input  logic [LANES-1:0]                enq_valid,
-    output logic [LANES-1:0]                enq_ready,
-    input  cell_t [LANES-1:0]               enq_cell,
-    input  logic [LANES-1:0]                enq_sop,
-    input  logic [LANES-1:0]                enq_eop,
-    input  logic [LANES-1:0][    LEN_W-1:0] enq_len,
-    input  logic [LANES-1:0][   PORT_W-1:0] enq_src_port,
-    input  logic [LANES-1:0][    PRI_W-1:0] enq_pri,
-    input  logic [LANES-1:0][  CLASS_W-1:0] enq_tc,
-    input  logic [LANES-1:0][NUM_PORTS-1:0] enq_port_mask,
-    input  logic [LANES-1:0]                enq_ect,
-    input  logic [LANES-1:0]                enq_discard,
+    input  logic  [LANES-1:0]                enq_valid,
+    output logic  [LANES-1:0]                enq_ready,
+    input  cell_t [LANES-1:0]                enq_cell,
+    input  logic  [LANES-1:0]                enq_sop,
+    input  logic  [LANES-1:0]                enq_eop,
+    input  logic  [LANES-1:0][    LEN_W-1:0] enq_len,
+    input  logic  [LANES-1:0][   PORT_W-1:0] enq_src_port,
+    input  logic  [LANES-1:0][    PRI_W-1:0] enq_pri,
+    input  logic  [LANES-1:0][  CLASS_W-1:0] enq_tc,
+    input  logic  [LANES-1:0][NUM_PORTS-1:0] enq_port_mask,
+    input  logic  [LANES-1:0]                enq_ect,
+    input  logic  [LANES-1:0]                enq_discard,
 
     // Read address, at most one port of each half per cycle
-    output logic  [ NUM_PORTS-1:0]             egr_valid,
-    output cell_t [HALVES-1:0]                 egr_cell,
-    output logic  [HALVES-1:0]                 egr_sop,
-    output logic  [HALVES-1:0]                 egr_eop,
-    output logic  [HALVES-1:0][    LEN_W-1:0]  egr_len,
-    output logic  [HALVES-1:0][  CLASS_W-1:0]  egr_tc,
-    output logic  [HALVES-1:0]                 egr_ce,
-    output logic  [HALVES-1:0][    TAG_W-1:0]  egr_tag,
+    output logic  [NUM_PORTS-1:0]              egr_valid,
+    output cell_t [   HALVES-1:0]              egr_cell,
+    output logic  [   HALVES-1:0]              egr_sop,
+    output logic  [   HALVES-1:0]              egr_eop,
+    output logic  [   HALVES-1:0][  LEN_W-1:0] egr_len,
+    output logic  [   HALVES-1:0][CLASS_W-1:0] egr_tc,
+    output logic  [   HALVES-1:0]              egr_ce,
+    output logic  [   HALVES-1:0][  TAG_W-1:0] egr_tag,
 
     // Credit
     input logic [NUM_PORTS-1:0] egr_credit,
 
     // Release, one per lane
-    input logic  [LANES-1:0]             rel_valid,
-    input cell_t [LANES-1:0]             rel_cell,
-    input logic  [LANES-1:0][ TAG_W-1:0] rel_tag,
+    input logic  [LANES-1:0]            rel_valid,
+    input cell_t [LANES-1:0]            rel_cell,
+    input logic  [LANES-1:0][TAG_W-1:0] rel_tag,
 
     // PFC out, bit port * 8 + priority
     output logic [NUM_PORTS*NUM_PRIS-1:0] pfc_xoff,
@@ -67,25 +67,34 @@ module ltm_top
     output logic init_done
 );
 
+  // Interface instances per dequeue half. The register block and the admission see one
+  // merged view of the settings and port state, which in the one-lane build is the half's
+  // own instance, so VIEWS is 1 there and HALVES + 1 in the two-lane build.
+  localparam int unsigned VIEWS = HALVES > 1 ? HALVES + 1 : 1;
+  localparam int unsigned MERGED = VIEWS - 1;
+
   ltm_link_if adm_link ();
   ltm_link_if link ();
   ltm_replica_if replica ();
-  ltm_queue_if queue ();
-  ltm_cell_link_if cell_link ();
   ltm_release_if drop_rel ();
-  ltm_release_if maint_rel ();
   ltm_discharge_if discharge ();
-  ltm_chain_if chain ();
-  ltm_slot_if slot ();
-  ltm_port_if port ();
-  ltm_egress_if egress ();
-  ltm_cfg_if cfg ();
   ltm_thresh_if thresh ();
   ltm_sched_cfg_if sched_cfg ();
   ltm_pfc_if pfc ();
-  ltm_age_if age ();
   ltm_qevent_if qevent ();
   ltm_wd_if wd ();
+
+  ltm_queue_if queue[HALVES] ();
+  ltm_cell_link_if cell_link[HALVES] ();
+  ltm_release_if maint_rel[HALVES] ();
+  ltm_chain_if chain[HALVES] ();
+  ltm_slot_if slot[HALVES] ();
+  ltm_egress_if egress[HALVES] ();
+  ltm_age_if age[HALVES] ();
+  ltm_cfg_if cfg[VIEWS] ();
+  ltm_port_if port[VIEWS] ();
+
+  logic [NUM_PORTS-1:0] half_egr_valid[HALVES];
 
   // Cell pointer manager
   ltm_cell_pool u_cell_pool (
@@ -98,12 +107,12 @@ module ltm_top
       .rel_cell   (rel_cell),
       .rel_tag    (tag_t'(rel_tag)),
       .drop_rel   (drop_rel.sink),
-      .maint_rel  (maint_rel.sink),
+      .maint_rel  (maint_rel[0].sink),
       .discharge  (discharge.pool),
-      .cfg        (cfg.pool)
+      .cfg        (cfg[MERGED].pool)
   );
 
-  assign init_done = cfg.init_done;
+  assign init_done = cfg[MERGED].init_done;
 
   // Admission and accounting
   ltm_admission u_admission (
@@ -123,17 +132,17 @@ module ltm_top
       .enq_discard  (enq_discard),
       .link         (adm_link.src),
       .drop_rel     (drop_rel.src),
-      .chain        (chain.src),
+      .chain        (chain[0].src),
       .discharge    (discharge.adm),
-      .queue        (queue.adm),
-      .port         (port.adm),
+      .queue        (queue[0].adm),
+      .port         (port[MERGED].adm),
       .thresh       (thresh.adm),
       .pfc          (pfc.adm),
-      .age          (age.adm),
+      .age          (age[0].adm),
       .replica      (replica.adm),
       .qevent       (qevent.adm),
       .wd           (wd.adm),
-      .cfg          (cfg.adm)
+      .cfg          (cfg[MERGED].adm)
   );
 
   // Multicast replicator
@@ -143,7 +152,7 @@ module ltm_top
       .adm_link(adm_link.dst),
       .link    (link.src),
       .replica (replica.repl),
-      .port    (port.repl)
+      .port    (port[MERGED].repl)
   );
 
   // Queue link manager
@@ -151,60 +160,130 @@ module ltm_top
       .clk      (clk),
       .rst_n    (rst_n),
       .link     (link.dst),
-      .queue    (queue.qlink),
-      .cell_link(cell_link.qlink),
-      .port     (port.qlink),
-      .age      (age.qlink),
-      .cfg      (cfg.qlink)
+      .queue    (queue[0].qlink),
+      .cell_link(cell_link[0].qlink),
+      .port     (port[0].qlink),
+      .age      (age[0].qlink),
+      .cfg      (cfg[0].qlink)
   );
 
-  // Egress scheduler
-  ltm_scheduler u_scheduler (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .rx_pause (rx_pause),
-      .slot     (slot.sched),
-      .queue    (queue.sched),
-      .egress   (egress.sched),
-      .port     (port.sched),
-      .sched_cfg(sched_cfg.sched),
-      .age      (age.sched),
-      .cfg      (cfg.sched)
-  );
+  // Dequeue side, one per half
+  for (genvar h = 0; h < HALVES; h++) begin : g_half
+    // Egress scheduler
+    ltm_scheduler #(
+        .HALF(h)
+    ) u_scheduler (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .rx_pause (rx_pause),
+        .slot     (slot[h].sched),
+        .queue    (queue[h].sched),
+        .egress   (egress[h].sched),
+        .port     (port[h].sched),
+        .sched_cfg(sched_cfg.sched),
+        .age      (age[h].sched),
+        .cfg      (cfg[h].sched)
+    );
 
-  // Port calendar and egress credits
-  ltm_port_calendar u_port_calendar (
-      .clk       (clk),
-      .rst_n     (rst_n),
-      .egr_credit(egr_credit),
-      .slot      (slot.cal),
-      .port      (port.cal),
-      .cfg       (cfg.cal)
-  );
+    // Port calendar and egress credits
+    ltm_port_calendar #(
+        .HALF(h)
+    ) u_port_calendar (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .egr_credit(egr_credit),
+        .slot      (slot[h].cal),
+        .port      (port[h].cal),
+        .cfg       (cfg[h].cal)
+    );
 
-  // Dequeue engine
-  ltm_dequeue u_dequeue (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .egr_valid(egr_valid),
-      .egr_cell (egr_cell),
-      .egr_sop  (egr_sop),
-      .egr_eop  (egr_eop),
-      .egr_len  (egr_len),
-      .egr_tc   (egr_tc),
-      .egr_ce   (egr_ce),
-      .egr_tag  (egr_tag),
-      .slot     (slot.deq),
-      .queue    (queue.deq),
-      .cell_link(cell_link.walker),
-      .maint_rel(maint_rel.src),
-      .chain    (chain.sink),
-      .egress   (egress.deq),
-      .port     (port.deq),
-      .replica  (replica.deq),
-      .wd       (wd.deq),
-      .cfg      (cfg.deq)
-  );
+    // Dequeue engine
+    ltm_dequeue #(
+        .HALF(h)
+    ) u_dequeue (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .egr_valid(half_egr_valid[h]),
+        .egr_cell (egr_cell[h]),
+        .egr_sop  (egr_sop[h]),
+        .egr_eop  (egr_eop[h]),
+        .egr_len  (egr_len[h]),
+        .egr_tc   (egr_tc[h]),
+        .egr_ce   (egr_ce[h]),
+        .egr_tag  (egr_tag[h]),
+        .slot     (slot[h].deq),
+        .queue    (queue[h].deq),
+        .cell_link(cell_link[h].walker),
+        .maint_rel(maint_rel[h].src),
+        .chain    (chain[h].sink),
+        .egress   (egress[h].deq),
+        .port     (port[h].deq),
+        .replica  (replica.deq),
+        .wd       (wd.deq),
+        .cfg      (cfg[h].deq)
+    );
+
+    // Head-of-queue aging
+    ltm_aging #(
+        .HALF(h)
+    ) u_aging (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .age      (age[h].aging),
+        .sched_cfg(sched_cfg.aging),
+        .queue    (queue[h].aging),
+        .egress   (egress[h].aging),
+        .cfg      (cfg[h].aging)
+    );
+  end
+
+  // Read addresses, each half drives zero on the other half's ports
+  always_comb begin
+    egr_valid = '0;
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      egr_valid |= half_egr_valid[h];
+    end
+  end
+
+  // Settings into each half and status out of the halves
+  if (HALVES > 1) begin : g_merge
+    logic stat_half;
+
+    for (genvar h = 0; h < HALVES; h++) begin : g_copy
+      assign cfg[h].mode         = cfg[MERGED].mode;
+      assign cfg[h].port_enable  = cfg[MERGED].port_enable;
+      assign cfg[h].credit_depth = cfg[MERGED].credit_depth;
+      assign cfg[h].dwrr_weight  = cfg[MERGED].dwrr_weight;
+      assign cfg[h].dwrr_quantum = cfg[MERGED].dwrr_quantum;
+      assign cfg[h].flush_valid  = cfg[MERGED].flush_valid;
+      assign cfg[h].flush_queue  = cfg[MERGED].flush_queue;
+      assign cfg[h].stat_queue   = cfg[MERGED].stat_queue;
+      assign cfg[h].init_done    = cfg[MERGED].init_done;
+
+      assign port[h].adm_idle    = port[MERGED].adm_idle;
+      assign port[h].repl_idle   = port[MERGED].repl_idle;
+    end
+
+    assign cfg[MERGED].drained      = cfg[0].drained | cfg[1].drained;
+    assign cfg[MERGED].credit_over  = cfg[0].credit_over | cfg[1].credit_over;
+    assign cfg[MERGED].credit_early = cfg[0].credit_early | cfg[1].credit_early;
+    assign cfg[MERGED].flush_done   = cfg[0].flush_done | cfg[1].flush_done;
+    assign cfg[MERGED].age_event    = cfg[0].age_event | cfg[1].age_event;
+
+    // The queue count comes from the half that holds the selected queue. It is read one
+    // cycle after the selection, so the half is registered with it.
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        stat_half <= 1'b0;
+      end else begin
+        stat_half <= half_of_queue(cfg[MERGED].stat_queue);
+      end
+    end
+
+    assign cfg[MERGED].stat_q_packets = stat_half ? cfg[1].stat_q_packets : cfg[0].stat_q_packets;
+
+    assign port[MERGED].up = port[0].up | port[1].up;
+  end
 
   // Configuration and status
   ltm_csr u_csr (
@@ -223,9 +302,9 @@ module ltm_top
       .irq      (irq),
       .thresh   (thresh.csr),
       .sched_cfg(sched_cfg.csr),
-      .cfg      (cfg.csr),
+      .cfg      (cfg[MERGED].csr),
       .qevent   (qevent.csr),
-      .queue    (queue.mon),
+      .queue    (queue[0].mon),
       .wd       (wd.csr)
   );
 
@@ -238,18 +317,7 @@ module ltm_top
       .pfc_quanta(pfc_quanta),
       .pfc       (pfc.pfc),
       .thresh    (thresh.pfc),
-      .cfg       (cfg.pfc)
-  );
-
-  // Head-of-queue aging
-  ltm_aging u_aging (
-      .clk      (clk),
-      .rst_n    (rst_n),
-      .age      (age.aging),
-      .sched_cfg(sched_cfg.aging),
-      .queue    (queue.aging),
-      .egress   (egress.aging),
-      .cfg      (cfg.aging)
+      .cfg       (cfg[MERGED].pfc)
   );
 
   // Pause-storm watchdog
@@ -257,7 +325,7 @@ module ltm_top
       .clk     (clk),
       .rst_n   (rst_n),
       .rx_pause(rx_pause),
-      .queue   (queue.mon),
+      .queue   (queue[0].mon),
       .thresh  (thresh.wd),
       .wd      (wd.wd)
   );
