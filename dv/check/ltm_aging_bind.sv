@@ -1,4 +1,4 @@
-// Aging checker on the top, where the popped descriptors are visible
+// Aging checker of half 0 on the top, where the popped descriptors are visible
 bind ltm_top ltm_aging_check u_aging_check (
     .clk       (clk),
     .rst_n     (rst_n),

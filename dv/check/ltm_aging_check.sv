@@ -1,7 +1,9 @@
 // Aging rules on the timestamp, the exported queue heads, aged queues and aging pops
 module ltm_aging_check
   import ltm_pkg::*;
-(
+#(
+    parameter int unsigned HALF = 0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -27,10 +29,21 @@ module ltm_aging_check
     input logic   [NUM_QUEUES-1:0] inflight,
 
     // Removed aged packets
-    input logic age_event
+    input logic [HALVES-1:0] age_event
 );
 
   typedef logic [TS_W-1:0] stamp_t;
+
+  localparam logic [HALVES-1:0] HALF_BIT = 1 << HALF;
+
+  // Queues of this half: those of ports HALF, HALF + HALVES and so on
+  function automatic logic [NUM_QUEUES-1:0] own_queues();
+    logic [NUM_QUEUES-1:0] queues;
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      queues[q] = 32'(port_of_queue(queue_t'(q))) % HALVES == HALF;
+    end
+    return queues;
+  endfunction
 
   // Cycles from a commit after which no decision in flight used the old limits
   localparam int unsigned COMMIT_SETTLE = 8;
@@ -175,12 +188,14 @@ module ltm_aging_check
   // Verdicts under the old limits are dropped with a commit
   a_due_commit :
   assert property (commit |-> due == '0);
+  a_due_own_half :
+  assert property ((due & ~own_queues()) == '0);
 
   // Aging pops remove only aged heads (DR-3) and each one is counted once
   a_age_pop_aged :
   assert property (done_valid && done_tier == TIER_AGE && settled
                    |-> done_limit != '0 && done_age > stamp_t'(done_limit));
   a_age_event :
-  assert property (age_event == (done_valid && done_tier == TIER_AGE));
+  assert property (age_event == ((done_valid && done_tier == TIER_AGE) ? HALF_BIT : '0));
 
 endmodule

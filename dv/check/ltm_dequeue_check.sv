@@ -2,6 +2,7 @@
 module ltm_dequeue_check
   import ltm_pkg::*;
 #(
+    parameter int unsigned HALF = 0,
     parameter int unsigned COMMIT_W = 8,
     parameter int unsigned STARVE_LIMIT = 7
 ) (
@@ -62,16 +63,47 @@ module ltm_dequeue_check
     input logic   [NUM_QUEUES-1:0] flush_done,
 
     // Inside the engine
-    input logic [NUM_PORTS-1:0] hand_off,
-    input logic                 take_chain,
-    input logic                 maint_want,
-    input logic                 maint_grant,
-    input logic                 work_room,
-    input logic                 drain_room
+    input logic [HALF_PORTS-1:0] half_hand_off,
+    input logic                  take_chain,
+    input logic                  maint_want,
+    input logic                  maint_grant,
+    input logic                  work_room,
+    input logic                  drain_room
 );
 
   localparam int PORT_RING = 8;
   localparam int WORK_RING = 16;
+
+  // Ports and queues of this half: port p belongs to half p mod HALVES
+  function automatic logic own_port(input port_t port);
+    return 32'(port) % HALVES == HALF;
+  endfunction
+
+  function automatic logic [NUM_PORTS-1:0] own_ports();
+    logic [NUM_PORTS-1:0] ports;
+    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+      ports[p] = own_port(port_t'(p));
+    end
+    return ports;
+  endfunction
+
+  function automatic logic [NUM_QUEUES-1:0] own_queues();
+    logic [NUM_QUEUES-1:0] queues;
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      queues[q] = own_port(port_of_queue(queue_t'(q)));
+    end
+    return queues;
+  endfunction
+
+  // Hand-offs by port number, the engine numbers them within the half
+  logic [NUM_PORTS-1:0] hand_off;
+
+  always_comb begin
+    hand_off = '0;
+    for (int unsigned i = 0; i < HALF_PORTS; i++) begin
+      hand_off[i*HALVES+HALF] = half_hand_off[i];
+    end
+  end
 
   typedef struct packed {
     cell_t                  head;
@@ -327,7 +359,7 @@ module ltm_dequeue_check
 
       // Flushes
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
-        if (flush_valid && flush_queue == queue_t'(q)) begin
+        if (flush_valid && flush_queue == queue_t'(q) && own_queues() [q]) begin
           flush_model[q] <= 1'b1;
         end else if (empty[q] && !inflight[q] && queue_items[q] == 0
                      && !(maint_pop && done_queue == queue_t'(q))) begin
@@ -340,9 +372,11 @@ module ltm_dequeue_check
     end
   end
 
-  // Emission rules
+  // Emission rules, at most one cell of the half per cycle
   a_egress_one_hot :
   assert property ($onehot0(egr_valid));
+  a_egress_own_half :
+  assert property ((egr_valid & ~own_ports()) == '0);
   a_emit_in_slot :
   assert property (egr_valid != '0 |-> slot_valid && egr_valid[slot_port]);
   a_emit_with_credit :
@@ -394,6 +428,8 @@ module ltm_dequeue_check
   // Popped descriptors
   a_done_known :
   assert property (done_valid |-> !$isunknown({done_queue, done_desc, done_tier}));
+  a_done_own_half :
+  assert property (done_valid |-> own_port(port_of_queue(done_queue)));
   a_done_length :
   assert property (done_valid |-> done_desc.len != '0 && done_desc.len <= LEN_W'(MAX_PKT_BYTES));
   a_done_resv :
@@ -408,6 +444,8 @@ module ltm_dequeue_check
   assert property (maint_pop |-> work_room);
   a_drain_room :
   assert property (drain != '0 |-> drain_room);
+  a_drain_own_half :
+  assert property ((drain & ~own_queues()) == '0);
   a_chain_cells :
   assert property (chain_valid |-> chain_cells != '0 && chain_cells <= PKT_CELLS_W'(MAX_PKT_CELLS));
   a_chain_record :
@@ -441,7 +479,7 @@ module ltm_dequeue_check
 
   // Flush status
   a_flush_done :
-  assert property (flush_done == ~flush_model);
+  assert property (flush_done == (~flush_model & own_queues()));
 
   // Handshakes
   ltm_handshake_check #(
