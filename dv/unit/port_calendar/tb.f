@@ -1,1 +1,2 @@
+dv/unit/port_calendar/tb_port_calendar_half.sv
 dv/unit/port_calendar/tb_port_calendar.sv
