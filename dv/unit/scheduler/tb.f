@@ -1,1 +1,2 @@
+dv/unit/scheduler/tb_scheduler_half.sv
 dv/unit/scheduler/tb_scheduler.sv
