@@ -208,6 +208,34 @@ A descriptor popped in cycle t can send its first cell in a slot of its port fro
 
 The egress side reads each cell and returns the address with its tag. A release in cycle t reaches the free list and the ingress discharge in t + 3, and the address can be allocated again from t + 4. Unicast releases pass a delay line as long as the release-count pipeline, so the free list never sees more than two frees in one cycle, one from each release port (DR-2). A charged release takes its cell off the ingress group's counters.
 
+Dequeue halves
+~~~~~~~~~~~~~~
+
+The two-lane build makes two dequeue decisions per cycle by building the dequeue side twice. Egress port p belongs to half p mod 2, and so do its eight queues, which are the queues with bit 3 equal to the half. Each half has its own port calendar, scheduler, dequeue engine and aging unit, the same modules with ``HALF`` set to 0 or 1, and each makes one decision, at most one pop and at most one cell emission per cycle over its own ports. The one-lane build has one half that owns every port, and it is the released design cycle for cycle.
+
+A half runs the one-lane sequence with half as many ports as the mode has, so pick limits, pop spacing and credit handling are those of the one-lane modes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode (code)
+     - Half 0 slots
+     - Half 1 slots
+     - Sequence of each half
+     - Pick limit
+   * - 4x100G (1)
+     - 0, 2, 0, 2, ...
+     - 1, 3, 1, 3, ...
+     - 2x100G
+     - 4 cells
+   * - 8x50G (2)
+     - 0, 2, 4, 6, ...
+     - 1, 3, 5, 7, ...
+     - 4x50G
+     - 3 cells
+
+A queue is popped at most every second cycle, because its half's calendar never gives its port two slots in a row. The units keep global port and queue numbers on their interfaces but hold state only for their own ports and queues. In the other half's bits they drive zero, and one in the idle reports. The top ORs the two halves' ``egr_valid``, credit errors, drained flags, flush-done flags and aged-packet events, and takes the packet count of the selected statistics queue from the half that holds it, one cycle after the selection as in the one-lane build. Each half's dequeue engine has its own maintenance walker on its own internal release port, with its own multicast hold from the cell pool.
+
 Scheduling
 ~~~~~~~~~~
 
@@ -221,7 +249,7 @@ Stage 1 forms one candidate vector per tier for the slot's port from registered 
 
 The token buckets hold bytes with 16 fraction bits. They are refilled round robin, one queue bucket per cycle with 64 x ``RATE`` and one port bucket per cycle with 8 x ``RATE``, each capped at ``BURST``, so the long-run rate is exact and a bucket trails an ideal one by less than one refill (2,083 bytes for a 100 Gb/s queue). Refills and charges share one adder per bucket array, and when both hit one bucket in a cycle the cap is applied before the charge. The refill of a bucket and the restart of the round periods happen one cycle after a commit.
 
-A pick is allowed only while the port's committed cells (descriptor FIFO, the walker's remaining cells and the picks in flight) are fewer than the pick-to-emission latency counted in the port's slots (DR-12). A pop comes two cycles after its slot, the popped descriptor one cycle later, and its first cell can leave two cycles after that, so the limit is 4 cells in 2x100G, 3 in 4x50G and 2 in 8x25G. That is just enough to keep a port busy with single-cell packets. After a pause arrives, the frame in progress and one more leave, or with frames smaller than the limit up to the limit in cells, since packets already committed to the port's FIFO cannot be held back without blocking the port's other classes behind them. ``rx_pause`` is registered once before the pick stage.
+A pick is allowed only while the port's committed cells (descriptor FIFO, the walker's remaining cells and the picks in flight) are fewer than the pick-to-emission latency counted in the port's slots (DR-12). A pop comes two cycles after its slot, the popped descriptor one cycle later, and its first cell can leave two cycles after that, so the limit is 4 cells in 2x100G, 3 in 4x50G and 2 in 8x25G (4 in 4x100G and 3 in 8x50G, see Dequeue halves). That is just enough to keep a port busy with single-cell packets. After a pause arrives, the frame in progress and one more leave, or with frames smaller than the limit up to the limit in cells, since packets already committed to the port's FIFO cannot be held back without blocking the port's other classes behind them. ``rx_pause`` is registered once before the pick stage.
 
 Accounting
 ~~~~~~~~~~
@@ -311,7 +339,7 @@ The pause-storm watchdog keeps a 24-bit timer per port and lossless class that c
 Aging
 ~~~~~
 
-``ltm_aging`` keeps the 16-bit timestamp, which advances every ``AGE_TICK`` cycles, and judges queue heads from the stamps that the queue link manager exports from its head flops. The head flops are never left waiting on the RAM, because a pop promotes the second descriptor and the next pop of the queue, two cycles later at the earliest, takes the refill straight into the head, so a queue's stamp is current whenever it holds a packet. The unit judges one queue per cycle in turn plus the queue whose pop has just returned, so a run of aged packets leaves at the scheduler's pace. A queue whose head is older than its class limit is marked due only while no pop of it is requested or in flight. It loses the mark at its next pop request or at a commit, and the scheduler pops it through the maintenance path with tier ``TIER_AGE`` only while no pop of the queue is in its pipeline, so a due mark that refers to a head already picked is never used (DR-3). Aging pops share the maintenance walker's work queue with flushes and wait for the same room. With a tick of at least 64 cycles and a limit of at most 32,767 ticks, an aged head is seen long before its 16-bit age wraps.
+``ltm_aging`` keeps the 16-bit timestamp, which advances every ``AGE_TICK`` cycles, and judges queue heads from the stamps that the queue link manager exports from its head flops. The head flops are never left waiting on the RAM, because a pop promotes the second descriptor and the next pop of the queue, two cycles later at the earliest, takes the refill straight into the head, so a queue's stamp is current whenever it holds a packet. The unit judges one queue per cycle in turn plus the queue whose pop has just returned, so a run of aged packets leaves at the scheduler's pace. A queue whose head is older than its class limit is marked due only while no pop of it is requested or in flight. It loses the mark at its next pop request or at a commit, and the scheduler pops it through the maintenance path with tier ``TIER_AGE`` only while no pop of the queue is in its pipeline, so a due mark that refers to a head already picked is never used (DR-3). Aging pops share the maintenance walker's work queue with flushes and wait for the same room. With a tick of at least 64 cycles and a limit of at most 32,767 ticks, an aged head is seen long before its 16-bit age wraps. In the two-lane build each half's aging unit judges only the 32 queues of its half, so every queue is still judged at least once per tick. Both halves count the same timestamp from the same reset and commits, and admission stamps descriptors with half 0's. Each half reports its removed aged packets on its own bit of the aged-packet event.
 
 Reset and initialisation
 ~~~~~~~~~~~~~~~~~~~~~~~~

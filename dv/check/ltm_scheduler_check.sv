@@ -240,7 +240,7 @@ module ltm_scheduler_check
   a_app_known :
   assert property (!$isunknown(app_valid));
   a_app_queue_known :
-  assert property (app_valid |-> !$isunknown(app_queue));
+  assert property (app_valid != '0 |-> !$isunknown(app_queue));
 
   // Registered flags against the packet counts
   for (genvar q = 0; q < HALF_QUEUES; q++) begin : g_queue
