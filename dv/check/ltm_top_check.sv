@@ -5,36 +5,36 @@ module ltm_top_check
     input logic clk,
     input logic rst_n,
 
-    input logic              alloc_valid,
-    input logic              alloc_ready,
-    input logic [CELL_W-1:0] alloc_cell,
+    input logic  [LANES-1:0] alloc_valid,
+    input logic  [LANES-1:0] alloc_ready,
+    input cell_t [LANES-1:0] alloc_cell,
 
-    input logic                 enq_valid,
-    input logic                 enq_ready,
-    input logic [   CELL_W-1:0] enq_cell,
-    input logic                 enq_sop,
-    input logic                 enq_eop,
-    input logic [    LEN_W-1:0] enq_len,
-    input logic [   PORT_W-1:0] enq_src_port,
-    input logic [    PRI_W-1:0] enq_pri,
-    input logic [  CLASS_W-1:0] enq_tc,
-    input logic [NUM_PORTS-1:0] enq_port_mask,
-    input logic                 enq_ect,
-    input logic                 enq_discard,
+    input logic  [LANES-1:0]                enq_valid,
+    input logic  [LANES-1:0]                enq_ready,
+    input cell_t [LANES-1:0]                enq_cell,
+    input logic  [LANES-1:0]                enq_sop,
+    input logic  [LANES-1:0]                enq_eop,
+    input logic  [LANES-1:0][    LEN_W-1:0] enq_len,
+    input logic  [LANES-1:0][   PORT_W-1:0] enq_src_port,
+    input logic  [LANES-1:0][    PRI_W-1:0] enq_pri,
+    input logic  [LANES-1:0][  CLASS_W-1:0] enq_tc,
+    input logic  [LANES-1:0][NUM_PORTS-1:0] enq_port_mask,
+    input logic  [LANES-1:0]                enq_ect,
+    input logic  [LANES-1:0]                enq_discard,
 
-    input logic [NUM_PORTS-1:0] egr_valid,
-    input logic [   CELL_W-1:0] egr_cell,
-    input logic                 egr_sop,
-    input logic                 egr_eop,
-    input logic [    LEN_W-1:0] egr_len,
-    input logic [  CLASS_W-1:0] egr_tc,
-    input logic                 egr_ce,
-    input logic [    TAG_W-1:0] egr_tag,
-    input logic [NUM_PORTS-1:0] egr_credit,
+    input logic  [NUM_PORTS-1:0]              egr_valid,
+    input cell_t [   HALVES-1:0]              egr_cell,
+    input logic  [   HALVES-1:0]              egr_sop,
+    input logic  [   HALVES-1:0]              egr_eop,
+    input logic  [   HALVES-1:0][  LEN_W-1:0] egr_len,
+    input logic  [   HALVES-1:0][CLASS_W-1:0] egr_tc,
+    input logic  [   HALVES-1:0]              egr_ce,
+    input logic  [   HALVES-1:0][  TAG_W-1:0] egr_tag,
+    input logic  [NUM_PORTS-1:0]              egr_credit,
 
-    input logic              rel_valid,
-    input logic [CELL_W-1:0] rel_cell,
-    input logic [ TAG_W-1:0] rel_tag,
+    input logic  [LANES-1:0]            rel_valid,
+    input cell_t [LANES-1:0]            rel_cell,
+    input logic  [LANES-1:0][TAG_W-1:0] rel_tag,
 
     input logic [NUM_PORTS*NUM_PRIS-1:0] pfc_xoff,
     input logic [         NUM_PORTS-1:0] pfc_send,
@@ -66,7 +66,8 @@ module ltm_top_check
 
   // Reset holds every port
   a_reset_holds_ports :
-  assert property (disable iff (1'b0) !rst_n |=> !alloc_valid && !enq_ready && egr_valid == '0 && !init_done);
+  assert property (disable iff (1'b0) !rst_n |=> alloc_valid == '0 && enq_ready == '0
+                   && egr_valid == '0 && !init_done);
 
   // Control outputs known
   a_outputs_known :
@@ -76,74 +77,91 @@ module ltm_top_check
 
   // Nothing moves before initialisation
   a_no_alloc_before_init :
-  assert property (!init_done |-> !alloc_valid);
+  assert property (!init_done |-> alloc_valid == '0);
   a_no_enq_before_init :
-  assert property (!init_done |-> !enq_ready);
+  assert property (!init_done |-> enq_ready == '0);
   a_no_egress_before_init :
   assert property (!init_done |-> egr_valid == '0);
   a_init_done_held :
   assert property (init_done |=> init_done);
 
-  // Allocation handshake
-  a_alloc_valid_held :
-  assert property (alloc_valid && !alloc_ready |=> alloc_valid);
-  a_alloc_cell_stable :
-  assert property (alloc_valid && !alloc_ready |=> $stable(alloc_cell));
-  a_alloc_cell_known :
-  assert property (alloc_valid |-> !$isunknown(alloc_cell));
-  a_alloc_ready_known :
-  assert property (!$isunknown(alloc_ready));
-
-  // Enqueue handshake, the testbench side. Before init_done the source may
+  // Allocation and enqueue handshakes of each lane. Before init_done the source may
   // withdraw a beat, because none is taken then.
-  a_enq_valid_known :
-  assert property (!$isunknown(enq_valid));
-  a_enq_valid_held :
-  assert property (init_done && enq_valid && !enq_ready |=> enq_valid);
-  a_enq_beat_stable :
-  assert property (init_done && enq_valid && !enq_ready |=> $stable(
-      {
-        enq_cell,
-        enq_sop,
-        enq_eop,
-        enq_len,
-        enq_src_port,
-        enq_pri,
-        enq_tc,
-        enq_port_mask,
-        enq_ect,
-        enq_discard
-      }
-  ));
-  a_enq_beat_known :
-  assert property (enq_valid |-> !$isunknown(
-      {
-        enq_cell,
-        enq_sop,
-        enq_eop,
-        enq_len,
-        enq_src_port,
-        enq_pri,
-        enq_tc,
-        enq_port_mask,
-        enq_ect,
-        enq_discard
-      }
-  ));
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    a_alloc_valid_held :
+    assert property (alloc_valid[l] && !alloc_ready[l] |=> alloc_valid[l]);
+    a_alloc_cell_stable :
+    assert property (alloc_valid[l] && !alloc_ready[l] |=> $stable(alloc_cell[l]));
+    a_alloc_cell_known :
+    assert property (alloc_valid[l] |-> !$isunknown(alloc_cell[l]));
+    a_alloc_ready_known :
+    assert property (!$isunknown(alloc_ready[l]));
 
-  // Read addresses, one port per cycle
-  a_egress_one_hot :
-  assert property ($onehot0(egr_valid));
-  a_egress_known :
-  assert property (egr_valid != '0 |-> !$isunknown(
-      {egr_cell, egr_sop, egr_eop, egr_len, egr_tc, egr_ce, egr_tag}
-  ));
+    a_enq_valid_known :
+    assert property (!$isunknown(enq_valid[l]));
+    a_enq_valid_held :
+    assert property (init_done && enq_valid[l] && !enq_ready[l] |=> enq_valid[l]);
+    a_enq_beat_stable :
+    assert property (init_done && enq_valid[l] && !enq_ready[l] |=> $stable(
+        {
+          enq_cell[l],
+          enq_sop[l],
+          enq_eop[l],
+          enq_len[l],
+          enq_src_port[l],
+          enq_pri[l],
+          enq_tc[l],
+          enq_port_mask[l],
+          enq_ect[l],
+          enq_discard[l]
+        }
+    ));
+    a_enq_beat_known :
+    assert property (enq_valid[l] |-> !$isunknown(
+        {
+          enq_cell[l],
+          enq_sop[l],
+          enq_eop[l],
+          enq_len[l],
+          enq_src_port[l],
+          enq_pri[l],
+          enq_tc[l],
+          enq_port_mask[l],
+          enq_ect[l],
+          enq_discard[l]
+        }
+    ));
+  end
+
+  // Read addresses, at most one port of each half per cycle. Port p belongs to half
+  // p mod HALVES.
+  for (genvar h = 0; h < HALVES; h++) begin : g_half
+    logic [NUM_PORTS-1:0] half_ports;
+
+    always_comb begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        half_ports[p] = p % HALVES == h;
+      end
+    end
+
+    a_egress_one_hot :
+    assert property ($onehot0(egr_valid & half_ports));
+    a_egress_known :
+    assert property ((egr_valid & half_ports) != '0 |-> !$isunknown(
+        {egr_cell[h], egr_sop[h], egr_eop[h], egr_len[h], egr_tc[h], egr_ce[h], egr_tag[h]}
+    ));
+  end
 
   // Credits and releases, the testbench side
   a_credit_known :
   assert property (!$isunknown(egr_credit));
   a_release_known :
-  assert property (!$isunknown(rel_valid) && (!rel_valid || !$isunknown({rel_cell, rel_tag})));
+  assert property (!$isunknown(rel_valid));
+
+  for (genvar l = 0; l < LANES; l++) begin : g_release
+    a_release_fields_known :
+    assert property (rel_valid[l] |-> !$isunknown({rel_cell[l], rel_tag[l]}));
+  end
 
   // APB, the requester side
   a_apb_setup_then_access :
