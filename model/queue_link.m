@@ -1,14 +1,21 @@
--- Queue link manager pipeline, one rule firing per clock cycle
+-- Queue link manager pipeline of one dequeue half, one rule firing per clock cycle
 
 const
-  NUM_QUEUES: 2;
-  NUM_NODES: 5;
-  NUM_DESCS: 2;
+  NUM_QUEUES: 1;
+  NUM_LANES: 2;
+  NUM_NODES: 6;
+  NUM_DESCS: 1;
+  -- Stamps are one bit wider than a node id, so the heads of one queue never
+  -- lie half the stamp range apart
+  NUM_STAMPS: 16;
+  HALF_STAMPS: 8;
 
 type
   queue_t: scalarset(NUM_QUEUES);
+  lane_t: 0..NUM_LANES-1;
   node_t: scalarset(NUM_NODES);
   desc_t: 0..NUM_DESCS-1;
+  stamp_t: 0..NUM_STAMPS-1;
   count_t: 0..NUM_NODES;
   slot_t: 0..NUM_NODES-1;
 
@@ -16,6 +23,7 @@ type
   packet_t: record
     node: node_t;
     desc: desc_t;
+    stamp: stamp_t;
   end;
 
   entry_t: record
@@ -25,31 +33,54 @@ type
     tail: node_t;
   end;
 
-  fifo_t: record
-    len: count_t;
-    item: array [slot_t] of packet_t;
+  -- Reference entry: the packet and the lane that appended it
+  item_t: record
+    node: node_t;
+    desc: desc_t;
+    lane: lane_t;
   end;
 
-var
-  -- Design state
-  queue_table: array [queue_t] of entry_t;
-  packet_link: array [node_t] of packet_t;
-  read: record
+  fifo_t: record
+    len: count_t;
+    item: array [slot_t] of item_t;
+  end;
+
+  read_t: record
     valid: boolean;
     queue: queue_t;
     addr: node_t;
   end;
-  fill: record
+
+  fill_t: record
     valid: boolean;
     queue: queue_t;
     defined: boolean;
     data: packet_t;
   end;
-  write: record
+
+  write_t: record
     valid: boolean;
     addr: node_t;
     data: packet_t;
   end;
+
+  append_t: record
+    valid: boolean;
+    queue: queue_t;
+    node: node_t;
+    desc: desc_t;
+  end;
+
+  appends_t: array [lane_t] of append_t;
+
+var
+  -- Design state: sub-queue (q, l) and the packet link RAM of lane l
+  queue_table: array [queue_t] of array [lane_t] of entry_t;
+  next_stamp: array [queue_t] of stamp_t;
+  packet_link: array [lane_t] of array [node_t] of packet_t;
+  read: array [lane_t] of read_t;
+  fill: array [lane_t] of fill_t;
+  write: array [lane_t] of write_t;
 
   -- Environment and reference
   expect: array [queue_t] of fifo_t;
@@ -58,19 +89,18 @@ var
 
   -- Inputs of the cycle being taken, undefined between cycles
   input: record
-    app_valid: boolean;
-    app_queue: queue_t;
-    app_node: node_t;
-    app_desc: desc_t;
+    app: appends_t;
     pop_valid: boolean;
     pop_queue: queue_t;
   end;
 
 -- Reference FIFOs
 
-procedure Push(q: queue_t; p: packet_t);
+procedure Push(q: queue_t; n: node_t; d: desc_t; l: lane_t);
 begin
-  expect[q].item[expect[q].len] := p;
+  expect[q].item[expect[q].len].node := n;
+  expect[q].item[expect[q].len].desc := d;
+  expect[q].item[expect[q].len].lane := l;
   expect[q].len := expect[q].len + 1;
 end;
 
@@ -85,341 +115,394 @@ begin
   undefine expect[q].item[expect[q].len];
 end;
 
-function PopAllowed(pop_queue: queue_t; app_valid: boolean; app_queue: queue_t): boolean;
+-- Stamp a is older than stamp b
+function Older(a: stamp_t; b: stamp_t): boolean;
 begin
-  return !popped_last[pop_queue]
-         & (expect[pop_queue].len > 0 | (app_valid & app_queue = pop_queue));
+  return (a + NUM_STAMPS - b) % NUM_STAMPS >= HALF_STAMPS;
 end;
 
--- One clock cycle with the staged append and the pop request of the inputs
+-- Sub-queue a pop of q takes: the older table head, else the staged append of
+-- the lowest lane, because a staged append is younger than every table entry
+function PickLane(q: queue_t; app: appends_t): lane_t;
+var
+  best: lane_t;
+  found: boolean;
+begin
+  found := false;
+  for l: lane_t do
+    if queue_table[q][l].count > 0 then
+      if !found then
+        best := l;
+        found := true;
+      elsif Older(queue_table[q][l].head.stamp, queue_table[q][best].head.stamp) then
+        best := l;
+      end;
+    end;
+  end;
+  if found then
+    return best;
+  end;
+  for l: lane_t do
+    if !found & app[l].valid & app[l].queue = q then
+      best := l;
+      found := true;
+    end;
+  end;
+  assert found "pop of an empty queue";
+  return best;
+end;
+
+-- One clock cycle with the staged appends and the pop request of the inputs
 
 procedure Cycle();
 var
-  app_valid: boolean;
-  app_queue: queue_t;
-  app_node: node_t;
-  app_desc: desc_t;
+  app: appends_t;
+  staged: array [lane_t] of packet_t;
   pop_valid: boolean;
   pop_queue: queue_t;
-  app: packet_t;
+  pop_lane: lane_t;
   done: packet_t;
-  old: array [queue_t] of entry_t;
-  next_read_valid: boolean;
-  next_read_queue: queue_t;
-  next_read_addr: node_t;
-  next_write_valid: boolean;
-  next_write_addr: node_t;
-  next_write_data: packet_t;
+  done_lane: lane_t;
+  old: array [queue_t] of array [lane_t] of entry_t;
+  next_read: array [lane_t] of read_t;
+  next_write: array [lane_t] of write_t;
   remaining: -1..NUM_NODES;
   fill_hit: boolean;
   pop_hit: boolean;
   app_hit: boolean;
+  count: count_t;
 begin
-  app_valid := input.app_valid;
+  app := input.app;
   pop_valid := input.pop_valid;
-  if app_valid then
-    app_queue := input.app_queue;
-    app_node := input.app_node;
-    app_desc := input.app_desc;
-  end;
   if pop_valid then
     pop_queue := input.pop_queue;
   end;
   undefine input;
 
-  old := queue_table;
-  if app_valid then
-    app.node := app_node;
-    app.desc := app_desc;
-  else
-    undefine app;
+  -- Append stamps: consecutive per queue, lane 0 first
+  for l: lane_t do
+    if app[l].valid then
+      staged[l].node := app[l].node;
+      staged[l].desc := app[l].desc;
+      staged[l].stamp := next_stamp[app[l].queue];
+      next_stamp[app[l].queue] := (next_stamp[app[l].queue] + 1) % NUM_STAMPS;
+    else
+      undefine staged[l];
+    end;
   end;
 
-  -- Pop: hand out the head, or the staged append of an empty queue
-  next_read_valid := false;
-  undefine next_read_queue;
-  undefine next_read_addr;
+  old := queue_table;
+
+  -- Pop: merge the sub-queue heads, then hand out the head or the staged append
+  for l: lane_t do
+    next_read[l].valid := false;
+    undefine next_read[l].queue;
+    undefine next_read[l].addr;
+  end;
   if pop_valid then
-    if old[pop_queue].count = 0 then
-      assert app_valid & app_queue = pop_queue "pop of an empty queue";
-      done := app;
+    pop_lane := PickLane(pop_queue, app);
+    done_lane := pop_lane;
+    if old[pop_queue][pop_lane].count = 0 then
+      assert app[pop_lane].valid & app[pop_lane].queue = pop_queue "pop of an empty sub-queue";
+      done := staged[pop_lane];
     else
-      done := old[pop_queue].head;
+      done := old[pop_queue][pop_lane].head;
     end;
 
     -- Refill the second slot from the packet link of the new head
-    if old[pop_queue].count >= 3 then
-      next_read_valid := true;
-      next_read_queue := pop_queue;
-      if fill.valid & fill.queue = pop_queue then
-        assert fill.defined "new head from undefined packet link data";
-        next_read_addr := fill.data.node;
+    if old[pop_queue][pop_lane].count >= 3 then
+      next_read[pop_lane].valid := true;
+      next_read[pop_lane].queue := pop_queue;
+      if fill[pop_lane].valid & fill[pop_lane].queue = pop_queue then
+        assert fill[pop_lane].defined "new head from undefined packet link data";
+        next_read[pop_lane].addr := fill[pop_lane].data.node;
       else
-        next_read_addr := old[pop_queue].second.node;
+        next_read[pop_lane].addr := old[pop_queue][pop_lane].second.node;
       end;
     end;
   end;
 
-  -- Append: link behind the tail once two packets stay in the queue
-  next_write_valid := false;
-  undefine next_write_addr;
-  undefine next_write_data;
-  if app_valid then
-    remaining := old[app_queue].count;
-    if pop_valid & pop_queue = app_queue then
-      remaining := remaining - 1;
-    end;
-    if remaining >= 2 then
-      next_write_valid := true;
-      next_write_addr := old[app_queue].tail;
-      next_write_data := app;
+  -- Append: link behind the tail once two packets stay in the sub-queue
+  for l: lane_t do
+    next_write[l].valid := false;
+    undefine next_write[l].addr;
+    undefine next_write[l].data;
+    if app[l].valid then
+      remaining := old[app[l].queue][l].count;
+      if pop_valid & pop_queue = app[l].queue & pop_lane = l then
+        remaining := remaining - 1;
+      end;
+      if remaining >= 2 then
+        next_write[l].valid := true;
+        next_write[l].addr := old[app[l].queue][l].tail;
+        next_write[l].data := staged[l];
+      end;
     end;
   end;
 
-  -- Queue table update
+  -- Queue table update, each sub-queue as in the one-lane design
   for q: queue_t do
-    pop_hit := pop_valid & pop_queue = q;
-    app_hit := app_valid & app_queue = q;
-    fill_hit := fill.valid & fill.queue = q;
-    if fill_hit then
-      assert fill.defined "fill of undefined packet link data";
-    end;
+    for l: lane_t do
+      pop_hit := pop_valid & pop_queue = q & pop_lane = l;
+      app_hit := app[l].valid & app[l].queue = q;
+      fill_hit := fill[l].valid & fill[l].queue = q;
+      if fill_hit then
+        assert fill[l].defined "fill of undefined packet link data";
+      end;
 
-    if pop_hit then
-      if old[q].count <= 1 then
-        if app_hit then
-          queue_table[q].head := app;
+      if pop_hit then
+        if old[q][l].count <= 1 then
+          if app_hit then
+            queue_table[q][l].head := staged[l];
+          end;
+        elsif fill_hit then
+          queue_table[q][l].head := fill[l].data;
+        else
+          queue_table[q][l].head := old[q][l].second;
+        end;
+        if old[q][l].count = 2 & app_hit then
+          queue_table[q][l].second := staged[l];
+        elsif old[q][l].count >= 3 then
+          undefine queue_table[q][l].second;
         end;
       elsif fill_hit then
-        queue_table[q].head := fill.data;
+        queue_table[q][l].second := fill[l].data;
+      elsif app_hit & old[q][l].count = 0 then
+        queue_table[q][l].head := staged[l];
+      elsif app_hit & old[q][l].count = 1 then
+        queue_table[q][l].second := staged[l];
+      end;
+
+      if app_hit then
+        queue_table[q][l].tail := app[l].node;
+      end;
+
+      count := old[q][l].count;
+      if app_hit & !pop_hit then
+        queue_table[q][l].count := count + 1;
+      elsif pop_hit & !app_hit then
+        queue_table[q][l].count := count - 1;
+      end;
+
+      -- Idle fields
+      if queue_table[q][l].count = 0 then
+        undefine queue_table[q][l].head;
+        undefine queue_table[q][l].second;
+        undefine queue_table[q][l].tail;
+      elsif queue_table[q][l].count = 1 then
+        undefine queue_table[q][l].second;
+      end;
+    end;
+  end;
+
+  -- Packet link RAMs: a read sees the old word, a same-word write makes it undefined
+  for l: lane_t do
+    if read[l].valid then
+      fill[l].valid := true;
+      fill[l].queue := read[l].queue;
+      if (write[l].valid & write[l].addr = read[l].addr)
+         | isundefined(packet_link[l][read[l].addr].node) then
+        fill[l].defined := false;
+        undefine fill[l].data;
       else
-        queue_table[q].head := old[q].second;
+        fill[l].defined := true;
+        fill[l].data := packet_link[l][read[l].addr];
       end;
-      if old[q].count = 2 & app_hit then
-        queue_table[q].second := app;
-      elsif old[q].count >= 3 then
-        undefine queue_table[q].second;
-      end;
-    elsif fill_hit then
-      queue_table[q].second := fill.data;
-    elsif app_hit & old[q].count = 0 then
-      queue_table[q].head := app;
-    elsif app_hit & old[q].count = 1 then
-      queue_table[q].second := app;
-    end;
-
-    if app_hit then
-      queue_table[q].tail := app_node;
-    end;
-
-    if app_hit & !pop_hit then
-      queue_table[q].count := old[q].count + 1;
-    elsif pop_hit & !app_hit then
-      queue_table[q].count := old[q].count - 1;
-    end;
-
-    -- Idle fields
-    if queue_table[q].count = 0 then
-      undefine queue_table[q].head;
-      undefine queue_table[q].second;
-      undefine queue_table[q].tail;
-    elsif queue_table[q].count = 1 then
-      undefine queue_table[q].second;
-    end;
-  end;
-
-  -- Packet link RAM: read sees the old word, same-word write makes it undefined
-  if read.valid then
-    fill.valid := true;
-    fill.queue := read.queue;
-    if (write.valid & write.addr = read.addr) | isundefined(packet_link[read.addr].node) then
-      fill.defined := false;
-      undefine fill.data;
     else
-      fill.defined := true;
-      fill.data := packet_link[read.addr];
+      fill[l].valid := false;
+      undefine fill[l].queue;
+      undefine fill[l].defined;
+      undefine fill[l].data;
     end;
-  else
-    fill.valid := false;
-    undefine fill.queue;
-    undefine fill.defined;
-    undefine fill.data;
-  end;
-  if write.valid then
-    packet_link[write.addr] := write.data;
+    if write[l].valid then
+      packet_link[l][write[l].addr] := write[l].data;
+    end;
+
+    read[l].valid := next_read[l].valid;
+    undefine read[l].queue;
+    undefine read[l].addr;
+    if next_read[l].valid then
+      read[l].queue := next_read[l].queue;
+      read[l].addr := next_read[l].addr;
+    end;
+    write[l].valid := next_write[l].valid;
+    undefine write[l].addr;
+    undefine write[l].data;
+    if next_write[l].valid then
+      write[l].addr := next_write[l].addr;
+      write[l].data := next_write[l].data;
+    end;
   end;
 
-  read.valid := next_read_valid;
-  undefine read.queue;
-  undefine read.addr;
-  if next_read_valid then
-    read.queue := next_read_queue;
-    read.addr := next_read_addr;
-  end;
-  write.valid := next_write_valid;
-  undefine write.addr;
-  undefine write.data;
-  if next_write_valid then
-    write.addr := next_write_addr;
-    write.data := next_write_data;
-  end;
-
-  -- Reference: appends enter at the staged cycle, pops leave in FIFO order
-  if app_valid then
-    Push(app_queue, app);
-    busy[app_node] := true;
+  -- Reference: appends enter in lane order, pops leave in FIFO order
+  for l: lane_t do
+    if app[l].valid then
+      Push(app[l].queue, app[l].node, app[l].desc, l);
+      busy[app[l].node] := true;
+    end;
   end;
   for q: queue_t do
     popped_last[q] := pop_valid & pop_queue = q;
   end;
   if pop_valid then
-    assert done = expect[pop_queue].item[0] "popped packet is not the queue's oldest";
+    assert done.node = expect[pop_queue].item[0].node
+         & done.desc = expect[pop_queue].item[0].desc "popped packet is not the queue's oldest";
+    assert done_lane = expect[pop_queue].item[0].lane "popped packet reports the wrong lane";
     PopFront(pop_queue);
     busy[done.node] := false;
-    undefine packet_link[done.node];
+    undefine packet_link[done_lane][done.node];
   end;
 end;
 
 startstate "reset"
 begin
   for q: queue_t do
-    queue_table[q].count := 0;
-    undefine queue_table[q].head;
-    undefine queue_table[q].second;
-    undefine queue_table[q].tail;
+    for l: lane_t do
+      queue_table[q][l].count := 0;
+      undefine queue_table[q][l].head;
+      undefine queue_table[q][l].second;
+      undefine queue_table[q][l].tail;
+    end;
+    next_stamp[q] := 0;
     expect[q].len := 0;
     undefine expect[q].item;
     popped_last[q] := false;
   end;
+  for l: lane_t do
+    for n: node_t do
+      undefine packet_link[l][n];
+    end;
+    read[l].valid := false;
+    undefine read[l].queue;
+    undefine read[l].addr;
+    fill[l].valid := false;
+    undefine fill[l].queue;
+    undefine fill[l].defined;
+    undefine fill[l].data;
+    write[l].valid := false;
+    undefine write[l].addr;
+    undefine write[l].data;
+  end;
   for n: node_t do
-    undefine packet_link[n];
     busy[n] := false;
   end;
-  read.valid := false;
-  undefine read.queue;
-  undefine read.addr;
-  fill.valid := false;
-  undefine fill.queue;
-  undefine fill.defined;
-  undefine fill.data;
-  write.valid := false;
-  undefine write.addr;
-  undefine write.data;
   undefine input;
 end;
 
--- Inputs of one cycle, each under the contracts
-rule "idle"
-  true ==>
+-- Inputs of one cycle, each under the contracts. A lane offers no append, or one
+-- of a node that no queue holds and the other lane does not take this cycle.
+ruleset
+  valid0: boolean; queue0: queue_t; node0: node_t; desc0: desc_t;
+  valid1: boolean; queue1: queue_t; node1: node_t; desc1: desc_t;
+  pop_valid: boolean; pop_queue: queue_t
+do
+  rule "cycle"
+    (!valid0 | !busy[node0])
+    & (!valid1 | (!busy[node1] & !(valid0 & node0 = node1)))
+    & (!pop_valid
+       | (!popped_last[pop_queue]
+          & (expect[pop_queue].len > 0 | (valid0 & queue0 = pop_queue)
+             | (valid1 & queue1 = pop_queue))))
+    ==>
+  begin
+    input.app[0].valid := valid0;
+    if valid0 then
+      input.app[0].queue := queue0;
+      input.app[0].node := node0;
+      input.app[0].desc := desc0;
+    end;
+    input.app[1].valid := valid1;
+    if valid1 then
+      input.app[1].queue := queue1;
+      input.app[1].node := node1;
+      input.app[1].desc := desc1;
+    end;
+    input.pop_valid := pop_valid;
+    if pop_valid then
+      input.pop_queue := pop_queue;
+    end;
+    Cycle();
+  end;
+end;
+
+-- The table, the second-slot refills in flight and the packet links rebuild
+-- every sub-queue exactly as the reference holds its lane's packets
+function LinkWord(l: lane_t; n: node_t): packet_t;
 begin
-  input.app_valid := false;
-  input.pop_valid := false;
-  Cycle();
-end;
-
-ruleset app_queue: queue_t; app_node: node_t; app_desc: desc_t do
-  rule "append"
-    !busy[app_node] ==>
-  begin
-    input.app_valid := true;
-    input.app_queue := app_queue;
-    input.app_node := app_node;
-    input.app_desc := app_desc;
-    input.pop_valid := false;
-    Cycle();
+  if write[l].valid & write[l].addr = n then
+    return write[l].data;
   end;
+  return packet_link[l][n];
 end;
 
-ruleset pop_queue: queue_t do
-  rule "pop"
-    PopAllowed(pop_queue, false, pop_queue) ==>
-  begin
-    input.app_valid := false;
-    input.pop_valid := true;
-    input.pop_queue := pop_queue;
-    Cycle();
-  end;
-end;
-
-ruleset app_queue: queue_t; app_node: node_t; app_desc: desc_t; pop_queue: queue_t do
-  rule "append and pop"
-    !busy[app_node] & PopAllowed(pop_queue, true, app_queue) ==>
-  begin
-    input.app_valid := true;
-    input.app_queue := app_queue;
-    input.app_node := app_node;
-    input.app_desc := app_desc;
-    input.pop_valid := true;
-    input.pop_queue := pop_queue;
-    Cycle();
-  end;
-end;
-
--- The table, the second-slot refill in flight and the packet links rebuild
--- every queue exactly as the reference holds it
-function LinkWord(n: node_t): packet_t;
-var
-  word: packet_t;
+function LinkDefined(l: lane_t; n: node_t): boolean;
 begin
-  if write.valid & write.addr = n then
-    return write.data;
-  end;
-  word := packet_link[n];
-  return word;
+  return !isundefined(packet_link[l][n].node) | (write[l].valid & write[l].addr = n);
 end;
 
-function QueueMatches(q: queue_t): boolean;
+function SubQueueMatches(q: queue_t; l: lane_t): boolean;
 var
   current: packet_t;
-  pending: boolean;
+  seen: count_t;
+  prior: stamp_t;
+  started: boolean;
 begin
-  if queue_table[q].count != expect[q].len then
-    return false;
-  end;
-  if queue_table[q].count = 0 then
-    return true;
-  end;
-  if queue_table[q].head != expect[q].item[0] then
-    return false;
-  end;
-  if queue_table[q].tail != expect[q].item[queue_table[q].count - 1].node then
-    return false;
-  end;
+  seen := 0;
+  started := false;
   for i: slot_t do
-    if i >= 1 & i < queue_table[q].count then
-      if i = 1 then
-        pending := isundefined(queue_table[q].second.node);
-        if !pending then
-          current := queue_table[q].second;
-        elsif fill.valid & fill.queue = q then
-          if !fill.defined then
+    if i < expect[q].len then
+      if expect[q].item[i].lane = l then
+        if seen >= queue_table[q][l].count then
+          return false;
+        end;
+        if seen = 0 then
+          current := queue_table[q][l].head;
+        elsif seen = 1 then
+          if !isundefined(queue_table[q][l].second.node) then
+            current := queue_table[q][l].second;
+          elsif fill[l].valid & fill[l].queue = q then
+            if !fill[l].defined then
+              return false;
+            end;
+            current := fill[l].data;
+          elsif read[l].valid & read[l].queue = q then
+            if !LinkDefined(l, read[l].addr) then
+              return false;
+            end;
+            current := LinkWord(l, read[l].addr);
+          else
             return false;
           end;
-          current := fill.data;
-        elsif read.valid & read.queue = q then
-          if isundefined(packet_link[read.addr].node) & !(write.valid & write.addr = read.addr) then
-            return false;
-          end;
-          current := LinkWord(read.addr);
         else
+          if !LinkDefined(l, current.node) then
+            return false;
+          end;
+          current := LinkWord(l, current.node);
+        end;
+        if current.node != expect[q].item[i].node | current.desc != expect[q].item[i].desc then
           return false;
         end;
-      else
-        if isundefined(packet_link[current.node].node) & !(write.valid & write.addr = current.node) then
+        -- Stamps rise along the sub-queue
+        if started & !Older(prior, current.stamp) then
           return false;
         end;
-        current := LinkWord(current.node);
-      end;
-      if current != expect[q].item[i] then
-        return false;
+        prior := current.stamp;
+        started := true;
+        seen := seen + 1;
       end;
     end;
+  end;
+  if seen != queue_table[q][l].count then
+    return false;
+  end;
+  if seen > 0 & queue_table[q][l].tail != current.node then
+    return false;
   end;
   return true;
 end;
 
-invariant "every queue rebuilds to its reference order"
-  forall q: queue_t do QueueMatches(q) end;
+invariant "every sub-queue rebuilds to its lane's packets in reference order"
+  forall q: queue_t do forall l: lane_t do SubQueueMatches(q, l) end end;
 
 invariant "a node is busy exactly while some queue holds it"
   forall n: node_t do
@@ -429,4 +512,4 @@ invariant "a node is busy exactly while some queue holds it"
   end;
 
 liveness "every queue can drain"
-  forall q: queue_t do queue_table[q].count = 0 end;
+  forall q: queue_t do forall l: lane_t do queue_table[q][l].count = 0 end end;
