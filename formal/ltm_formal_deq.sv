@@ -89,7 +89,7 @@ module ltm_formal_deq
     end
   end
 
-  ltm_link_if link ();
+  ltm_link_if link[LANES] ();
   ltm_replica_if replica ();
   ltm_queue_if queue ();
   ltm_cell_link_if cell_link ();
@@ -115,7 +115,7 @@ module ltm_formal_deq
   ltm_queue_link u_queue_link (
       .clk      (clk),
       .rst_n    (rst_n),
-      .link     (link.dst),
+      .link     (link),
       .queue    (queue.qlink),
       .cell_link(cell_link.qlink),
       .port     (port.qlink),
@@ -261,32 +261,32 @@ module ltm_formal_deq
   end
 
   always_comb begin
-    link.link_valid = extend && open_valid;
-    link.link_cell  = open_last;
-    link.link_next  = beat_cell;
-    link.app_valid  = append || replica_append;
-    link.app_mask   = '0;
-    link.app_desc   = '0;
+    link[0].link_valid = extend && open_valid;
+    link[0].link_cell  = open_last;
+    link[0].link_next  = beat_cell;
+    link[0].app_valid  = append || replica_append;
+    link[0].app_mask   = '0;
+    link[0].app_desc   = '0;
     if (replica_append) begin
-      link.app_queue           = queue_of(1'b1, replica_class);
-      link.app_node            = {1'b1, CELL_W'(replica_id)};
-      link.app_desc.head       = replica_head;
-      link.app_desc.len        = replica_len;
-      link.app_desc.mcast      = 1'b1;
-      link.app_desc.rcount_m1  = RCOUNT_W'(1);
+      link[0].app_queue           = queue_of(1'b1, replica_class);
+      link[0].app_node            = {1'b1, CELL_W'(replica_id)};
+      link[0].app_desc.head       = replica_head;
+      link[0].app_desc.len        = replica_len;
+      link[0].app_desc.mcast      = 1'b1;
+      link[0].app_desc.rcount_m1  = RCOUNT_W'(1);
     end else if (beat_mcast) begin
-      link.app_queue           = queue_of(1'b0, beat_class);
-      link.app_node            = {1'b1, CELL_W'(beat_id)};
-      link.app_desc.head       = beat_head;
-      link.app_desc.len        = beat_len;
-      link.app_desc.mcast      = 1'b1;
-      link.app_desc.rcount_m1  = RCOUNT_W'(1);
+      link[0].app_queue           = queue_of(1'b0, beat_class);
+      link[0].app_node            = {1'b1, CELL_W'(beat_id)};
+      link[0].app_desc.head       = beat_head;
+      link[0].app_desc.len        = beat_len;
+      link[0].app_desc.mcast      = 1'b1;
+      link[0].app_desc.rcount_m1  = RCOUNT_W'(1);
     end else begin
-      link.app_queue           = queue_of(beat_port, beat_class);
-      link.app_node            = {1'b0, beat_head};
-      link.app_desc.head       = beat_head;
-      link.app_desc.len        = beat_len;
-      link.app_desc.resv_cells = beat_resv;
+      link[0].app_queue           = queue_of(beat_port, beat_class);
+      link[0].app_node            = {1'b0, beat_head};
+      link[0].app_desc.head       = beat_head;
+      link[0].app_desc.len        = beat_len;
+      link[0].app_desc.resv_cells = beat_resv;
     end
   end
 
@@ -301,7 +301,7 @@ module ltm_formal_deq
         replica_valid <= 1'b0;
       end
       for (int unsigned id = 0; id < NUM_REPLICAS; id++) begin
-        if (link.app_valid && link.app_node[NODE_W-1] && app_id == REPLICA_W'(id)) begin
+        if (link[0].app_valid && link[0].app_node[NODE_W-1] && app_id == REPLICA_W'(id)) begin
           id_busy[id] <= 1'b1;
         end else if (replica.return_valid && replica.return_id == REPLICA_W'(id)) begin
           id_busy[id] <= 1'b0;

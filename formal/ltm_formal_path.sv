@@ -59,7 +59,7 @@ module ltm_formal_path
   ltm_release_if maint_rel ();
   ltm_discharge_if discharge ();
   ltm_cfg_if cfg ();
-  ltm_link_if link ();
+  ltm_link_if link[LANES] ();
   ltm_replica_if replica ();
   ltm_queue_if queue ();
   ltm_cell_link_if cell_link ();
@@ -101,7 +101,7 @@ module ltm_formal_path
   ltm_queue_link u_queue_link (
       .clk      (clk),
       .rst_n    (rst_n),
-      .link     (link.dst),
+      .link     (link),
       .queue    (queue.qlink),
       .cell_link(cell_link.qlink),
       .port     (port.qlink),
@@ -177,17 +177,17 @@ module ltm_formal_path
   end
 
   always_comb begin
-    link.link_valid = beat_valid && open_valid;
-    link.link_cell = open_last;
-    link.link_next = alloc_cell;
-    link.app_valid = append;
-    link.app_queue = queue_of(beat_class);
-    link.app_node = {1'b0, beat_head};
-    link.app_mask = '0;
-    link.app_marks = '0;
-    link.app_desc = '0;
-    link.app_desc.head = beat_head;
-    link.app_desc.len = LEN_W'(beat_cells) << CELL_SHIFT;
+    link[0].link_valid = beat_valid && open_valid;
+    link[0].link_cell = open_last;
+    link[0].link_next = alloc_cell;
+    link[0].app_valid = append;
+    link[0].app_queue = queue_of(beat_class);
+    link[0].app_node = {1'b0, beat_head};
+    link[0].app_mask = '0;
+    link[0].app_marks = '0;
+    link[0].app_desc = '0;
+    link[0].app_desc.head = beat_head;
+    link[0].app_desc.len = LEN_W'(beat_cells) << CELL_SHIFT;
   end
 
   always_ff @(posedge clk) begin
@@ -319,7 +319,7 @@ module ltm_formal_path
         endcase
       end
       if (linked_in) begin
-        stage_queue[which] <= link.app_queue;
+        stage_queue[which] <= link[0].app_queue;
       end
     end
 
@@ -345,7 +345,7 @@ module ltm_formal_path
     if (!rst_n) begin
       ahead_waiting <= 1'b0;
     end else if (g_stage[0].linked_in) begin
-      ahead_waiting <= stage[1] == S_QUEUED && stage_queue[1] == link.app_queue
+      ahead_waiting <= stage[1] == S_QUEUED && stage_queue[1] == link[0].app_queue
           && !g_stage[1].linked_in && !g_stage[1].emitted;
     end else if (g_stage[1].emitted) begin
       ahead_waiting <= 1'b0;
@@ -373,7 +373,7 @@ module ltm_formal_path
     if (!rst_n || stage[0] == S_FREE && !g_stage[0].linked_in) begin
       behind <= 1'b0;
     end else if (g_stage[0].linked_in) begin
-      behind <= stage[1] == S_QUEUED && stage_queue[1] == link.app_queue && !g_stage[1].linked_in;
+      behind <= stage[1] == S_QUEUED && stage_queue[1] == link[0].app_queue && !g_stage[1].linked_in;
     end
   end
 

@@ -49,7 +49,7 @@ module ltm_formal_queue
     rst_n <= 1'b1;
   end
 
-  ltm_link_if link ();
+  ltm_link_if link[LANES] ();
   ltm_queue_if queue ();
   ltm_cell_link_if cell_link ();
   ltm_port_if port ();
@@ -59,7 +59,7 @@ module ltm_formal_queue
   ltm_queue_link u_queue_link (
       .clk      (clk),
       .rst_n    (rst_n),
-      .link     (link.dst),
+      .link     (link),
       .queue    (queue.qlink),
       .cell_link(cell_link.qlink),
       .port     (port.qlink),
@@ -75,19 +75,21 @@ module ltm_formal_queue
   assign app_queue = queue_of(app_port, app_class);
   assign pop_queue = queue_of(pop_port, pop_class);
 
-  assign link.link_valid = 1'b0;
-  assign link.link_cell = '0;
-  assign link.link_next = '0;
-  assign link.app_valid = app_valid;
-  assign link.app_queue = app_queue;
-  assign link.app_node = app_node;
-  assign link.app_desc = app_desc;
-  assign link.app_mask = '0;
+  assign link[0].link_valid = 1'b0;
+  assign link[0].link_cell = '0;
+  assign link[0].link_next = '0;
+  assign link[0].link_halves = '1;
+  assign link[0].app_valid = app_valid;
+  assign link[0].app_queue = app_queue;
+  assign link[0].app_node = app_node;
+  assign link[0].app_desc = app_desc;
+  assign link[0].app_mask = '0;
   assign queue.pop_valid = pop_valid;
   assign queue.pop_queue = pop_queue;
   assign queue.pop_tier = pop_tier;
   assign cell_link.rd_valid = 1'b0;
   assign cell_link.rd_cell = '0;
+  assign cell_link.rd_lane = '0;
   assign cfg.stat_queue = '0;
 
   // Nodes in some queue, from their append to their popped answer
@@ -199,7 +201,7 @@ module ltm_formal_queue
 
     if (first_app) begin
       first_ahead <= watch_occupancy - tally_t'(watch_pop);
-      first_desc  <= link.app_desc;
+      first_desc  <= link[0].app_desc;
     end else if (watch_pop && first_ahead != '0) begin
       first_ahead <= first_ahead - 1'b1;
     end
@@ -281,13 +283,13 @@ module ltm_formal_queue
   logic  [          1:0] table_index;
 
   for (genvar node = 0; node < NUM_NODES; node++) begin : g_link_word
-    assign link_node[node] = u_queue_link.u_packet_link.g_flops.mem[node][DESC_W+:NODE_W];
-    assign link_desc[node] = u_queue_link.u_packet_link.g_flops.mem[node][DESC_W-1:0];
+    assign link_node[node] = u_queue_link.g_lane[0].g_plain.u_packet_link.g_flops.mem[node][DESC_W+:NODE_W];
+    assign link_desc[node] = u_queue_link.g_lane[0].g_plain.u_packet_link.g_flops.mem[node][DESC_W-1:0];
   end
 
   // Queue of the append that moves into the table, and so of the link write behind it
   always_ff @(posedge clk) begin
-    table_index <= {u_queue_link.app_queue[3], u_queue_link.app_queue[0]};
+    table_index <= {u_queue_link.g_lane[0].app_queue[3], u_queue_link.g_lane[0].app_queue[0]};
   end
 
   function automatic logic used_queue(input queue_t queue_id);
@@ -302,16 +304,16 @@ module ltm_formal_queue
         a_done_queue : assert (queue.done_queue == last_pop_queue);
         a_turn_queued : assert (turn_node < node_t'(NUM_NODES) && queued[turn_node]);
       end
-      if (u_queue_link.app_valid) begin
-        a_staged_used : assert (used_queue(u_queue_link.app_queue));
+      if (u_queue_link.g_lane[0].app_valid) begin
+        a_staged_used : assert (used_queue(u_queue_link.g_lane[0].app_queue));
       end
-      if (u_queue_link.read_valid) begin
-        a_read_pipe : assert (last_pop && last_pop_queue == u_queue_link.read_queue);
-        a_read_used : assert (used_queue(u_queue_link.read_queue));
+      if (u_queue_link.g_lane[0].read_valid) begin
+        a_read_pipe : assert (last_pop && last_pop_queue == u_queue_link.g_lane[0].read_queue);
+        a_read_used : assert (used_queue(u_queue_link.g_lane[0].read_queue));
       end
-      if (u_queue_link.fill_valid) begin
-        a_fill_gap : assert (!(last_pop && last_pop_queue == u_queue_link.fill_queue));
-        a_fill_used : assert (used_queue(u_queue_link.fill_queue));
+      if (u_queue_link.g_lane[0].fill_valid) begin
+        a_fill_gap : assert (!(last_pop && last_pop_queue == u_queue_link.g_lane[0].fill_queue));
+        a_fill_used : assert (used_queue(u_queue_link.g_lane[0].fill_queue));
       end
       if (expect_first) begin
         a_expect_first : assert (queue.done_valid && turn_node == first_node && first_in
@@ -368,39 +370,39 @@ module ltm_formal_queue
     logic   writing;
     tally_t table_count;
 
-    assign staged = u_queue_link.app_valid && u_queue_link.app_queue == Q;
-    assign reading = u_queue_link.read_valid && u_queue_link.read_queue == Q;
-    assign filling = u_queue_link.fill_valid && u_queue_link.fill_queue == Q;
-    assign writing = u_queue_link.write_valid && table_index == 2'(index);
-    assign table_count = tally_t'(u_queue_link.count[Q]);
+    assign staged = u_queue_link.g_lane[0].app_valid && u_queue_link.g_lane[0].app_queue == Q;
+    assign reading = u_queue_link.g_lane[0].read_valid && u_queue_link.g_lane[0].read_queue == Q;
+    assign filling = u_queue_link.g_lane[0].fill_valid && u_queue_link.g_lane[0].fill_queue == Q;
+    assign writing = u_queue_link.g_lane[0].write_valid && table_index == 2'(index);
+    assign table_count = tally_t'(u_queue_link.g_lane[0].count[Q]);
 
     always_comb begin
       if (rst_n) begin
         a_table_count : assert (table_count + tally_t'(staged) == occupancy[index]);
         if (staged) begin
-          a_staged : assert (u_queue_link.app_packet.node == entry[index][table_count]);
+          a_staged : assert (u_queue_link.g_lane[0].app_packet.node == entry[index][table_count]);
         end
         if (table_count != '0) begin
-          a_head : assert (u_queue_link.head[Q].node == entry[index][0]);
-          a_tail : assert (u_queue_link.tail[Q] == entry[index][table_count-1]);
+          a_head : assert (u_queue_link.g_lane[0].head[Q].node == entry[index][0]);
+          a_tail : assert (u_queue_link.g_lane[0].tail[Q] == entry[index][table_count-1]);
         end
         if (table_count >= tally_t'(2) && !reading && !filling) begin
-          a_second : assert (u_queue_link.second[Q].node == entry[index][1]);
+          a_second : assert (u_queue_link.g_lane[0].second[Q].node == entry[index][1]);
         end
         if (reading || filling) begin
           a_refill_count : assert (table_count >= tally_t'(2));
           a_refill_once : assert (!(reading && filling));
         end
         if (reading) begin
-          a_read_node : assert (u_queue_link.read_node == entry[index][0]);
+          a_read_node : assert (u_queue_link.g_lane[0].read_node == entry[index][0]);
         end
         if (filling) begin
-          a_fill_node : assert (u_queue_link.fill_packet.node == entry[index][1]);
+          a_fill_node : assert (u_queue_link.g_lane[0].fill_packet.node == entry[index][1]);
         end
         if (writing) begin
           a_write : assert (table_count >= tally_t'(3)
-              && u_queue_link.write_node == entry[index][table_count-2]
-              && u_queue_link.write_packet.node == entry[index][table_count-1]);
+              && u_queue_link.g_lane[0].write_node == entry[index][table_count-2]
+              && u_queue_link.g_lane[0].write_packet.node == entry[index][table_count-1]);
         end
       end
     end
@@ -428,19 +430,19 @@ module ltm_formal_queue
       always_comb begin
         if (rst_n && watched && tally_t'(slot) < occupancy[index]) begin
           if (tally_t'(slot) == table_count) begin
-            a_staged_desc : assert (u_queue_link.app_packet.desc == first_desc);
+            a_staged_desc : assert (u_queue_link.g_lane[0].app_packet.desc == first_desc);
           end
           if (slot == 0 && table_count != '0) begin
-            a_head_desc : assert (u_queue_link.head[Q].desc == first_desc);
+            a_head_desc : assert (u_queue_link.g_lane[0].head[Q].desc == first_desc);
           end
           if (slot == 1 && table_count >= tally_t'(2) && !reading && !filling) begin
-            a_second_desc : assert (u_queue_link.second[Q].desc == first_desc);
+            a_second_desc : assert (u_queue_link.g_lane[0].second[Q].desc == first_desc);
           end
           if (slot == 1 && filling) begin
-            a_fill_desc : assert (u_queue_link.fill_packet.desc == first_desc);
+            a_fill_desc : assert (u_queue_link.g_lane[0].fill_packet.desc == first_desc);
           end
           if (writing && tally_t'(slot + 1) == table_count) begin
-            a_write_desc : assert (u_queue_link.write_packet.desc == first_desc);
+            a_write_desc : assert (u_queue_link.g_lane[0].write_packet.desc == first_desc);
           end
         end
       end
@@ -471,8 +473,8 @@ module ltm_formal_queue
 
     always_comb begin
       if (rst_n) begin
-        a_count_range : assert (u_queue_link.count[Q] <= NUM_NODES);
-        a_count : assert (tally_t'(u_queue_link.count[Q])
+        a_count_range : assert (u_queue_link.g_lane[0].count[Q] <= NUM_NODES);
+        a_count : assert (tally_t'(u_queue_link.g_lane[0].count[Q])
             + tally_t'(queue.app_valid && queue.app_queue == Q) == occupancy[index]);
         a_empty : assert (queue.empty[Q] == (occupancy[index] == '0));
       end
@@ -486,7 +488,7 @@ module ltm_formal_queue
   always_comb begin
     if (rst_n) begin
       c_first_left : cover (queue.done_valid && expect_first && second_in);
-      c_pop_meets_append : cover (watch_pop && u_queue_link.count[watch_queue] == 1
+      c_pop_meets_append : cover (watch_pop && u_queue_link.g_lane[0].count[watch_queue] == 1
           && queue.app_valid && queue.app_queue == watch_queue && second_in);
     end
   end

@@ -190,6 +190,7 @@ module ltm_dequeue
   assign maint_grant = maint_want && !port_read;
   assign cell_link.rd_valid = port_read || maint_grant;
   assign cell_link.rd_cell = port_read ? egr_cell : maint_cell;
+  assign cell_link.rd_lane = '0;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

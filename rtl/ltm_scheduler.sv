@@ -192,7 +192,7 @@ module ltm_scheduler
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
         logic [PKTS_W-1:0] next_packets;
         next_packets = packets[q]
-                       + PKTS_W'(queue.app_valid && queue.app_queue == queue_t'(q))
+                       + PKTS_W'(queue.app_valid[0] && queue.app_queue[0] == queue_t'(q))
                        - PKTS_W'(s3_valid && s3_queue == queue_t'(q));
         packets[q] <= next_packets;
         has_packet[q] <= next_packets != '0;

@@ -146,11 +146,26 @@ module ltm_top
       .port    (port.repl)
   );
 
-  // Queue link manager
-  ltm_queue_link u_queue_link (
+  // Queue link manager, taking lane 0 from the replicator
+  ltm_link_if qlink_link[LANES] ();
+
+  assign qlink_link[0].link_valid  = link.link_valid;
+  assign qlink_link[0].link_cell   = link.link_cell;
+  assign qlink_link[0].link_next   = link.link_next;
+  assign qlink_link[0].link_halves = link.link_halves;
+  assign qlink_link[0].app_valid   = link.app_valid;
+  assign qlink_link[0].app_queue   = link.app_queue;
+  assign qlink_link[0].app_node    = link.app_node;
+  assign qlink_link[0].app_desc    = link.app_desc;
+  assign qlink_link[0].app_mask    = link.app_mask;
+  assign qlink_link[0].app_marks   = link.app_marks;
+
+  ltm_queue_link #(
+      .HALF(0)
+  ) u_queue_link (
       .clk      (clk),
       .rst_n    (rst_n),
-      .link     (link.dst),
+      .link     (qlink_link),
       .queue    (queue.qlink),
       .cell_link(cell_link.qlink),
       .port     (port.qlink),

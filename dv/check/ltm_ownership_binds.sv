@@ -16,14 +16,16 @@ bind ltm_cell_pool ltm_pool_release_check u_pool_release_check (
 );
 
 bind ltm_queue_link ltm_queue_order_check #(
-    .COUNT_W(COUNT_W)
+    .HALF   (HALF),
+    .COUNT_W(COUNT_W),
+    .LOCAL_W(LOCAL_W)
 ) u_queue_order_check (
     .clk           (clk),
     .rst_n         (rst_n),
-    .link_app_valid(link.app_valid),
-    .link_app_queue(link.app_queue),
-    .link_app_node (link.app_node),
-    .link_app_desc (link.app_desc),
+    .link_app_valid(app_in),
+    .link_app_queue(lane_link_queue),
+    .link_app_node (lane_link_node),
+    .link_app_desc (lane_link_desc),
     .pop_valid     (queue.pop_valid),
     .pop_queue     (queue.pop_queue),
     .done_valid    (queue.done_valid),
@@ -33,5 +35,5 @@ bind ltm_queue_link ltm_queue_order_check #(
     .app_valid     (queue.app_valid),
     .app_queue     (queue.app_queue),
     .empty         (queue.empty),
-    .count         (count)
+    .count         (lane_count)
 );

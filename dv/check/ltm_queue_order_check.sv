@@ -2,29 +2,48 @@
 module ltm_queue_order_check
   import ltm_pkg::*;
 #(
-    parameter int unsigned COUNT_W = 15
+    parameter int unsigned HALF    = 0,
+    parameter int unsigned COUNT_W = 15,
+    parameter int unsigned LOCAL_W = 6
 ) (
-    input logic                        clk,
-    input logic                        rst_n,
-    input logic                        link_app_valid,
-    input queue_t                      link_app_queue,
-    input node_t                       link_app_node,
-    input desc_t                       link_app_desc,
-    input logic                        pop_valid,
-    input queue_t                      pop_queue,
-    input logic                        done_valid,
-    input queue_t                      done_queue,
-    input node_t                       done_node,
-    input desc_t                       done_desc,
-    input logic                        app_valid,
-    input queue_t                      app_queue,
-    input logic   [    NUM_QUEUES-1:0] empty,
-    input logic   [       COUNT_W-1:0] count     [NUM_QUEUES]
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic   [     LANES-1:0] link_app_valid,
+    input queue_t [     LANES-1:0] link_app_queue,
+    input node_t  [     LANES-1:0] link_app_node,
+    input desc_t  [     LANES-1:0] link_app_desc,
+    input logic                    pop_valid,
+    input queue_t                  pop_queue,
+    input logic                    done_valid,
+    input queue_t                  done_queue,
+    input node_t                   done_node,
+    input desc_t                   done_desc,
+    input logic   [     LANES-1:0] app_valid,
+    input queue_t [     LANES-1:0] app_queue,
+    input logic   [NUM_QUEUES-1:0] empty,
+    input logic   [   COUNT_W-1:0] count         [LANES][HALF_QUEUES]
 );
 
   localparam int unsigned TALLY_W = COUNT_W + 2;
 
   typedef logic [TALLY_W-1:0] tally_t;
+  typedef logic [LOCAL_W-1:0] local_t;
+
+  function automatic local_t local_of(input queue_t queue_id);
+    if (HALVES > 1) begin
+      return local_t'({queue_id[QUEUE_W-1:CLASS_W+1], queue_id[CLASS_W-1:0]});
+    end
+    return local_t'(queue_id);
+  endfunction
+
+  function automatic tally_t appends_to(input queue_t queue_id);
+    tally_t appends;
+    appends = '0;
+    for (int unsigned l = 0; l < LANES; l++) begin
+      appends += tally_t'(link_app_valid[l] && link_app_queue[l] == queue_id);
+    end
+    return appends;
+  endfunction
 
   // Packets per queue, counted at the append and at the pop
   tally_t occupancy[NUM_QUEUES];
@@ -34,8 +53,8 @@ module ltm_queue_order_check
       if (!rst_n) begin
         occupancy[q] <= '0;
       end else begin
-        occupancy[q] <= occupancy[q] + tally_t'(link_app_valid && link_app_queue == queue_t'(q))
-            - tally_t'(pop_valid && pop_queue == queue_t'(q));
+        occupancy[q] <= occupancy[q] + appends_to(queue_t'(q)) -
+            tally_t'(pop_valid && pop_queue == queue_t'(q));
       end
     end
   end
@@ -53,10 +72,32 @@ module ltm_queue_order_check
   logic   first_app;
   logic   second_app;
   logic   watch_pop;
+  queue_t first_queue;
+  desc_t  first_app_desc;
+  tally_t first_pair;
 
-  assign first_app = link_app_valid && link_app_node == first_node && !first_in && !second_in;
-  assign second_app = link_app_valid && link_app_node == second_node && first_in
-      && link_app_queue == watch_queue;
+  // The watched appends of this cycle. A lane-1 append has lane 0's append to the same
+  // queue in that cycle ahead of it.
+  always_comb begin
+    first_app = 1'b0;
+    second_app = 1'b0;
+    first_queue = link_app_queue[0];
+    first_app_desc = link_app_desc[0];
+    first_pair = '0;
+    for (int unsigned l = 0; l < LANES; l++) begin
+      if (link_app_valid[l] && link_app_node[l] == first_node && !first_in && !second_in) begin
+        first_app = 1'b1;
+        first_queue = link_app_queue[l];
+        first_app_desc = link_app_desc[l];
+        first_pair = tally_t'(l > 0 && link_app_valid[0] && link_app_queue[0] == link_app_queue[l]);
+      end
+      if (link_app_valid[l] && link_app_node[l] == second_node && first_in
+          && link_app_queue[l] == watch_queue) begin
+        second_app = 1'b1;
+      end
+    end
+  end
+
   assign watch_pop = pop_valid && pop_queue == watch_queue && first_in;
 
   always_ff @(posedge clk) begin
@@ -83,9 +124,10 @@ module ltm_queue_order_check
     end
 
     if (first_app) begin
-      watch_queue <= link_app_queue;
-      first_ahead <= occupancy[link_app_queue] - tally_t'(pop_valid && pop_queue == link_app_queue);
-      first_desc  <= link_app_desc;
+      watch_queue <= first_queue;
+      first_ahead <= occupancy[first_queue] - tally_t'(pop_valid && pop_queue == first_queue)
+          + first_pair;
+      first_desc <= first_app_desc;
     end else if (watch_pop && first_ahead != '0) begin
       first_ahead <= first_ahead - 1'b1;
     end
@@ -107,11 +149,22 @@ module ltm_queue_order_check
   a_second_after :
   assert property (done_valid && done_node == second_node && second_in |-> !first_in);
 
-  // Each queue's packet count is what the shadow sees in it
+  // Each queue's packet count, summed over its sub-queues, is what the shadow sees in it
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_occupancy
+    tally_t held;
+
+    always_comb begin
+      held = '0;
+      if (HALVES == 1 || half_of_queue(queue_t'(q)) == half_t'(HALF)) begin
+        for (int unsigned l = 0; l < LANES; l++) begin
+          held += tally_t'(count[l][local_of(queue_t'(q))]) +
+              tally_t'(app_valid[l] && app_queue[l] == queue_t'(q));
+        end
+      end
+    end
+
     a_count :
-    assert property (tally_t'(count[q]) + tally_t'(app_valid && app_queue == queue_t'(q))
-        == occupancy[q]);
+    assert property (held == occupancy[q]);
     a_empty :
     assert property (empty[q] == (occupancy[q] == '0));
   end

@@ -13,10 +13,12 @@ interface ltm_queue_if;
   node_t                   done_node;
   desc_t                   done_desc;
   tier_e                   done_tier;
+  // Lane of the sub-queue the packet came from
+  lane_t                   done_lane;
 
-  // Append accepted into the queue table
-  logic                    app_valid;
-  queue_t                  app_queue;
+  // Appends accepted into the queue table, one per lane
+  logic   [     LANES-1:0] app_valid;
+  queue_t [     LANES-1:0] app_queue;
 
   // Queue holds no packet
   logic   [NUM_QUEUES-1:0] empty;
@@ -30,6 +32,7 @@ interface ltm_queue_if;
       output done_node,
       output done_desc,
       output done_tier,
+      output done_lane,
       output app_valid,
       output app_queue,
       output empty
@@ -44,6 +47,7 @@ interface ltm_queue_if;
       input done_node,
       input done_desc,
       input done_tier,
+      input done_lane,
       input app_valid,
       input app_queue,
       input empty
@@ -55,6 +59,7 @@ interface ltm_queue_if;
       input done_node,
       input done_desc,
       input done_tier,
+      input done_lane,
       input empty
   );
 
@@ -75,6 +80,7 @@ interface ltm_queue_if;
       input done_queue,
       input done_desc,
       input done_tier,
+      input done_lane,
       input empty
   );
 
@@ -83,6 +89,7 @@ interface ltm_queue_if;
       input done_queue,
       input done_node,
       input done_desc,
-      input done_tier
+      input done_tier,
+      input done_lane
   );
 endinterface

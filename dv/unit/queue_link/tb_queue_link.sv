@@ -30,7 +30,7 @@ module tb_queue_link;
 
   always #1 clk = ~clk;
 
-  ltm_link_if link ();
+  ltm_link_if link[LANES] ();
   ltm_queue_if queue ();
   ltm_cell_link_if cell_link ();
   ltm_port_if port ();
@@ -40,7 +40,7 @@ module tb_queue_link;
   ltm_queue_link u_dut (
       .clk      (clk),
       .rst_n    (rst_n),
-      .link     (link.dst),
+      .link     (link),
       .queue    (queue.qlink),
       .cell_link(cell_link.qlink),
       .port     (port.qlink),
@@ -243,10 +243,10 @@ module tb_queue_link;
   // Port actions, each updating the reference as the port is driven
 
   function automatic void do_append(input queue_t q, input packet_t packet);
-    link.app_valid = 1'b1;
-    link.app_queue = q;
-    link.app_node  = packet.node;
-    link.app_desc  = packet.desc;
+    link[0].app_valid = 1'b1;
+    link[0].app_queue = q;
+    link[0].app_node  = packet.node;
+    link[0].app_desc  = packet.desc;
     fifo[q].push_back(packet);
     exp_report = 1'b1;
     exp_report_queue = q;
@@ -280,9 +280,9 @@ module tb_queue_link;
   endfunction
 
   function automatic void do_link(input cell_t cell_id, input cell_t next);
-    link.link_valid = 1'b1;
-    link.link_cell = cell_id;
-    link.link_next = next;
+    link[0].link_valid = 1'b1;
+    link[0].link_cell  = cell_id;
+    link[0].link_next  = next;
     link_next[cell_id] = next;
     recent.push_back(cell_id);
     if (recent.size() > RECENT) begin
@@ -295,7 +295,7 @@ module tb_queue_link;
       fail($sformatf("testbench read cell %0d that holds no link", cell_id));
       return;
     end
-    if (link.link_valid && link.link_cell == cell_id) begin
+    if (link[0].link_valid && link[0].link_cell == cell_id) begin
       cov_forward_new++;
     end
     if (prev_link_valid && prev_link_cell == cell_id) begin
@@ -489,8 +489,8 @@ module tb_queue_link;
       return;
     end
     // Mostly the cell linked this cycle or the one before
-    if (link.link_valid && $urandom_range(1, 0) == 1) begin
-      cell_id = link.link_cell;
+    if (link[0].link_valid && $urandom_range(1, 0) == 1) begin
+      cell_id = link[0].link_cell;
     end else begin
       cell_id = recent[$urandom_range(recent.size()-1, 0)];
     end
@@ -523,11 +523,11 @@ module tb_queue_link;
              ));
       end
     end
-    if (queue.app_valid !== exp_report) begin
+    if (queue.app_valid[0] !== exp_report) begin
       fail($sformatf("app_valid %b, expected %b", queue.app_valid, exp_report));
-    end else if (exp_report && queue.app_queue !== exp_report_queue) begin
+    end else if (exp_report && queue.app_queue[0] !== exp_report_queue) begin
       fail($sformatf(
-           "append reported for queue %0d, expected %0d", queue.app_queue, exp_report_queue));
+           "append reported for queue %0d, expected %0d", queue.app_queue[0], exp_report_queue));
     end
     if (exp_read && cell_link.rd_next !== exp_read_next) begin
       fail($sformatf(
@@ -535,8 +535,7 @@ module tb_queue_link;
     end
     // The statistic register is reset too, so it reads zero while rst_n is low
     if (cfg.stat_q_packets !== (rst_n ? occ_t'(exp_stat) : '0)) begin
-      fail($sformatf("stat_q_packets %0d, expected %0d", cfg.stat_q_packets,
-                     rst_n ? exp_stat : 0));
+      fail($sformatf("stat_q_packets %0d, expected %0d", cfg.stat_q_packets, rst_n ? exp_stat : 0));
     end
   endfunction
 
@@ -588,26 +587,27 @@ module tb_queue_link;
     end
     staged = exp_report;
     staged_queue = exp_report_queue;
-    prev_link_valid = link.link_valid;
-    prev_link_cell = link.link_cell;
+    prev_link_valid = link[0].link_valid;
+    prev_link_cell = link[0].link_cell;
     if (exp_report) begin
       avail[exp_report_queue]++;
     end
     check_empty();
     cooling_step();
 
-    link.link_valid = 1'b0;
-    link.link_cell = 'x;
-    link.link_next = 'x;
-    link.app_valid = 1'b0;
-    link.app_queue = 'x;
-    link.app_node = 'x;
-    link.app_desc = 'x;
+    link[0].link_valid = 1'b0;
+    link[0].link_cell = 'x;
+    link[0].link_next = 'x;
+    link[0].app_valid = 1'b0;
+    link[0].app_queue = 'x;
+    link[0].app_node = 'x;
+    link[0].app_desc = 'x;
     queue.pop_valid = 1'b0;
     queue.pop_queue = 'x;
     queue.pop_tier = TIER_STRICT;
     cell_link.rd_valid = 1'b0;
     cell_link.rd_cell = 'x;
+    cell_link.rd_lane = '0;
     exp_done = 1'b0;
     exp_report = 1'b0;
     exp_read = 1'b0;
@@ -639,7 +639,7 @@ module tb_queue_link;
       end
     end
 
-    if (link.app_valid && queue.pop_valid) begin
+    if (link[0].app_valid && queue.pop_valid) begin
       cov_full_rate++;
     end
     if (queue.pop_valid && staged && staged_queue == queue.pop_queue) begin
@@ -934,7 +934,7 @@ module tb_queue_link;
     end
   endfunction
 
-  initial begin
+  task automatic one_lane_test();
     longint full_start;
     longint full_before;
     model_reset();
@@ -1016,6 +1016,15 @@ module tb_queue_link;
         "tb_queue_link: PASS (%0d cycles, %0d appends, %0d pops, %0d cell-link reads, depth %0d)",
         cycle, appends, pops, reads, max_depth);
     $finish;
+  endtask
+
+  // The two-lane build runs its own cases on both halves
+  if (LANES > 1) begin : g_two_lane
+    tb_queue_link_lanes u_lanes ();
+  end else begin : g_one_lane
+    initial begin
+      one_lane_test();
+    end
   end
 
 endmodule

@@ -1,0 +1,771 @@
+// Two-lane cases of the queue link manager: both halves against FIFO queues in append order
+module tb_queue_link_lanes;
+  import ltm_pkg::*;
+
+  localparam int unsigned NODE_POOL = 1024;
+  localparam int unsigned STAMP_SPAN = 2 ** (NODE_W + 1);
+  localparam int unsigned DRAIN_LIMIT = 20000;
+  localparam int unsigned RECENT = 8;
+
+  typedef struct packed {
+    node_t node;
+    desc_t desc;
+    lane_t lane;
+  } packet_t;
+
+  typedef struct packed {
+    lane_t lane;
+    cell_t cell_id;
+  } link_key_t;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+
+  always #1 clk = ~clk;
+
+  ltm_link_if link[LANES] ();
+  ltm_queue_if queue[HALVES] ();
+  ltm_cell_link_if cell_link[HALVES] ();
+  ltm_port_if port[HALVES] ();
+  ltm_cfg_if cfg[HALVES] ();
+  ltm_age_if age[HALVES] ();
+
+  // Inputs, per lane and per half
+  logic   [ LANES-1:0]             app_valid;
+  queue_t                          app_queue   [ LANES];
+  node_t                           app_node    [ LANES];
+  desc_t                           app_desc    [ LANES];
+  logic   [ LANES-1:0]             link_valid;
+  cell_t                           link_cell   [ LANES];
+  cell_t                           link_next   [ LANES];
+  logic   [ LANES-1:0][HALVES-1:0] link_halves;
+  logic   [HALVES-1:0]             pop_valid;
+  queue_t                          pop_queue   [HALVES];
+  tier_e                           pop_tier    [HALVES];
+  logic   [HALVES-1:0]             rd_valid;
+  cell_t                           rd_cell     [HALVES];
+  lane_t                           rd_lane     [HALVES];
+  queue_t                          stat_queue  [HALVES];
+
+  // Outputs of each half
+  logic   [HALVES-1:0]                 done_valid;
+  queue_t                              done_queue  [HALVES];
+  node_t                               done_node   [HALVES];
+  desc_t                               done_desc   [HALVES];
+  tier_e                               done_tier   [HALVES];
+  lane_t                               done_lane   [HALVES];
+  logic   [HALVES-1:0][     LANES-1:0] report_valid;
+  queue_t                              report_queue[HALVES][LANES];
+  logic   [HALVES-1:0][NUM_QUEUES-1:0] empty;
+  logic   [HALVES-1:0][ NUM_PORTS-1:0] queues_empty;
+  logic   [HALVES-1:0][NUM_QUEUES-1:0] head_ok;
+  logic   [  TS_W-1:0]                 head_ts     [HALVES][NUM_QUEUES];
+  cell_t                               rd_next     [HALVES];
+  occ_t                                stat_packets[HALVES];
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    assign link[l].app_valid   = app_valid[l];
+    assign link[l].app_queue   = app_queue[l];
+    assign link[l].app_node    = app_node[l];
+    assign link[l].app_desc    = app_desc[l];
+    assign link[l].app_mask    = '0;
+    assign link[l].app_marks   = '0;
+    assign link[l].link_valid  = link_valid[l];
+    assign link[l].link_cell   = link_cell[l];
+    assign link[l].link_next   = link_next[l];
+    assign link[l].link_halves = link_halves[l];
+  end
+
+  for (genvar h = 0; h < HALVES; h++) begin : g_half
+    ltm_queue_link #(
+        .HALF(h)
+    ) u_dut (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .link     (link),
+        .queue    (queue[h]),
+        .cell_link(cell_link[h]),
+        .port     (port[h]),
+        .age      (age[h]),
+        .cfg      (cfg[h])
+    );
+
+    assign queue[h].pop_valid = pop_valid[h];
+    assign queue[h].pop_queue = pop_queue[h];
+    assign queue[h].pop_tier = pop_tier[h];
+    assign cell_link[h].rd_valid = rd_valid[h];
+    assign cell_link[h].rd_cell = rd_cell[h];
+    assign cell_link[h].rd_lane = rd_lane[h];
+    assign cfg[h].stat_queue = stat_queue[h];
+
+    assign done_valid[h] = queue[h].done_valid;
+    assign done_queue[h] = queue[h].done_queue;
+    assign done_node[h] = queue[h].done_node;
+    assign done_desc[h] = queue[h].done_desc;
+    assign done_tier[h] = queue[h].done_tier;
+    assign done_lane[h] = queue[h].done_lane;
+    assign empty[h] = queue[h].empty;
+    assign queues_empty[h] = port[h].queues_empty;
+    assign head_ok[h] = age[h].head_ok;
+    assign rd_next[h] = cell_link[h].rd_next;
+    assign stat_packets[h] = cfg[h].stat_q_packets;
+
+    for (genvar l = 0; l < LANES; l++) begin : g_report
+      assign report_valid[h][l] = queue[h].app_valid[l];
+      assign report_queue[h][l] = queue[h].app_queue[l];
+    end
+
+    for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_head
+      assign head_ts[h][q] = age[h].head_ts[q];
+    end
+  end
+
+  // Reference queues in append order (cycle, then lane), and how many packets of
+  // each the table holds
+  packet_t     fifo            [NUM_QUEUES][$];
+  int unsigned avail           [NUM_QUEUES];
+  longint      last_pop        [NUM_QUEUES];
+  longint      cycle = 0;
+  int unsigned errors = 0;
+  node_t       node_free       [$];
+  bit          node_busy       [node_t];
+
+  // Cell links as each half's RAM of each lane should hold them
+  cell_t       next_of         [HALVES][link_key_t];
+  link_key_t   recent          [$];
+
+  // Expected outputs of the next cycle
+  bit          exp_done        [HALVES];
+  queue_t      exp_done_queue  [HALVES];
+  packet_t     exp_done_packet [HALVES];
+  tier_e       exp_done_tier   [HALVES];
+  bit          exp_report      [LANES];
+  queue_t      exp_report_queue[LANES];
+  bit          exp_read        [HALVES];
+  cell_t       exp_read_next   [HALVES];
+  int unsigned exp_stat        [HALVES];
+
+  // Requests of directed cycles
+  bit          req_app         [LANES];
+  queue_t      req_app_queue   [LANES];
+  bit          req_pop         [HALVES];
+  queue_t      req_pop_queue   [HALVES];
+
+  // Random traffic
+  bit          directed = 1'b1;
+  int unsigned app_rate = 0;
+  int unsigned pop_rate = 0;
+  int unsigned link_rate = 0;
+  int unsigned read_rate = 0;
+  queue_t      hot             [4];
+  bit          hot_only = 1'b0;
+
+  // Cases seen
+  longint      appends = 0;
+  longint      pops = 0;
+  longint      reads = 0;
+  int unsigned cov_pair = 0;
+  int unsigned cov_pair_pop_one = 0;
+  int unsigned cov_pair_pop_empty = 0;
+  int unsigned cov_lane1_first = 0;
+  int unsigned cov_both_halves = 0;
+  int unsigned cov_one_half = 0;
+  longint      stamp_appends = 0;
+
+  function automatic void fail(input string what);
+    errors++;
+    $error("tb_queue_link_lanes: cycle %0d: %s", cycle, what);
+  endfunction
+
+  function automatic half_t half_of(input queue_t q);
+    return half_of_queue(q);
+  endfunction
+
+  // Node ids, both ends of the range always among them
+
+  function automatic void nodes_reset();
+    node_t node;
+    node_free.delete();
+    node_busy.delete();
+    node_free.push_back('0);
+    node_free.push_back(node_t'(NUM_NODES - 1));
+    node_busy['0] = 1'b0;
+    node_busy[node_t'(NUM_NODES-1)] = 1'b0;
+    while (node_free.size() < NODE_POOL) begin
+      node = node_t'($urandom_range(NUM_NODES - 1, 0));
+      if (!node_busy.exists(node)) begin
+        node_busy[node] = 1'b0;
+        node_free.push_back(node);
+      end
+    end
+  endfunction
+
+  function automatic node_t node_take();
+    int unsigned index;
+    node_t node;
+    index = $urandom_range(node_free.size() - 1, 0);
+    node  = node_free[index];
+    node_free.delete(index);
+    return node;
+  endfunction
+
+  function automatic void model_reset();
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      fifo[q].delete();
+      avail[q] = 0;
+      last_pop[q] = -10;
+    end
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      next_of[h].delete();
+      exp_done[h] = 1'b0;
+      exp_read[h] = 1'b0;
+      exp_stat[h] = 0;
+      req_pop[h]  = 1'b0;
+    end
+    for (int unsigned l = 0; l < LANES; l++) begin
+      exp_report[l] = 1'b0;
+      req_app[l] = 1'b0;
+    end
+    recent.delete();
+    nodes_reset();
+  endfunction
+
+  // Port actions, each updating the reference as the port is driven
+
+  function automatic void do_append(input int unsigned l, input queue_t q);
+    packet_t packet;
+    packet.node = node_take();
+    packet.desc = desc_t'({$urandom, $urandom});
+    packet.lane = lane_t'(l);
+    app_valid[l] = 1'b1;
+    app_queue[l] = q;
+    app_node[l] = packet.node;
+    app_desc[l] = packet.desc;
+    fifo[q].push_back(packet);
+    exp_report[l] = 1'b1;
+    exp_report_queue[l] = q;
+    appends++;
+  endfunction
+
+  function automatic bit can_pop(input queue_t q);
+    return avail[q] > 0 && last_pop[q] < cycle - 1;
+  endfunction
+
+  // The same rule seen before the cycle, with the appends it will report
+  function automatic bit pop_ready(input queue_t q);
+    int unsigned count;
+    count = avail[q];
+    for (int unsigned l = 0; l < LANES; l++) begin
+      if (exp_report[l] && exp_report_queue[l] == q) begin
+        count++;
+      end
+    end
+    return count > 0 && last_pop[q] < cycle;
+  endfunction
+
+  function automatic void do_pop(input queue_t q);
+    int unsigned h;
+    h = half_of(q);
+    if (!can_pop(q) || pop_valid[h]) begin
+      fail($sformatf("testbench broke the pop rules on queue %0d", q));
+      return;
+    end
+    pop_valid[h] = 1'b1;
+    pop_queue[h] = q;
+    pop_tier[h] = tier_e'($urandom_range(3, 0));
+    exp_done[h] = 1'b1;
+    exp_done_queue[h] = q;
+    exp_done_tier[h] = pop_tier[h];
+    exp_done_packet[h] = fifo[q].pop_front();
+    avail[q]--;
+    last_pop[q] = cycle;
+    pops++;
+  endfunction
+
+  function automatic void do_link(input int unsigned l, input cell_t cell_id, input cell_t next,
+                                  input logic [HALVES-1:0] halves);
+    link_key_t key;
+    key.lane = lane_t'(l);
+    key.cell_id = cell_id;
+    link_valid[l] = 1'b1;
+    link_cell[l] = cell_id;
+    link_next[l] = next;
+    link_halves[l] = halves;
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      if (halves[h]) begin
+        next_of[h][key] = next;
+      end
+    end
+    if (halves == '1) begin
+      cov_both_halves++;
+    end else begin
+      cov_one_half++;
+    end
+    recent.push_back(key);
+    if (recent.size() > RECENT) begin
+      void'(recent.pop_front());
+    end
+  endfunction
+
+  function automatic void do_read(input int unsigned h, input link_key_t key);
+    if (!next_of[h].exists(key) || rd_valid[h]) begin
+      return;
+    end
+    rd_valid[h] = 1'b1;
+    rd_cell[h] = key.cell_id;
+    rd_lane[h] = key.lane;
+    exp_read[h] = 1'b1;
+    exp_read_next[h] = next_of[h][key];
+    reads++;
+  endfunction
+
+  // Outputs of the cycle against what the last cycle's inputs promised
+
+  function automatic void check_outputs();
+    bit report;
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      if (done_valid[h] !== exp_done[h]) begin
+        fail($sformatf("half %0d done_valid %b, expected %b", h, done_valid[h], exp_done[h]));
+      end else if (exp_done[h]) begin
+        if (done_queue[h] !== exp_done_queue[h] || done_node[h] !== exp_done_packet[h].node
+            || done_desc[h] !== exp_done_packet[h].desc || done_lane[h] !== exp_done_packet[h].lane
+            || done_tier[h] !== exp_done_tier[h]) begin
+          fail($sformatf(
+               "half %0d popped queue %0d node %0h lane %0d, expected queue %0d node %0h lane %0d",
+               h,
+               done_queue[h],
+               done_node[h],
+               done_lane[h],
+               exp_done_queue[h],
+               exp_done_packet[h].node,
+               exp_done_packet[h].lane
+               ));
+        end
+      end
+      for (int unsigned l = 0; l < LANES; l++) begin
+        report = exp_report[l] && half_of(exp_report_queue[l]) == half_t'(h);
+        if (report_valid[h][l] !== report) begin
+          fail($sformatf("half %0d lane %0d app_valid %b, expected %b", h, l, report_valid[h][l],
+                         report));
+        end else if (report && report_queue[h][l] !== exp_report_queue[l]) begin
+          fail($sformatf("half %0d lane %0d reported queue %0d, expected %0d", h, l,
+                         report_queue[h][l], exp_report_queue[l]));
+        end
+      end
+      if (exp_read[h] && rd_next[h] !== exp_read_next[h]) begin
+        fail($sformatf("half %0d cell link %0d, expected %0d", h, rd_next[h], exp_read_next[h]));
+      end
+      if (stat_packets[h] !== (rst_n ? occ_t'(exp_stat[h]) : '0)) begin
+        fail($sformatf("half %0d stat_q_packets %0d, expected %0d", h, stat_packets[h],
+                       exp_stat[h]));
+      end
+    end
+  endfunction
+
+  function automatic void check_heads();
+    bit held;
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      for (int unsigned h = 0; h < HALVES; h++) begin
+        held = avail[q] > 0 && half_of(q) == half_t'(h);
+        if (head_ok[h][q] !== held) begin
+          fail($sformatf("half %0d head_ok of queue %0d is %b, expected %b", h, q, head_ok[h][q],
+                         held));
+        end else if (held && head_ts[h][q] !== fifo[q][0].desc.timestamp) begin
+          fail($sformatf("half %0d head_ts of queue %0d is %h, expected %h", h, q, head_ts[h][q],
+                         fifo[q][0].desc.timestamp));
+        end
+      end
+    end
+  endfunction
+
+  function automatic void check_empty();
+    logic [NUM_QUEUES-1:0] expect_empty;
+    logic [ NUM_PORTS-1:0] expect_ports;
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        expect_empty[q] = avail[q] == 0 || half_of(q) != half_t'(h);
+      end
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        expect_ports[p] = &expect_empty[p*NUM_CLASSES+:NUM_CLASSES];
+      end
+      if (empty[h] !== expect_empty) begin
+        fail($sformatf("half %0d empty %h, expected %h", h, empty[h], expect_empty));
+      end
+      if (queues_empty[h] !== expect_ports) begin
+        fail($sformatf("half %0d queues_empty %h, expected %h", h, queues_empty[h], expect_ports));
+      end
+    end
+  endfunction
+
+  // Random traffic of one cycle
+
+  function automatic queue_t pick_queue();
+    if (hot_only) begin
+      return hot[$urandom_range(3, 0)];
+    end
+    return queue_t'($urandom_range(NUM_QUEUES - 1, 0));
+  endfunction
+
+  function automatic void random_step();
+    queue_t candidates[$];
+    cell_t  cell_id;
+    for (int unsigned l = 0; l < LANES; l++) begin
+      if ($urandom_range(99, 0) < app_rate && node_free.size() > 0) begin
+        do_append(l, pick_queue());
+      end
+      if ($urandom_range(99, 0) < link_rate) begin
+        cell_id = cell_t'($urandom_range(NUM_CELLS - 1, 0));
+        do_link(l, cell_id, cell_t'($urandom), HALVES'($urandom_range(2 ** HALVES - 1, 1)));
+      end
+    end
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      if ($urandom_range(99, 0) < pop_rate) begin
+        candidates.delete();
+        for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+          if (half_of(q) == half_t'(h) && can_pop(q)) begin
+            candidates.push_back(queue_t'(q));
+          end
+        end
+        if (candidates.size() > 0) begin
+          do_pop(candidates[$urandom_range(candidates.size()-1, 0)]);
+        end
+      end
+      if (recent.size() > 0 && $urandom_range(99, 0) < read_rate) begin
+        do_read(h, recent[$urandom_range(recent.size()-1, 0)]);
+      end
+    end
+  endfunction
+
+  // One clock cycle: check this cycle's outputs, then drive its inputs
+
+  task automatic tick();
+    bit pair_queue;
+    @(negedge clk);
+    cycle++;
+    check_outputs();
+    if (rst_n) begin
+      check_heads();
+    end
+
+    // Popped nodes may come back at once
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      if (exp_done[h]) begin
+        node_free.push_back(exp_done_packet[h].node);
+      end
+    end
+    for (int unsigned l = 0; l < LANES; l++) begin
+      if (exp_report[l]) begin
+        avail[exp_report_queue[l]]++;
+      end
+    end
+    check_empty();
+
+    for (int unsigned l = 0; l < LANES; l++) begin
+      app_valid[l] = 1'b0;
+      app_queue[l] = 'x;
+      app_node[l] = 'x;
+      app_desc[l] = 'x;
+      link_valid[l] = 1'b0;
+      link_cell[l] = 'x;
+      link_next[l] = 'x;
+      link_halves[l] = 'x;
+      exp_report[l] = 1'b0;
+    end
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      pop_valid[h] = 1'b0;
+      pop_queue[h] = 'x;
+      pop_tier[h] = TIER_STRICT;
+      rd_valid[h] = 1'b0;
+      rd_cell[h] = 'x;
+      rd_lane[h] = 'x;
+      exp_done[h] = 1'b0;
+      exp_read[h] = 1'b0;
+    end
+
+    if (directed) begin
+      for (int unsigned l = 0; l < LANES; l++) begin
+        if (req_app[l]) begin
+          do_append(l, req_app_queue[l]);
+        end
+      end
+      for (int unsigned h = 0; h < HALVES; h++) begin
+        if (req_pop[h]) begin
+          do_pop(req_pop_queue[h]);
+        end
+      end
+    end else begin
+      random_step();
+    end
+
+    // Cases: two appends to one queue, and those meeting a pop of it
+    pair_queue = app_valid[0] && app_valid[1] && app_queue[0] == app_queue[1];
+    if (pair_queue) begin
+      cov_pair++;
+    end
+
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      stat_queue[h] = queue_t'($urandom_range(NUM_QUEUES - 1, 0));
+      exp_stat[h] = half_of(stat_queue[h]) == half_t'(h) ? avail[stat_queue[h]] : 0;
+      if (pop_valid[h] && pop_queue[h] == stat_queue[h]) begin
+        exp_stat[h]++;
+      end
+      if (pop_valid[h] && exp_done_packet[h].lane == lane_t'(1)
+          && fifo[pop_queue[h]].size() > 0 && fifo[pop_queue[h]][0].lane == lane_t'(0)) begin
+        cov_lane1_first++;
+      end
+    end
+
+    for (int unsigned l = 0; l < LANES; l++) begin
+      req_app[l] = 1'b0;
+    end
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      req_pop[h] = 1'b0;
+    end
+  endtask
+
+  // Directed building blocks: appends of this cycle on the two lanes, and a pop of q
+
+  task automatic step(input queue_t q, input bit lane0, input bit lane1, input bit pop);
+    req_app[0] = lane0;
+    req_app_queue[0] = q;
+    req_app[1] = lane1;
+    req_app_queue[1] = q;
+    if (pop) begin
+      if (!pop_ready(q)) begin
+        fail($sformatf("directed pop of queue %0d breaks the pop rules", q));
+      end
+      req_pop[half_of(q)] = 1'b1;
+      req_pop_queue[half_of(q)] = q;
+    end
+    tick();
+  endtask
+
+  task automatic idle(input int unsigned cycles);
+    repeat (cycles) tick();
+  endtask
+
+  task automatic drain(input queue_t q);
+    int unsigned guard = 0;
+    while ((fifo[q].size() > 0 || exp_report[0] || exp_report[1]) && guard < DRAIN_LIMIT) begin
+      req_pop[half_of(q)] = pop_ready(q);
+      req_pop_queue[half_of(q)] = q;
+      tick();
+      guard++;
+    end
+    if (fifo[q].size() > 0) begin
+      fail($sformatf("queue %0d did not drain", q));
+    end
+    idle(2);
+  endtask
+
+  // Counterexample of the model with equal stamps for one cycle's pair, ties to lane 1:
+  // two appends to an empty queue in one cycle, then its pops
+  task automatic model_case_equal_stamps(input queue_t q);
+    drain(q);
+    step(q, 1, 1, 0);
+    step(q, 0, 0, 0);
+    step(q, 0, 0, 1);
+    drain(q);
+  endtask
+
+  // Counterexample of the model with stamps no wider than a node id: the lane-1 head
+  // lies half the stamp range behind the lane-0 head and looks older
+  task automatic model_case_stamp_alias(input queue_t q);
+    drain(q);
+    step(q, 1, 0, 0);
+    step(q, 1, 0, 0);
+    step(q, 1, 0, 0);
+    step(q, 1, 1, 0);
+    step(q, 0, 0, 0);
+    step(q, 0, 0, 1);
+    drain(q);
+  endtask
+
+  // Counterexample of the model with the link write decided on any pop of the queue: a
+  // pop that takes the lane-0 head made lane 1's append skip its link write
+  task automatic model_case_lane_write(input queue_t q);
+    drain(q);
+    step(q, 0, 1, 0);
+    step(q, 1, 1, 1);
+    step(q, 0, 1, 0);
+    step(q, 0, 1, 0);
+    step(q, 0, 0, 1);
+    drain(q);
+  endtask
+
+  // The one-lane counterexamples, on one lane of a two-lane queue
+  task automatic one_lane_cases(input queue_t q, input bit lane);
+    drain(q);
+    repeat (3) step(q, !lane, lane, 0);
+    step(q, 0, 0, 1);
+    drain(q);
+    repeat (4) step(q, !lane, lane, 0);
+    step(q, 0, 0, 0);
+    step(q, 0, 0, 1);
+    step(q, 0, 0, 0);
+    step(q, 0, 0, 1);
+    drain(q);
+    step(q, !lane, lane, 0);
+    step(q, 0, 0, 1);
+    drain(q);
+  endtask
+
+  // Appends of one or both lanes staged in the cycle of a pop of a queue holding
+  // zero or one packet, the one packet in either sub-queue
+  task automatic pop_meets_pair(input queue_t q);
+    for (int unsigned held = 0; held <= 2; held++) begin
+      for (int unsigned lanes = 1; lanes <= 3; lanes++) begin
+        drain(q);
+        if (held > 0) begin
+          step(q, held == 1, held == 2, 0);
+          idle(2);
+        end
+        step(q, lanes[0], lanes[1], 0);
+        if (lanes == 3 && held > 0) begin
+          cov_pair_pop_one++;
+        end
+        if (lanes == 3 && held == 0) begin
+          cov_pair_pop_empty++;
+        end
+        step(q, 0, 0, 1);
+        step(q, lanes[1], lanes[0], 0);
+        step(q, 0, 0, 1);
+        drain(q);
+      end
+    end
+  endtask
+
+  // Both lanes append to one queue every cycle while it is popped every second cycle
+  task automatic pair_stream(input queue_t q, input int unsigned cycles);
+    drain(q);
+    for (int unsigned index = 0; index < cycles; index++) begin
+      step(q, 1, 1, index[0] && pop_ready(q));
+    end
+    drain(q);
+  endtask
+
+  // Cell links written for one half or both, read back in each half
+  task automatic link_halves_case();
+    link_key_t key;
+    for (int unsigned l = 0; l < LANES; l++) begin
+      key.lane = lane_t'(l);
+      key.cell_id = cell_t'($urandom_range(NUM_CELLS - 1, 0));
+      do_link(l, key.cell_id, cell_t'($urandom), '1);
+      tick();
+      for (int unsigned h = 0; h < HALVES; h++) begin
+        do_read(h, key);
+      end
+      tick();
+      for (int unsigned h = 0; h < HALVES; h++) begin
+        do_link(l, key.cell_id, cell_t'($urandom), HALVES'(1 << h));
+        do_read(0, key);
+        do_read(1, key);
+        tick();
+        do_read(0, key);
+        do_read(1, key);
+        tick();
+      end
+    end
+    idle(2);
+  endtask
+
+  // More appends to one queue than the stamp range holds, heads on both lanes
+  task automatic stamp_wrap(input queue_t q);
+    longint start;
+    drain(q);
+    start = appends;
+    while (appends - start < longint'(STAMP_SPAN) + 64) begin
+      for (int unsigned index = 0; index < 12; index++) begin
+        step(q, index == 0 || index == 6 || index == 9, index == 0 || index == 3 || index == 6,
+             pop_ready(q));
+      end
+    end
+    stamp_appends = appends - start;
+    drain(q);
+  endtask
+
+  task automatic random_phase(input int unsigned cycles, input int unsigned app,
+                              input int unsigned pop_in, input int unsigned link_in,
+                              input int unsigned read_in, input bit hot_in);
+    directed  = 1'b0;
+    app_rate  = app;
+    pop_rate  = pop_in;
+    link_rate = link_in;
+    read_rate = read_in;
+    hot_only  = hot_in;
+    idle(cycles);
+    app_rate  = 0;
+    link_rate = 0;
+    read_rate = 0;
+    pop_rate  = 100;
+    idle(600);
+    directed = 1'b1;
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      drain(queue_t'(q));
+    end
+  endtask
+
+  function automatic void require(input bit condition, input string what);
+    if (!condition) begin
+      fail($sformatf("case never came up: %s", what));
+    end
+  endfunction
+
+  initial begin
+    model_reset();
+    for (int unsigned l = 0; l < LANES; l++) begin
+      app_valid[l]  = 1'b0;
+      link_valid[l] = 1'b0;
+    end
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      pop_valid[h]  = 1'b0;
+      rd_valid[h]   = 1'b0;
+      rd_lane[h]    = '0;
+      stat_queue[h] = '0;
+    end
+    hot[0] = queue_t'($urandom_range(NUM_QUEUES - 1, 0));
+    hot[1] = hot[0] ^ queue_t'(8);
+    hot[2] = hot[0] ^ queue_t'(1);
+    hot[3] = hot[0] ^ queue_t'(9);
+    idle(4);
+    rst_n = 1'b1;
+    idle(2);
+
+    // Counterexamples of the pipeline model, in both halves
+    for (int unsigned index = 0; index < 2; index++) begin
+      model_case_equal_stamps(hot[index]);
+      model_case_stamp_alias(hot[index]);
+      model_case_lane_write(hot[index]);
+      one_lane_cases(hot[index], 1'b0);
+      one_lane_cases(hot[index], 1'b1);
+    end
+
+    // Pairs of appends, alone and with pops of small queues
+    pop_meets_pair(hot[0]);
+    pop_meets_pair(hot[1]);
+    pair_stream(hot[2], 200);
+    link_halves_case();
+
+    // Random traffic on four queues of both halves, then on all queues
+    random_phase(4000, 70, 90, 30, 50, 1'b1);
+    random_phase(4000, 60, 80, 30, 50, 1'b0);
+
+    stamp_wrap(hot[3]);
+
+    require(cov_pair > 0, "two appends to one queue in a cycle");
+    require(cov_pair_pop_one > 0, "two appends with a pop of the one-packet queue");
+    require(cov_pair_pop_empty > 0, "two appends with a pop of the empty queue");
+    require(cov_lane1_first > 0, "lane 1 head older than a lane 0 packet");
+    require(cov_both_halves > 0, "cell links written into both halves");
+    require(cov_one_half > 0, "cell links written into one half");
+    require(stamp_appends > longint'(STAMP_SPAN), "stamp wrap");
+
+    if (errors != 0) begin
+      $fatal(1, "tb_queue_link_lanes: FAIL, %0d mismatches", errors);
+    end
+    $display("tb_queue_link_lanes: PASS (%0d cycles, %0d appends, %0d pops, %0d cell-link reads)",
+             cycle, appends, pops, reads);
+    $finish;
+  end
+
+endmodule
