@@ -390,38 +390,65 @@ begin
 end;
 
 -- Inputs of one cycle, each under the contracts. A lane offers no append, or one
--- of a node that no queue holds and the other lane does not take this cycle.
-ruleset
-  valid0: boolean; queue0: queue_t; node0: node_t; desc0: desc_t;
-  valid1: boolean; queue1: queue_t; node1: node_t; desc1: desc_t;
-  pop_valid: boolean; pop_queue: queue_t
-do
-  rule "cycle"
-    (!valid0 | !busy[node0])
-    & (!valid1 | (!busy[node1] & !(valid0 & node0 = node1)))
-    & (!pop_valid
-       | (!popped_last[pop_queue]
-          & (expect[pop_queue].len > 0 | (valid0 & queue0 = pop_queue)
-             | (valid1 & queue1 = pop_queue))))
+-- of a node that no queue holds and the other lane does not take this cycle. A
+-- pop asks for a queue that holds a packet, counting the appends staged with it,
+-- and not popped in the cycle before.
+
+function PopAllowed(pop_valid: boolean; pop_queue: queue_t; held: boolean): boolean;
+begin
+  return !pop_valid | (!popped_last[pop_queue] & (expect[pop_queue].len > 0 | held));
+end;
+
+procedure Take(pop_valid: boolean; pop_queue: queue_t);
+begin
+  input.pop_valid := pop_valid;
+  if pop_valid then
+    input.pop_queue := pop_queue;
+  end;
+  Cycle();
+end;
+
+ruleset pop_valid: boolean; pop_queue: queue_t do
+  rule "no append"
+    PopAllowed(pop_valid, pop_queue, false)
     ==>
   begin
-    input.app[0].valid := valid0;
-    if valid0 then
+    input.app[0].valid := false;
+    input.app[1].valid := false;
+    Take(pop_valid, pop_queue);
+  end;
+
+  ruleset lane: lane_t; queue: queue_t; node: node_t; desc: desc_t do
+    rule "one append"
+      !busy[node] & PopAllowed(pop_valid, pop_queue, queue = pop_queue)
+      ==>
+    begin
+      input.app[lane].valid := true;
+      input.app[lane].queue := queue;
+      input.app[lane].node := node;
+      input.app[lane].desc := desc;
+      input.app[1 - lane].valid := false;
+      Take(pop_valid, pop_queue);
+    end;
+  end;
+
+  ruleset queue0: queue_t; node0: node_t; desc0: desc_t;
+          queue1: queue_t; node1: node_t; desc1: desc_t do
+    rule "two appends"
+      !busy[node0] & !busy[node1] & node0 != node1
+      & PopAllowed(pop_valid, pop_queue, queue0 = pop_queue | queue1 = pop_queue)
+      ==>
+    begin
+      input.app[0].valid := true;
       input.app[0].queue := queue0;
       input.app[0].node := node0;
       input.app[0].desc := desc0;
-    end;
-    input.app[1].valid := valid1;
-    if valid1 then
+      input.app[1].valid := true;
       input.app[1].queue := queue1;
       input.app[1].node := node1;
       input.app[1].desc := desc1;
+      Take(pop_valid, pop_queue);
     end;
-    input.pop_valid := pop_valid;
-    if pop_valid then
-      input.pop_queue := pop_queue;
-    end;
-    Cycle();
   end;
 end;
 

@@ -31,37 +31,37 @@ module tb_queue_link_lanes;
   ltm_age_if age[HALVES] ();
 
   // Inputs, per lane and per half
-  logic   [ LANES-1:0]             app_valid;
-  queue_t                          app_queue   [ LANES];
-  node_t                           app_node    [ LANES];
-  desc_t                           app_desc    [ LANES];
-  logic   [ LANES-1:0]             link_valid;
-  cell_t                           link_cell   [ LANES];
-  cell_t                           link_next   [ LANES];
-  logic   [ LANES-1:0][HALVES-1:0] link_halves;
-  logic   [HALVES-1:0]             pop_valid;
-  queue_t                          pop_queue   [HALVES];
-  tier_e                           pop_tier    [HALVES];
-  logic   [HALVES-1:0]             rd_valid;
-  cell_t                           rd_cell     [HALVES];
-  lane_t                           rd_lane     [HALVES];
-  queue_t                          stat_queue  [HALVES];
+  logic   [ LANES-1:0]                 app_valid;
+  queue_t                              app_queue    [ LANES];
+  node_t                               app_node     [ LANES];
+  desc_t                               app_desc     [ LANES];
+  logic   [ LANES-1:0]                 link_valid;
+  cell_t                               link_cell    [ LANES];
+  cell_t                               link_next    [ LANES];
+  logic   [ LANES-1:0][    HALVES-1:0] link_halves;
+  logic   [HALVES-1:0]                 pop_valid;
+  queue_t                              pop_queue    [HALVES];
+  tier_e                               pop_tier     [HALVES];
+  logic   [HALVES-1:0]                 rd_valid;
+  cell_t                               rd_cell      [HALVES];
+  lane_t                               rd_lane      [HALVES];
+  queue_t                              stat_queue   [HALVES];
 
   // Outputs of each half
   logic   [HALVES-1:0]                 done_valid;
-  queue_t                              done_queue  [HALVES];
-  node_t                               done_node   [HALVES];
-  desc_t                               done_desc   [HALVES];
-  tier_e                               done_tier   [HALVES];
-  lane_t                               done_lane   [HALVES];
+  queue_t                              done_queue   [HALVES];
+  node_t                               done_node    [HALVES];
+  desc_t                               done_desc    [HALVES];
+  tier_e                               done_tier    [HALVES];
+  lane_t                               done_lane    [HALVES];
   logic   [HALVES-1:0][     LANES-1:0] report_valid;
-  queue_t                              report_queue[HALVES][LANES];
+  queue_t                              report_queue [HALVES] [     LANES];
   logic   [HALVES-1:0][NUM_QUEUES-1:0] empty;
   logic   [HALVES-1:0][ NUM_PORTS-1:0] queues_empty;
   logic   [HALVES-1:0][NUM_QUEUES-1:0] head_ok;
-  logic   [  TS_W-1:0]                 head_ts     [HALVES][NUM_QUEUES];
-  cell_t                               rd_next     [HALVES];
-  occ_t                                stat_packets[HALVES];
+  logic   [  TS_W-1:0]                 head_ts      [HALVES] [NUM_QUEUES];
+  cell_t                               rd_next      [HALVES];
+  occ_t                                stat_packets [HALVES];
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     assign link[l].app_valid   = app_valid[l];
@@ -122,34 +122,34 @@ module tb_queue_link_lanes;
 
   // Reference queues in append order (cycle, then lane), and how many packets of
   // each the table holds
-  packet_t     fifo            [NUM_QUEUES][$];
-  int unsigned avail           [NUM_QUEUES];
-  longint      last_pop        [NUM_QUEUES];
+  packet_t     fifo                   [NUM_QUEUES] [         $];
+  int unsigned avail                  [NUM_QUEUES];
+  longint      last_pop               [NUM_QUEUES];
   longint      cycle = 0;
   int unsigned errors = 0;
-  node_t       node_free       [$];
-  bit          node_busy       [node_t];
+  node_t       node_free              [         $];
+  bit          node_busy              [    node_t];
 
   // Cell links as each half's RAM of each lane should hold them
-  cell_t       next_of         [HALVES][link_key_t];
-  link_key_t   recent          [$];
+  cell_t       next_of                [    HALVES] [link_key_t];
+  link_key_t   recent                 [         $];
 
   // Expected outputs of the next cycle
-  bit          exp_done        [HALVES];
-  queue_t      exp_done_queue  [HALVES];
-  packet_t     exp_done_packet [HALVES];
-  tier_e       exp_done_tier   [HALVES];
-  bit          exp_report      [LANES];
-  queue_t      exp_report_queue[LANES];
-  bit          exp_read        [HALVES];
-  cell_t       exp_read_next   [HALVES];
-  int unsigned exp_stat        [HALVES];
+  bit          exp_done               [    HALVES];
+  queue_t      exp_done_queue         [    HALVES];
+  packet_t     exp_done_packet        [    HALVES];
+  tier_e       exp_done_tier          [    HALVES];
+  bit          exp_report             [     LANES];
+  queue_t      exp_report_queue       [     LANES];
+  bit          exp_read               [    HALVES];
+  cell_t       exp_read_next          [    HALVES];
+  int unsigned exp_stat               [    HALVES];
 
   // Requests of directed cycles
-  bit          req_app         [LANES];
-  queue_t      req_app_queue   [LANES];
-  bit          req_pop         [HALVES];
-  queue_t      req_pop_queue   [HALVES];
+  bit          req_app                [     LANES];
+  queue_t      req_app_queue          [     LANES];
+  bit          req_pop                [    HALVES];
+  queue_t      req_pop_queue          [    HALVES];
 
   // Random traffic
   bit          directed = 1'b1;
@@ -157,7 +157,7 @@ module tb_queue_link_lanes;
   int unsigned pop_rate = 0;
   int unsigned link_rate = 0;
   int unsigned read_rate = 0;
-  queue_t      hot             [4];
+  queue_t      hot                    [         4];
   bit          hot_only = 1'b0;
 
   // Cases seen
@@ -234,13 +234,13 @@ module tb_queue_link_lanes;
 
   function automatic void do_append(input int unsigned l, input queue_t q);
     packet_t packet;
-    packet.node = node_take();
-    packet.desc = desc_t'({$urandom, $urandom});
-    packet.lane = lane_t'(l);
+    packet.node  = node_take();
+    packet.desc  = desc_t'({$urandom, $urandom});
+    packet.lane  = lane_t'(l);
     app_valid[l] = 1'b1;
     app_queue[l] = q;
-    app_node[l] = packet.node;
-    app_desc[l] = packet.desc;
+    app_node[l]  = packet.node;
+    app_desc[l]  = packet.desc;
     fifo[q].push_back(packet);
     exp_report[l] = 1'b1;
     exp_report_queue[l] = q;
@@ -345,19 +345,24 @@ module tb_queue_link_lanes;
       for (int unsigned l = 0; l < LANES; l++) begin
         report = exp_report[l] && half_of(exp_report_queue[l]) == half_t'(h);
         if (report_valid[h][l] !== report) begin
-          fail($sformatf("half %0d lane %0d app_valid %b, expected %b", h, l, report_valid[h][l],
-                         report));
+          fail($sformatf(
+               "half %0d lane %0d app_valid %b, expected %b", h, l, report_valid[h][l], report));
         end else if (report && report_queue[h][l] !== exp_report_queue[l]) begin
-          fail($sformatf("half %0d lane %0d reported queue %0d, expected %0d", h, l,
-                         report_queue[h][l], exp_report_queue[l]));
+          fail($sformatf(
+               "half %0d lane %0d reported queue %0d, expected %0d",
+               h,
+               l,
+               report_queue[h][l],
+               exp_report_queue[l]
+               ));
         end
       end
       if (exp_read[h] && rd_next[h] !== exp_read_next[h]) begin
         fail($sformatf("half %0d cell link %0d, expected %0d", h, rd_next[h], exp_read_next[h]));
       end
       if (stat_packets[h] !== (rst_n ? occ_t'(exp_stat[h]) : '0)) begin
-        fail($sformatf("half %0d stat_q_packets %0d, expected %0d", h, stat_packets[h],
-                       exp_stat[h]));
+        fail($sformatf("half %0d stat_q_packets %0d, expected %0d", h, stat_packets[h], exp_stat[h]
+             ));
       end
     end
   endfunction
@@ -368,11 +373,16 @@ module tb_queue_link_lanes;
       for (int unsigned h = 0; h < HALVES; h++) begin
         held = avail[q] > 0 && half_of(q) == half_t'(h);
         if (head_ok[h][q] !== held) begin
-          fail($sformatf("half %0d head_ok of queue %0d is %b, expected %b", h, q, head_ok[h][q],
-                         held));
+          fail($sformatf(
+               "half %0d head_ok of queue %0d is %b, expected %b", h, q, head_ok[h][q], held));
         end else if (held && head_ts[h][q] !== fifo[q][0].desc.timestamp) begin
-          fail($sformatf("half %0d head_ts of queue %0d is %h, expected %h", h, q, head_ts[h][q],
-                         fifo[q][0].desc.timestamp));
+          fail($sformatf(
+               "half %0d head_ts of queue %0d is %h, expected %h",
+               h,
+               q,
+               head_ts[h][q],
+               fifo[q][0].desc.timestamp
+               ));
         end
       end
     end
@@ -474,12 +484,12 @@ module tb_queue_link_lanes;
     for (int unsigned h = 0; h < HALVES; h++) begin
       pop_valid[h] = 1'b0;
       pop_queue[h] = 'x;
-      pop_tier[h] = TIER_STRICT;
-      rd_valid[h] = 1'b0;
-      rd_cell[h] = 'x;
-      rd_lane[h] = 'x;
-      exp_done[h] = 1'b0;
-      exp_read[h] = 1'b0;
+      pop_tier[h]  = TIER_STRICT;
+      rd_valid[h]  = 1'b0;
+      rd_cell[h]   = 'x;
+      rd_lane[h]   = 'x;
+      exp_done[h]  = 1'b0;
+      exp_read[h]  = 1'b0;
     end
 
     if (directed) begin
@@ -505,7 +515,7 @@ module tb_queue_link_lanes;
 
     for (int unsigned h = 0; h < HALVES; h++) begin
       stat_queue[h] = queue_t'($urandom_range(NUM_QUEUES - 1, 0));
-      exp_stat[h] = half_of(stat_queue[h]) == half_t'(h) ? avail[stat_queue[h]] : 0;
+      exp_stat[h]   = half_of(stat_queue[h]) == half_t'(h) ? avail[stat_queue[h]] : 0;
       if (pop_valid[h] && pop_queue[h] == stat_queue[h]) begin
         exp_stat[h]++;
       end
@@ -568,27 +578,30 @@ module tb_queue_link_lanes;
     drain(q);
   endtask
 
-  // Counterexample of the model with stamps no wider than a node id: the lane-1 head
-  // lies half the stamp range behind the lane-0 head and looks older
+  // Counterexample of the model with stamps no wider than a node id: after a pop the
+  // two heads lie half the stamp range apart, and the younger lane-1 head looks older
   task automatic model_case_stamp_alias(input queue_t q);
     drain(q);
+    step(q, 0, 1, 0);
     step(q, 1, 0, 0);
     step(q, 1, 0, 0);
     step(q, 1, 0, 0);
-    step(q, 1, 1, 0);
+    step(q, 1, 0, 0);
+    step(q, 0, 1, 1);
     step(q, 0, 0, 0);
     step(q, 0, 0, 1);
     drain(q);
   endtask
 
-  // Counterexample of the model with the link write decided on any pop of the queue: a
-  // pop that takes the lane-0 head made lane 1's append skip its link write
+  // Counterexample of the model with the link write decided on any pop of the queue:
+  // a pop that takes the lane-1 head made lane 0's append to its two-packet sub-queue
+  // skip the link write
   task automatic model_case_lane_write(input queue_t q);
     drain(q);
     step(q, 0, 1, 0);
-    step(q, 1, 1, 1);
-    step(q, 0, 1, 0);
-    step(q, 0, 1, 0);
+    step(q, 1, 0, 0);
+    step(q, 1, 0, 0);
+    step(q, 1, 0, 0);
     step(q, 0, 0, 1);
     drain(q);
   endtask
