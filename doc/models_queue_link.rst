@@ -1,57 +1,65 @@
 Queue link manager pipeline
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-The Murphi model ``model/queue_link.m`` follows the queue link manager cycle by cycle. One rule firing is one clock cycle, in which an append may sit in the append register and a pop request may arrive. The model holds the design's own state: the queue table (per queue the packet count, the head and second packets with their node ids, and the tail node id), the packet link RAM, the register that carries a refill read address to the RAM, the RAM output, and the register that carries a link write to the RAM. A packet link read returns the word as it was before the cycle, and a read and a write of the same word in one cycle return undefined data. A reference FIFO per queue records what was appended, in order.
+The Murphi model ``model/queue_link.m`` follows the queue link manager of one dequeue half in the two-lane build, cycle by cycle. One rule firing is one clock cycle, in which each enqueue lane may have an append in its append register and a pop request may arrive. The model holds the design's own state: per sub-queue (one per queue and lane) the packet count, the head and second packets with their node ids and append stamps, and the tail node id, per queue the next append stamp, and per lane the packet link RAM, the register that carries a refill read address to it, its output and the register that carries a link write to it. A packet link read returns the word as it was before the cycle, and a read and a write of the same word in one cycle return undefined data. A reference FIFO per queue records every append in append order (cycle, then lane 0 before lane 1) together with its lane.
 
-Appends and pops come nondeterministically, under the contracts of the queue interface. A pop only asks for a queue that holds a packet not yet popped, counting the append reported in that same cycle, and pops of one queue are at least two cycles apart. An append takes any node that no queue holds, so a popped node can come back in the next cycle, sooner than a real cell can return through the egress side.
+Appends and pops come nondeterministically, under the contracts of the queue interface. In each cycle there is no append, one append on either lane, or one on each lane, to any queue, so both lanes can append to the same queue in one cycle. A pop only asks for a queue that holds a packet not yet popped, counting the appends staged in that same cycle, and pops of one queue are at least two cycles apart. An append takes any node that no queue holds and that the other lane does not take in that cycle, so a popped node can come back in the next cycle.
+
+The model makes the same decisions as the RTL. Each append takes its queue's next stamp, lane 0 first, so two appends to one queue in a cycle take consecutive stamps. A pop compares the stamps of the sub-queue heads in the table and takes the older. With no packet of the queue in the table it takes the staged append of the lowest lane. Each sub-queue then behaves exactly as a one-lane queue, with its own refill and link write.
 
 Running it
 ^^^^^^^^^^
 
-We run it at two queues, five nodes and two descriptor values, which is the smallest size where a queue of four packets meets an append and a pop in one cycle::
-
-    rumur model/queue_link.m --output build/queue_link.c
-    cc -O2 -mcx16 -o build/queue_link build/queue_link.c -lpthread
-    ./build/queue_link
+``make model`` checks it with rumur and builds the C output with ``-O2 -mcx16``. We run it at one queue, six nodes, one descriptor value and stamps of four bits, which is one bit more than a node id needs. Six nodes is the smallest size where a sub-queue of four packets meets an append and a pop in one cycle while the other lane appends to the same queue.
 
 .. list-table::
    :header-rows: 1
 
    * - Queues
      - Nodes
+     - Descriptor values
      - States
      - Time
      - Result
+   * - 1
+     - 6
+     - 1
+     - 23,184
+     - 13 s
+     - no error, liveness proven
    * - 2
      - 5
-     - 2,081
-     - under 1 s
-     - no error, liveness proven
-   * - 3
-     - 6
-     - 14,288
-     - 9 s
-     - no error, liveness proven
-   * - 2
+     - 1
+     - not finished
+     - over 300 s
+     - no error until stopped
+   * - 1
      - 7
-     - 13,541
-     - 21 s
-     - no error, liveness proven
+     - 1
+     - not finished
+     - over 300 s
+     - no error until stopped
+   * - 1
+     - 6
+     - 2
+     - not finished
+     - over 300 s
+     - no error until stopped
 
-The larger sizes were run by editing the two constants. Queues and nodes are scalarsets, so states that differ only by their names are counted once.
+The larger sizes were run by editing the constants, while other work loaded the machine. Queues and nodes are scalarsets, so states that differ only by their names are counted once.
 
 What is checked
 ^^^^^^^^^^^^^^^
 
-* Data and order. A pop must hand out exactly the oldest packet of its queue, node id and descriptor.
-* Ownership. After every cycle the head, the second (or the refill on its way from the RAM) and the chain of packet link words from there must rebuild each queue exactly as its reference FIFO holds it, ending at the tail. A node is held by a queue exactly while its reference says so, so none is lost or shared.
+* Data and order. A pop must hand out exactly the oldest packet of its queue, over both lanes, with its node id and descriptor, and report the lane it was appended on.
+* Ownership. After every cycle the head, the second (or the refill on its way from the RAM) and the chain of packet link words of each sub-queue must rebuild exactly the reference packets of that queue and lane, in order, ending at the tail, with stamps rising along the chain. A node is held by a queue exactly while its reference says so, so none is lost or shared.
 * Undefined data. The model reads no idle field. Table slots beyond the count, registers that are not valid and the RAM words of free nodes are undefined, and a read of one stops the run. A refill that carries undefined RAM data is an error as well.
-* Deadlock. From every reachable state, all queues can still be emptied.
+* Deadlock. From every reachable state, every sub-queue can still be emptied.
 
 Findings
 ^^^^^^^^
 
-The plan gives two bypasses: appends to a queue with fewer than two packets go straight into the flops, and a pop hands out the head while the RAM fetches the next packet. Three questions were left open, and a version of the model that decided each one the other way failed as shown below. In the traces, "append" is the cycle in which the append sits in the append register, one cycle after it was offered on the link interface.
+The one-lane model settled three questions, and each sub-queue keeps those answers: the packets left after a same-cycle pop decide between a direct write and a link write, a pop that meets its own refill takes the RAM word straight into the head, and a pop of an empty table hands out the staged append (unit cases ``model_case_link_collision``, ``model_case_refill_meets_pop`` and ``model_case_empty_queue``, which the two-lane testbench also runs on each lane). The two-lane model asked three more, and a version of the model that decided each one the other way failed as shown below. In the traces, "append" is the cycle in which the append sits in the append register.
 
 .. list-table::
    :header-rows: 1
@@ -60,28 +68,29 @@ The plan gives two bypasses: appends to a queue with fewer than two packets go s
    * - Variant
      - Counterexample
      - Decision and test
-   * - Direct writes decided on the packet count before the same-cycle pop
-     - Two appends to q, then an append to q and a pop of q in one cycle. The append writes the link word of the new head while the refill reads the same word, so the refill is undefined.
-     - The packets left after the same-cycle pop decide. With two left or more the link is written, otherwise the append goes straight into the head or second slot. Directed case ``model_case_link_collision``.
-   * - The refill lands only in the second slot
-     - Four appends to q (one to the other queue in between), a pop of q, an idle cycle, a pop of q. The second pop comes in the cycle the refill arrives and finds the second slot empty.
-     - The RAM word goes straight to the head, and its node id straight to the next refill address, when a pop meets its own refill. Directed case ``model_case_refill_meets_pop``.
-   * - A pop sees only the queue table
-     - An append to an empty queue and a pop of that queue in the same cycle. The pop is allowed, because the append is reported in that cycle, but the table is still empty.
-     - A pop of a queue whose table is empty hands out the staged append. Directed case ``model_case_empty_queue``.
-
-With these three decisions the packet link RAM never sees a read and a write of the same word in one cycle, so it needs no bypass of its own. The RTL checker asserts this (``a_packet_link_ports``).
+   * - Stamps only as wide as a node id (three bits for six nodes)
+     - Lane 1 appends A, lane 0 appends B, C and D, lane 0 appends E while a pop takes A, and lane 1 appends F. The next pop compares B (stamp 1) with F (stamp 5), which lie half the stamp range apart, and takes F.
+     - Stamps are one bit wider than a node id, so two heads of one queue are always less than half the range apart. Unit cases ``model_case_stamp_alias`` and the stamp wrap run.
+   * - Both appends of a cycle take the same stamp, and equal stamps go to lane 1
+     - Two appends to an empty queue in one cycle, then a pop, which hands out lane 1's packet.
+     - Two appends to one queue in a cycle take consecutive stamps, lane 0 first. Unit case ``model_case_equal_stamps``.
+   * - The link write of an append counts any pop of its queue
+     - Lane 1 appends A, lane 0 appends B and C, then lane 0 appends D while a pop takes A. Lane 0's sub-queue still holds two packets, but its append counts one as popped and puts D into the second slot instead of linking it behind C.
+     - Only a pop of the same sub-queue counts, so the merge's lane pick goes into every pop condition of a sub-queue. Unit case ``model_case_lane_write``.
 
 What else had to be decided:
 
-* The append register is the append report. ``app_valid`` rises in the cycle the append updates the table, so the earliest pop of a packet meets it there.
-* A pop selects the second node of its queue and registers it, and the RAM is read in the next cycle. Selection and RAM address are in separate stages, so the refill lands two cycles after the pop, which is exactly the earliest next pop of that queue.
-* The link write of an append is registered too, one cycle after the tail is selected. The model shows that the read of a link word always comes later than its write.
+* The merge reads only flops. A staged append is younger than every packet of its queue in the table, because its stamp was taken after theirs, so the stamp compare needs only the two table heads, and the staged appends decide only when the table holds none of the queue. The RTL forms the older lane of every queue from its head flops in parallel, and a pop only selects it.
+* Stamps are taken one cycle before the append register, from a counter per queue. Lane 1 adds one when lane 0 appends to the same queue in that cycle.
+* The lane is not stored in the packet link word. The sub-queue that a packet is popped from gives it.
+* Each lane's packet link RAM takes the link writes of that lane only, and the refill reads of the half's one pop per cycle, so it never sees two reads or two writes in one cycle. The model shows that, as in the one-lane build, no read and write of one word meet.
 
 What the model leaves out
 ^^^^^^^^^^^^^^^^^^^^^^^^^
 
-* The cell link RAM and its forwarding, which the unit testbench covers.
-* Descriptor contents beyond one bit, queues of more than seven packets, the pop tier, ``empty``, ``queues_empty`` and the packet statistics.
+* A second queue. All the new requests meet within one queue, and a node that leaves one queue and is appended to another in the next cycle behaves as a node reused in the same queue. Two queues at five nodes did not finish within five minutes.
+* The cell link RAMs, their forwarding and the halves a cell link write goes to, which the unit testbench covers.
+* Descriptor contents, which are one value here. A descriptor travels in the same word as its node id, and the unit testbench checks every descriptor.
+* Queues of more than six packets, the pop tier, ``empty``, ``queues_empty``, the aging heads and the packet statistics.
 * Reset in mid-operation.
 * The input contracts are assumed, not checked. The RTL checker asserts them in every simulation.

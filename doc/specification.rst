@@ -94,6 +94,38 @@ The free list is a circular FIFO of pointers in a single-port RAM, four pointers
 
 Each cell has a 3-bit count of the replicas that have released it, in a two-port RAM. It is zero for every cell not owned by a multicast packet and is cleared by a sweep after reset.
 
+Queues in the two-lane build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the two-lane build there is one queue link manager per dequeue half (``ltm_queue_link`` with parameter ``HALF``), and it holds only the 32 queues of its half, queue q being in half q[3]. It sees the admitted beats of both lanes, keeps the appends to its own queues and the cell link writes whose ``link_halves`` bit names its half, and serves its half's scheduler and dequeue engine. Every queue is two sub-queues, one per enqueue lane, and lane l appends only to sub-queue (q, l). A sub-queue is exactly a one-lane queue: head and second in flops, tail, count, and the rest in its lane's packet link RAM, with the same refill and link write rules.
+
+Order across the two sub-queues comes from append stamps. Each queue has a stamp counter of ``NODE_W`` + 1 bits (16 in the full build), and each append takes the queue's next stamp one cycle before it reaches the append register. When both lanes append to one queue in a cycle, lane 0 takes stamp s and lane 1 stamp s + 1. A stamp is older than another when their difference, taken modulo 2 to the power of the stamp width, has its top bit set. A queue never holds more than ``NUM_NODES`` packets, fewer than half the stamp range, so two heads of one queue never alias.
+
+A pop of queue q takes the sub-queue whose head in the table has the older stamp. If the table holds no packet of q, it takes the staged append of lane 0, or of lane 1 if lane 0 has none for q. For example, with packets A (lane 0, stamp 7) and B (lane 1, stamp 8) at the heads, a pop takes A, and a pop in the cycle where two appends to an empty queue are staged takes lane 0's. A staged append is always younger than the table's packets of its queue, so the compare needs only the head flops, and the older lane of every queue is formed in parallel before the pop selects it. The popped packet reports its sub-queue's lane on ``done_lane``, which the dequeue engine returns as ``rd_lane`` when it reads the cell links of that packet. Two appends to one queue, and two appends with a pop of a queue holding one packet, all go through in one cycle without a bubble. We checked these rules cycle by cycle in the pipeline model (see Queue link manager pipeline), which found the three counterexamples listed there.
+
+Each half has a packet link RAM and a cell link RAM per lane. Lane l writes only its own pair, and only the half's one pop and one walker read per cycle read them, so every copy keeps one read and one write per cycle. A unicast packet's cell links go to its queue's half, and a multicast packet's to every half that its kept ports reach. The packet link word of the two-lane build is the one-lane word with the stamp added (92 bits in the full build, 83 in the reduced one). The lane is not stored, since the sub-queue gives it. The one-lane build keeps its released RAM widths and has no stamps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Interface
+     - Two-lane form
+   * - ``app_valid``, ``app_queue``
+     - ``ltm_queue_if``
+     - one per lane (``[LANES-1:0]``), appends to this half's queues reported in the cycle they reach the table
+   * - ``done_lane``
+     - ``ltm_queue_if``
+     - lane of the sub-queue the popped packet came from, with ``done_valid``
+   * - ``rd_lane``
+     - ``ltm_cell_link_if``
+     - lane whose cell link RAM holds ``rd_cell``, with ``rd_valid``
+   * - ``link``
+     - ``ltm_link_if``
+     - port array of ``LANES`` instances, one per admission lane
+
+A half drives the other half's queues as empty in ``empty``, its ports as empty in ``queues_empty``, their ``head_ok`` low and their ``head_ts`` zero, and reports zero in ``stat_q_packets`` for a queue of the other half. A queue's ``head_ts`` is the timestamp of the head the next pop would take, and ``stat_q_packets`` counts both sub-queues and both staged appends.
+
 RAMs
 ~~~~
 
