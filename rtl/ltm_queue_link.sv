@@ -81,6 +81,19 @@ module ltm_queue_link
   count_t                                     lane_count       [      LANES] [HALF_QUEUES];
   packet_t                                    lane_head        [      LANES] [HALF_QUEUES];
   packet_t                                    lane_done        [      LANES];
+  cell_t                                      lane_rd_next     [      LANES];
+
+  // Pop merge
+  local_t                                     pop_local;
+  lane_t                                      pop_lane;
+  logic    [HALF_QUEUES-1:0]                  table_held;
+  lane_t                                      head_lane        [HALF_QUEUES];
+  logic    [HALF_QUEUES-1:0]                  queue_empty;
+  packet_t                                    merged_head      [HALF_QUEUES];
+  node_t                                      popped_node;
+  desc_t                                      popped_desc;
+
+  // Views for the bound checkers
   logic    [      LANES-1:0]                  lane_link_valid;
   cell_t   [      LANES-1:0]                  lane_link_cell;
   cell_t   [      LANES-1:0]                  lane_link_next;
@@ -96,18 +109,6 @@ module ltm_queue_link
   node_t                                      lane_write_node  [      LANES];
   logic    [      LANES-1:0]                  lane_fill_valid;
   local_t                                     lane_fill_queue  [      LANES];
-  cell_t                                      lane_rd_next     [      LANES];
-
-  // Pop merge
-  local_t                                     pop_local;
-  lane_t                                      pop_lane;
-  logic    [HALF_QUEUES-1:0]                  table_held;
-  lane_t                                      head_lane        [HALF_QUEUES];
-  logic    [HALF_QUEUES-1:0]                  queue_empty;
-
-  packet_t                                    merged_head      [HALF_QUEUES];
-  node_t                                      popped_node;
-  desc_t                                      popped_desc;
 
   // Cell-link reads
   lane_t                                      rd_lane;
