@@ -5,7 +5,10 @@
 // forwarded terms followed by a magnitude compare, and only selects come after them.
 module ltm_adm_check
   import ltm_pkg::*;
-(
+#(
+    // Charges landing this cycle, one per decision made in the cycle
+    parameter int unsigned FORWARDS = 1
+) (
     // Packet and the settings it was parsed with
     input logic   [PKT_CELLS_W-1:0] cells,
     input occ_t                     q_min,
@@ -17,25 +20,34 @@ module ltm_adm_check
     input occ_t                     ingress_pool,
 
     // Queue and group counts now, cells leaving this cycle and the charge landing
-    input occ_t                   q_resv,
-    input occ_t                   q_shared,
-    input logic [  PKT_CELLS_W:0] q_leave,
-    input logic [PKT_CELLS_W-1:0] q_add_resv,
-    input logic [PKT_CELLS_W-1:0] q_add_shared,
-    input occ_t                   g_shared,
-    input occ_t                   g_headroom,
-    input logic [  PKT_CELLS_W:0] g_leave,
-    input logic [PKT_CELLS_W-1:0] g_add_shared,
-    input logic [PKT_CELLS_W-1:0] g_add_headroom,
+    input occ_t                                  q_resv,
+    input occ_t                                  q_shared,
+    input logic [PKT_CELLS_W:0]                  q_leave,
+    input logic [ FORWARDS-1:0][PKT_CELLS_W-1:0] q_add_resv,
+    input logic [ FORWARDS-1:0][PKT_CELLS_W-1:0] q_add_shared,
+    input occ_t                                  g_shared,
+    input occ_t                                  g_headroom,
+    input logic [PKT_CELLS_W:0]                  g_leave,
+    input logic [ FORWARDS-1:0][PKT_CELLS_W-1:0] g_add_shared,
+    input logic [ FORWARDS-1:0][PKT_CELLS_W-1:0] g_add_headroom,
 
     // Pool use now, the charge landing and the shared cells leaving this cycle. The egress
     // terms cover every queue of a multicast packet.
-    input occ_t                   egress_use,
-    input logic [PKT_CELLS_W+3:0] egress_add,
-    input logic [PKT_CELLS_W+3:0] egress_leave,
-    input occ_t                   ingress_use,
-    input logic [PKT_CELLS_W-1:0] ingress_add,
-    input logic [  PKT_CELLS_W:0] ingress_leave,
+    input occ_t                                    egress_use,
+    input logic [   FORWARDS-1:0][PKT_CELLS_W+3:0] egress_add,
+    input logic [PKT_CELLS_W+3:0]                  egress_leave,
+    input occ_t                                    ingress_use,
+    input logic [   FORWARDS-1:0][PKT_CELLS_W-1:0] ingress_add,
+    input logic [  PKT_CELLS_W:0]                  ingress_leave,
+
+    // Undecided packet of the same cycle on the lane before, at its largest charge: its
+    // cells where it names this queue, and its egress and ingress pool charges. With
+    // pair_resv the queue minimum's split also takes its cells as reserved, which is the
+    // case of that packet admitted into this queue.
+    input logic [PKT_CELLS_W-1:0] pair_cells,
+    input logic                   pair_resv,
+    input logic [PKT_CELLS_W+3:0] pair_egress,
+    input logic [PKT_CELLS_W-1:0] pair_ingress,
 
     output logic                   fits,
     output logic [PKT_CELLS_W-1:0] resv,
@@ -67,19 +79,40 @@ module ltm_adm_check
   wide_t gas;
   wide_t gah;
   wide_t room_size;
+  wide_t pc;
+  wide_t qaf;
+  wide_t qsf;
+  wide_t ea;
+  wide_t ia;
 
+  always_comb begin
+    qaf = '0;
+    qsf = '0;
+    gas = '0;
+    gah = '0;
+    ea  = wide_t'(pair_egress);
+    ia  = wide_t'(pair_ingress);
+    for (int unsigned f = 0; f < FORWARDS; f++) begin
+      qaf = qaf + wide_t'(q_add_resv[f]);
+      qsf = qsf + wide_t'(q_add_shared[f]);
+      gas = gas + wide_t'(g_add_shared[f]);
+      gah = gah + wide_t'(g_add_headroom[f]);
+      ea  = ea + wide_t'(egress_add[f]);
+      ia  = ia + wide_t'(ingress_add[f]);
+    end
+  end
+
+  assign pc        = wide_t'(pair_cells);
+  assign qar       = pair_resv ? qaf + pc : qaf;
+  assign qas       = qsf + pc;
   assign n         = wide_t'(cells);
   assign min_size  = wide_t'(q_min);
   assign qr        = wide_t'(q_resv);
   assign qs        = wide_t'(q_shared);
   assign ql        = wide_t'(q_leave);
-  assign qar       = wide_t'(q_add_resv);
-  assign qas       = wide_t'(q_add_shared);
   assign gs        = wide_t'(g_shared);
   assign gh        = wide_t'(g_headroom);
   assign gl        = wide_t'(g_leave);
-  assign gas       = wide_t'(g_add_shared);
-  assign gah       = wide_t'(g_add_headroom);
   assign room_size = wide_t'(g_headroom_size);
 
   // Counts after this cycle, index 1 where the leaving cells exceed the first count
@@ -111,12 +144,10 @@ module ltm_adm_check
   wide_t egress_limit_free;
   wide_t ingress_limit_free;
 
-  assign egress_free = wide_t'(egress_pool) - wide_t'(egress_use) - wide_t'(egress_add) +
-      wide_t'(egress_leave);
-  assign ingress_free = wide_t'(ingress_pool) - wide_t'(ingress_use) - wide_t'(ingress_add) +
-      wide_t'(ingress_leave);
-  assign egress_limit_free = wide_t'(egress_pool) - wide_t'(egress_use) - wide_t'(egress_add);
-  assign ingress_limit_free = wide_t'(ingress_pool) - wide_t'(ingress_use) - wide_t'(ingress_add);
+  assign egress_free = wide_t'(egress_pool) - wide_t'(egress_use) - ea + wide_t'(egress_leave);
+  assign ingress_free = wide_t'(ingress_pool) - wide_t'(ingress_use) - ia + wide_t'(ingress_leave);
+  assign egress_limit_free = wide_t'(egress_pool) - wide_t'(egress_use) - ea;
+  assign ingress_limit_free = wide_t'(ingress_pool) - wide_t'(ingress_use) - ia;
 
   // Count plus shared part against alpha x free, as count x 128 <= free x 2^code. A
   // negative free count fails, because the count always holds the shared part of at
@@ -163,9 +194,10 @@ module ltm_adm_check
     end
   end
 
-  // The part case adds reserved and shared, which does not depend on the queue borrow
+  // The part case adds reserved and shared, which does not depend on the queue borrow. The
+  // packet of the lane before counts once here.
   assign queue_part_ok = under_limit(
-      q_alpha, egress_limit_free, qr + qs - ql + qar + qas + n - min_size
+      q_alpha, egress_limit_free, qr + qs - ql + qaf + qsf + pc + n - min_size
   );
   assign egress_whole_ok = n <= egress_free;
   assign ingress_whole_ok = n <= ingress_free;
@@ -218,7 +250,7 @@ module ltm_adm_check
   // Counts the decision sees, for the PFC arrival
   assign seen_g_shared = occ_t'(g_shared_after[g_borrow]);
   assign seen_g_headroom = occ_t'(g_head_after[g_borrow]);
-  assign seen_ingress_use = occ_t'(wide_t'(ingress_use) + wide_t'(ingress_add) -
+  assign seen_ingress_use = occ_t'(wide_t'(ingress_use) + ia - wide_t'(pair_ingress) -
                                    wide_t'(ingress_leave));
 
 endmodule

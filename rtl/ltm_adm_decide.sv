@@ -43,6 +43,11 @@ module ltm_adm_decide
     input  logic  [    COUNT_W-1:0] beat_id_room,
     input  logic  [    COUNT_W-1:0] beat_id_headroom_room,
     input  logic  [       TS_W-1:0] now,
+    input  logic  [    COUNT_W-1:0] replica_available,
+    // Lanes advance together: ready_own says this lane could take its beat, and advance that
+    // every lane can
+    output logic                    ready_own,
+    input  logic                    advance,
     output logic                    commit,
 
     // Charge of the new packet and reversal of the failed one, both on commit
@@ -69,8 +74,13 @@ module ltm_adm_decide
     ltm_link_if.src    link,
     ltm_release_if.src drop_rel,
     ltm_chain_if.src   chain,
-    ltm_replica_if.adm replica,
     ltm_qevent_if.adm  qevent,
+
+    // Replica ids reserved at the decision and given back after a failure
+    output logic               reserve_valid,
+    output logic [COUNT_W-1:0] reserve_count,
+    output logic               cancel_valid,
+    output logic [COUNT_W-1:0] cancel_count,
 
     output logic [ ADM_EV_W-1:0] event_pulse,
     // Ports with an admitted packet open here or being appended
@@ -172,7 +182,7 @@ module ltm_adm_decide
   assign mc_count = (mc_drawn_count <= mc_fit_count) ? mc_drawn_count : mc_fit_count;
   assign mc_single = mc_drawn_count == replica_count_t'(1) ||
       (mc_fit_count == replica_count_t'(1) && mc_drawn_count != '0);
-  assign mc_room = mc_drawn_count <= replica.available || mc_fit_count <= replica.available;
+  assign mc_room = mc_drawn_count <= replica_available || mc_fit_count <= replica_available;
   assign mc_pass = beat_group_fits && mc_drawn_count != '0 && (mc_single || (id_ok && mc_room));
   assign uc_ecn_drop = (beat_ecn_drop & beat_ports) != '0;
   assign uc_pass = beat_fits && !uc_ecn_drop;
@@ -227,7 +237,8 @@ module ltm_adm_decide
   assign need_drop = (beat_sop && !admit) || first_fail || no_sop || (more && !admitted);
   assign need_chain = sop_inside || count_fail;
 
-  assign commit = beat_valid && (drop_ready || !need_drop) && (chain_ready || !need_chain);
+  assign ready_own = (drop_ready || !need_drop) && (chain_ready || !need_chain);
+  assign commit = beat_valid && advance;
 
   // Charge and reversal
   assign charge_valid = beat_valid && admit && !first_fail;
@@ -359,19 +370,19 @@ module ltm_adm_decide
   end
 
   // Replica reservation at the decision, and its cancel one cycle after a failure
-  assign replica.reserve_valid = commit && charge_valid && multi;
-  assign replica.reserve_count = mc_count;
+  assign reserve_valid = commit && charge_valid && multi;
+  assign reserve_count = mc_count;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      replica.cancel_valid <= 1'b0;
+      cancel_valid <= 1'b0;
     end else begin
-      replica.cancel_valid <= commit && reverse_valid && rec_multi;
+      cancel_valid <= commit && reverse_valid && rec_multi;
     end
   end
 
   always_ff @(posedge clk) begin
-    replica.cancel_count <= rec_count;
+    cancel_count <= rec_count;
   end
 
   // Uncharged releases of dropped beats

@@ -9,7 +9,9 @@
 module ltm_adm_mcast_check
   import ltm_pkg::*;
   import ltm_adm_pkg::*;
-(
+#(
+    parameter int unsigned FORWARDS = 1
+) (
     input logic        [PKT_CELLS_W-1:0] cells,
     input pool_cells_t [  NUM_PORTS-1:0] replica_cells,
     input alpha_t                        q_alpha      [NUM_PORTS],
@@ -18,11 +20,15 @@ module ltm_adm_mcast_check
     // Counts of the queue of each port now, cells leaving this cycle and the charge landing
     input occ_t                   q_shared    [NUM_PORTS],
     input logic [  PKT_CELLS_W:0] q_leave     [NUM_PORTS],
-    input logic [PKT_CELLS_W-1:0] q_add_shared[NUM_PORTS],
+    input logic [   FORWARDS-1:0][PKT_CELLS_W-1:0] q_add_shared[NUM_PORTS],
 
-    // Egress pool use now and the charge landing this cycle
+    // Egress pool use now and the charges landing this cycle
     input occ_t                   egress_use,
-    input logic [PKT_CELLS_W+3:0] egress_add,
+    input logic [   FORWARDS-1:0][PKT_CELLS_W+3:0] egress_add,
+
+    // Undecided packet of the same cycle on the lane before, at its largest charge
+    input logic [  NUM_PORTS-1:0][PKT_CELLS_W-1:0] pair_cells,
+    input logic [PKT_CELLS_W+3:0] pair_egress,
 
     output logic [NUM_PORTS-1:0] queue_ok,
     output logic [NUM_PORTS-1:0] replica_fits
@@ -40,11 +46,19 @@ module ltm_adm_mcast_check
 
   // Free count, the sum the unicast limits use
   wide_t n;
+  wide_t ea;
   wide_t egress_limit_free;
   logic  free_ok;
 
+  always_comb begin
+    ea = wide_t'(pair_egress);
+    for (int unsigned f = 0; f < FORWARDS; f++) begin
+      ea = ea + wide_t'(egress_add[f]);
+    end
+  end
+
   assign n = wide_t'(cells);
-  assign egress_limit_free = wide_t'(egress_pool) - wide_t'(egress_use) - wide_t'(egress_add);
+  assign egress_limit_free = wide_t'(egress_pool) - wide_t'(egress_use) - ea;
   assign free_ok = n <= egress_limit_free;
 
   // Bit r: r + 1 replicas fit in the egress pool
@@ -65,7 +79,10 @@ module ltm_adm_mcast_check
       wide_t qas;
       qs = wide_t'(q_shared[p]);
       ql = wide_t'(q_leave[p]);
-      qas = wide_t'(q_add_shared[p]);
+      qas = wide_t'(pair_cells[p]);
+      for (int unsigned f = 0; f < FORWARDS; f++) begin
+        qas = qas + wide_t'(q_add_shared[p][f]);
+      end
       borrow[p] = q_shared[p] < occ_t'(q_leave[p]);
       limit_ok[p][0] = under_limit(q_alpha[p], egress_limit_free, qs - ql + qas + n);
       limit_ok[p][1] = under_limit(q_alpha[p], egress_limit_free, qas + n);

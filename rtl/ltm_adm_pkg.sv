@@ -10,6 +10,9 @@ package ltm_adm_pkg;
   typedef logic [PKT_CELLS_W+3:0] pool_cells_t;
   typedef logic [OCC_W+2:0] use_t;
 
+  // Cells leaving one count in a cycle
+  typedef logic [PKT_CELLS_W:0] leave_t;
+
   typedef struct packed {
     cell_t                ptr;
     logic                 sop;

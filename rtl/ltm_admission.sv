@@ -219,6 +219,10 @@ module ltm_admission
       .ingress_use     (ingress_use),
       .ingress_add     (ahead_i_add),
       .ingress_leave   (ahead_i_leave),
+      .pair_cells      ('0),
+      .pair_resv       (1'b0),
+      .pair_egress     ('0),
+      .pair_ingress    ('0),
       .fits            (ahead_fits),
       .resv            (ahead_resv),
       .over            (ahead_over),
@@ -254,6 +258,10 @@ module ltm_admission
       .ingress_use     (ingress_use),
       .ingress_add     ('0),
       .ingress_leave   (hold_i_leave),
+      .pair_cells      ('0),
+      .pair_resv       (1'b0),
+      .pair_egress     ('0),
+      .pair_ingress    ('0),
       .fits            (hold_fits),
       .resv            (hold_resv),
       .over            (hold_over),
@@ -283,6 +291,8 @@ module ltm_admission
       .q_add_shared(ahead_mc_add_shared),
       .egress_use  (egress_use),
       .egress_add  (ahead_e_add),
+      .pair_cells  ('0),
+      .pair_egress ('0),
       .queue_ok    (ahead_queue_ok),
       .replica_fits(ahead_replica_fits)
   );
@@ -297,6 +307,8 @@ module ltm_admission
       .q_add_shared(hold_mc_add_shared),
       .egress_use  (egress_use),
       .egress_add  ('0),
+      .pair_cells  ('0),
+      .pair_egress ('0),
       .queue_ok    (hold_queue_ok),
       .replica_fits(hold_replica_fits)
   );
@@ -427,6 +439,7 @@ module ltm_admission
   replica_count_t                 reverse_ids;
   replica_count_t                 id_room;
   replica_count_t                 id_headroom_room;
+  logic                           decide_ready;
 
 
   ltm_adm_decide u_decide (
@@ -460,6 +473,9 @@ module ltm_admission
       .beat_id_room         (id_room),
       .beat_id_headroom_room(id_headroom_room),
       .now                  (age.now),
+      .replica_available    (replica.available),
+      .ready_own            (decide_ready),
+      .advance              (decide_ready),
       .commit               (commit),
       .charge_valid         (charge_valid),
       .charge_ports         (charge_ports),
@@ -483,8 +499,11 @@ module ltm_admission
       .link                 (link),
       .drop_rel             (drop_rel),
       .chain                (chain),
-      .replica              (replica),
       .qevent               (qevent),
+      .reserve_valid        (replica.reserve_valid),
+      .reserve_count        (replica.reserve_count),
+      .cancel_valid         (replica.cancel_valid),
+      .cancel_count         (replica.cancel_count),
       .event_pulse          (cfg.adm_event),
       .busy_ports           (busy_ports)
   );

@@ -37,6 +37,7 @@ rtl/ltm_maint_walker.sv
 rtl/ltm_sched_dwrr.sv
 rtl/ltm_adm_counters.sv
 rtl/ltm_adm_decide.sv
+rtl/ltm_adm_pair.sv
 rtl/ltm_free_list.sv
 rtl/ltm_release_count.sv
 rtl/ltm_cell_link.sv

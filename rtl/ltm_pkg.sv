@@ -188,10 +188,11 @@ package ltm_pkg;
     EV_LOSSLESS   = 10,
     EV_ECN_MARK   = 11,
     EV_ECN_DROP   = 12,
-    EV_WD_DROP    = 13
+    EV_WD_DROP    = 13,
+    EV_WRONG_LANE = 14
   } adm_event_e;
 
-  localparam int unsigned ADM_EV_W = 14;
+  localparam int unsigned ADM_EV_W = 15;
 
   function automatic logic [PKT_CELLS_W-1:0] cells_of_len(input logic [LEN_W-1:0] len);
     logic [LEN_W-1:0] rounded;

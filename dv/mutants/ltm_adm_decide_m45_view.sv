@@ -72,6 +72,8 @@ module ltm_adm_decide_m45_view
 
   ltm_link_if decided ();
 
+  logic decide_ready;
+
   logic [NUM_PORTS-1:0] replica_fits;
 
   // S2 sets replica_fits[0] whenever a queue check passes, from the third cycle after reset
@@ -113,6 +115,9 @@ module ltm_adm_decide_m45_view
       .beat_id_room         (beat_id_room),
       .beat_id_headroom_room(beat_id_headroom_room),
       .now                  (now),
+      .replica_available    (replica.available),
+      .ready_own            (decide_ready),
+      .advance              (decide_ready),
       .commit               (commit),
       .charge_valid         (charge_valid),
       .charge_ports         (charge_ports),
@@ -138,8 +143,11 @@ module ltm_adm_decide_m45_view
       .link                 (decided),
       .drop_rel             (drop_rel),
       .chain                (chain),
-      .replica              (replica),
-      .qevent               (qevent)
+      .qevent               (qevent),
+      .reserve_valid        (replica.reserve_valid),
+      .reserve_count        (replica.reserve_count),
+      .cancel_valid         (replica.cancel_valid),
+      .cancel_count         (replica.cancel_count)
   );
 
   // Appends, the queue only with its valid

@@ -34,7 +34,7 @@ interface ltm_cfg_if;
   logic      [NUM_QUEUES-1:0] flush_done;
 
   // Admission events and statistics
-  logic      [  ADM_EV_W-1:0] adm_event;
+  logic [LANES-1:0][ADM_EV_W-1:0] adm_event;
   occ_t                       stat_q_resv;
   occ_t                       stat_q_shared;
   occ_t                       stat_g_resv;

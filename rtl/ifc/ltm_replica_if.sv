@@ -12,14 +12,14 @@ interface ltm_replica_if;
   // a reserve or cancel of cycle t from t + 1, so a decision needs no forwarding
   // of the one before it. The side FIFO holds NUM_REPLICAS / 2 packets, which
   // the ids cannot outgrow, so it needs no reservation.
-  logic                           reserve_valid;
-  logic     [REPLICA_COUNT_W-1:0] reserve_count;
+  logic     [          LANES-1:0] reserve_valid;
+  logic     [          LANES-1:0][REPLICA_COUNT_W-1:0] reserve_count;
 
   // A packet that fails after its decision is never appended, so admission
   // hands back its R ids in one cancel, in any later cycle. A
   // reserve and a cancel may come in the same cycle.
-  logic                           cancel_valid;
-  logic     [REPLICA_COUNT_W-1:0] cancel_count;
+  logic     [          LANES-1:0] cancel_valid;
+  logic     [          LANES-1:0][REPLICA_COUNT_W-1:0] cancel_count;
 
   // Id of a replica node popped by a pick or by maintenance
   logic                           return_valid;
