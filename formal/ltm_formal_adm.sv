@@ -54,9 +54,9 @@ endmodule
 bind ltm_admission ltm_formal_adm u_formal_adm (
     .clk           (clk),
     .rst_n         (rst_n),
-    .s1_valid      (s1_valid),
-    .s1_cells      (s1.cells),
-    .s1_one_replica(s1.replica_cells[0]),
+    .s1_valid      (lane_s1_valid[0]),
+    .s1_cells      (lane_s1[0].cells),
+    .s1_one_replica(lane_s1[0].replica_cells[0]),
     .s2_valid      (s2_valid),
     .s2_cells      (s2.beat.cells),
     .s2_one_replica(s2.beat.replica_cells[0]),

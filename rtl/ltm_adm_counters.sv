@@ -1,93 +1,89 @@
 // Occupancy counters of admission, per queue and per priority group, all in flops.
-// Each entry applies its own charge, reversal, pop and discharges every cycle: subtractions
-// first (shared before reserved for a queue, headroom before shared for a group), then the
-// charge. A charge or reversal names its class and a mask of ports, one queue for unicast
-// and up to eight for multicast. Two read ports give the terms of the counts that a beat
-// will see in the decision stage, for its queue, its group and the queue of its class on
-// every port, and the threshold checks add them up together with their own sums.
+// Each entry applies the charges and reversals of every lane, the pops of every half and
+// the discharges every cycle: subtractions first (shared before reserved for a queue,
+// headroom before shared for a group), then the charges. A charge or reversal names its
+// class and a mask of ports, one queue for unicast and up to eight for multicast. Two read
+// ports per lane give the counts that a beat will see in the decision stage with this
+// cycle's departures, and the threshold checks add the decisions' charges to them.
 module ltm_adm_counters
   import ltm_pkg::*;
   import ltm_adm_pkg::*;
-(
+#(
+    parameter int unsigned REL_PORTS = 2 * LANES
+) (
     input logic clk,
     input logic rst_n,
 
-    // Decision stage, charge and reversal take effect on commit
-    input logic                   commit,
-    input logic                   charge_valid,
-    input logic [  NUM_PORTS-1:0] charge_ports,
-    input logic [    CLASS_W-1:0] charge_class,
-    input logic [    GROUP_W-1:0] charge_group,
-    input logic [PKT_CELLS_W-1:0] charge_resv,
-    input logic [PKT_CELLS_W-1:0] charge_over,
-    input logic                   charge_headroom,
-    input logic [PKT_CELLS_W+3:0] charge_egress,
-    input logic                   reverse_valid,
-    input logic [  NUM_PORTS-1:0] reverse_ports,
-    input logic [    CLASS_W-1:0] reverse_class,
-    input logic [NUM_CLASSES-1:0] reverse_class_sel,
-    input logic [    GROUP_W-1:0] reverse_group,
-    input logic [PKT_CELLS_W-1:0] reverse_cells,
-    input logic [PKT_CELLS_W-1:0] reverse_resv,
-    input logic [PKT_CELLS_W-1:0] reverse_over,
+    // Decision stage, charges and reversals take effect on commit
+    input logic                                     commit,
+    input logic        [LANES-1:0]                  charge_valid,
+    input logic        [LANES-1:0][  NUM_PORTS-1:0] charge_ports,
+    input logic        [LANES-1:0][    CLASS_W-1:0] charge_class,
+    input group_t      [LANES-1:0]                  charge_group,
+    input cells_t      [LANES-1:0]                  charge_resv,
+    input cells_t      [LANES-1:0]                  charge_over,
+    input logic        [LANES-1:0]                  charge_headroom,
+    input pool_cells_t [LANES-1:0]                  charge_egress,
+    input logic        [LANES-1:0]                  reverse_valid,
+    input logic        [LANES-1:0][  NUM_PORTS-1:0] reverse_ports,
+    input logic        [LANES-1:0][    CLASS_W-1:0] reverse_class,
+    input logic        [LANES-1:0][NUM_CLASSES-1:0] reverse_class_sel,
+    input group_t      [LANES-1:0]                  reverse_group,
+    input cells_t      [LANES-1:0]                  reverse_cells,
+    input cells_t      [LANES-1:0]                  reverse_resv,
+    input cells_t      [LANES-1:0]                  reverse_over,
 
-    // Departures
-    ltm_queue_if.adm     queue,
-    ltm_discharge_if.adm discharge,
+    // Pops of every half and the discharge slots of the cell pool
+    input logic   [   HALVES-1:0]             pop_in_valid,
+    input queue_t [   HALVES-1:0]             pop_in_queue,
+    input logic   [   HALVES-1:0][LEN_W-1:0]  pop_in_len,
+    input logic   [REL_PORTS-1:0]             discharge_valid,
+    input tag_t                               discharge_tag   [REL_PORTS],
 
-    // Terms of the counts after this cycle with the decision stage committing: the counts
-    // now, the cells leaving this cycle and the charge landing
-    input  queue_t                   ahead_queue,
-    input  logic   [    GROUP_W-1:0] ahead_group,
-    input  logic   [ NUM_QUEUES-1:0] ahead_queue_sel,
-    input  logic   [ NUM_GROUPS-1:0] ahead_group_sel,
-    output occ_t                     ahead_q_resv,
-    output occ_t                     ahead_q_shared,
-    output logic   [  PKT_CELLS_W:0] ahead_q_leave,
-    output logic   [PKT_CELLS_W-1:0] ahead_q_add_resv,
-    output logic   [PKT_CELLS_W-1:0] ahead_q_add_shared,
-    output occ_t                     ahead_g_shared,
-    output occ_t                     ahead_g_headroom,
-    output logic   [  PKT_CELLS_W:0] ahead_g_leave,
-    output logic   [PKT_CELLS_W-1:0] ahead_g_add_shared,
-    output logic   [PKT_CELLS_W-1:0] ahead_g_add_headroom,
+    // Counts of each lane's beat now with this cycle's departures, for the beat entering the
+    // decision stage's register (ahead, with the reversals of the decision stage) and for
+    // the beat held there (hold)
+    input  queue_t [LANES-1:0]                  ahead_queue,
+    input  group_t [LANES-1:0]                  ahead_group,
+    input  logic   [LANES-1:0][ NUM_QUEUES-1:0] ahead_queue_sel,
+    input  logic   [LANES-1:0][ NUM_GROUPS-1:0] ahead_group_sel,
+    input  logic   [LANES-1:0][NUM_CLASSES-1:0] ahead_class_sel,
+    output occ_t   [LANES-1:0]                  ahead_q_resv,
+    output occ_t   [LANES-1:0]                  ahead_q_shared,
+    output leave_t [LANES-1:0]                  ahead_q_leave,
+    output occ_t   [LANES-1:0]                  ahead_g_shared,
+    output occ_t   [LANES-1:0]                  ahead_g_headroom,
+    output leave_t [LANES-1:0]                  ahead_g_leave,
+    output occ_t   [LANES-1:0][  NUM_PORTS-1:0] ahead_mc_shared,
+    output leave_t [LANES-1:0][  NUM_PORTS-1:0] ahead_mc_leave,
+    input  queue_t [LANES-1:0]                  hold_queue,
+    input  group_t [LANES-1:0]                  hold_group,
+    input  logic   [LANES-1:0][ NUM_QUEUES-1:0] hold_queue_sel,
+    input  logic   [LANES-1:0][ NUM_GROUPS-1:0] hold_group_sel,
+    input  logic   [LANES-1:0][NUM_CLASSES-1:0] hold_class_sel,
+    output occ_t   [LANES-1:0]                  hold_q_resv,
+    output occ_t   [LANES-1:0]                  hold_q_shared,
+    output leave_t [LANES-1:0]                  hold_q_leave,
+    output occ_t   [LANES-1:0]                  hold_g_shared,
+    output occ_t   [LANES-1:0]                  hold_g_headroom,
+    output leave_t [LANES-1:0]                  hold_g_leave,
+    output occ_t   [LANES-1:0][  NUM_PORTS-1:0] hold_mc_shared,
+    output leave_t [LANES-1:0][  NUM_PORTS-1:0] hold_mc_leave,
 
-    // The queue of the beat's class on every port, for the replica checks
-    input  logic [NUM_CLASSES-1:0] ahead_class_sel,
-    output occ_t                   ahead_mc_shared    [NUM_PORTS],
-    output logic [  PKT_CELLS_W:0] ahead_mc_leave     [NUM_PORTS],
-    output logic [PKT_CELLS_W-1:0] ahead_mc_add_shared[NUM_PORTS],
+    // Cell counts of the queue of each parsed beat's class on every port, for its ECN ramps
+    input  logic [LANES-1:0][NUM_CLASSES-1:0] ramp_class_sel,
+    output occ_t [LANES-1:0][  NUM_PORTS-1:0] ramp_counts,
 
-    // The same with the decision stage held, when only departures land
-    input  queue_t                   hold_queue,
-    input  logic   [    GROUP_W-1:0] hold_group,
-    input  logic   [ NUM_QUEUES-1:0] hold_queue_sel,
-    input  logic   [ NUM_GROUPS-1:0] hold_group_sel,
-    output occ_t                     hold_q_resv,
-    output occ_t                     hold_q_shared,
-    output logic   [  PKT_CELLS_W:0] hold_q_leave,
-    output occ_t                     hold_g_shared,
-    output occ_t                     hold_g_headroom,
-    output logic   [  PKT_CELLS_W:0] hold_g_leave,
-    input  logic   [NUM_CLASSES-1:0] hold_class_sel,
-    output occ_t                     hold_mc_shared [NUM_PORTS],
-    output logic   [  PKT_CELLS_W:0] hold_mc_leave  [NUM_PORTS],
-
-    // Cell counts of the queue of the parsed beat's class on every port, for its ECN ramps
-    input  logic [NUM_CLASSES-1:0] ramp_class_sel,
-    output occ_t                   ramp_counts    [NUM_PORTS],
-
-    // Shared pool use, and the terms of the use after this cycle for both read ports. The
-    // egress use counts every replica and can pass the cell count's range, so the checks get
-    // a copy saturated at its top, which decides the same while the pool fits in the range.
-    output occ_t                   egress_use,
-    output occ_t                   ingress_use,
-    output logic [PKT_CELLS_W+3:0] ahead_e_add,
-    output logic [PKT_CELLS_W+3:0] ahead_e_leave,
-    output logic [PKT_CELLS_W-1:0] ahead_i_add,
-    output logic [  PKT_CELLS_W:0] ahead_i_leave,
-    output logic [PKT_CELLS_W+3:0] hold_e_leave,
-    output logic [  PKT_CELLS_W:0] hold_i_leave,
+    // Shared pool use, and the cells leaving the pools this cycle with and without the
+    // reversals. The egress use counts every replica and can pass the cell count's range, so
+    // the checks get a copy saturated at its top, which decides the same while the pool fits
+    // in the range.
+    output occ_t        egress_use,
+    output occ_t        ingress_use,
+    output pool_cells_t ahead_e_leave,
+    output leave_t      ahead_i_leave,
+    output pool_cells_t hold_e_leave,
+    output leave_t      hold_i_leave,
 
     // Group counts for the PFC scan, in the same cycle
     input  logic [GROUP_W-1:0] scan_group,
@@ -109,11 +105,12 @@ module ltm_adm_counters
     output occ_t                 stat_g_watermark
 );
 
-  localparam int unsigned REL_PORTS = 2;
   localparam int unsigned DIFF_W = OCC_W + 1;
+  localparam int unsigned SLOTS_W = $clog2(REL_PORTS + 1);
+  // Reversals, then discharge slots, as sources of cells leaving the groups
+  localparam int unsigned SOURCES = LANES + REL_PORTS;
 
-  typedef logic [PKT_CELLS_W:0] leave_t;
-  typedef logic [PKT_CELLS_W+3:0] pool_leave_t;
+  typedef logic [SLOTS_W-1:0] slots_t;
 
   typedef struct packed {
     occ_t resv;
@@ -125,70 +122,72 @@ module ltm_adm_counters
     occ_t headroom;
   } pool_occ_t;
 
-  occ_t   q_resv     [NUM_QUEUES];
-  occ_t   q_shared   [NUM_QUEUES];
-  occ_t   g_resv     [NUM_GROUPS];
-  occ_t   g_shared   [NUM_GROUPS];
-  occ_t   g_headroom [NUM_GROUPS];
+  occ_t q_resv    [NUM_QUEUES];
+  occ_t q_shared  [NUM_QUEUES];
+  occ_t g_resv    [NUM_GROUPS];
+  occ_t g_shared  [NUM_GROUPS];
+  occ_t g_headroom[NUM_GROUPS];
 
   // Departures, registered
-  logic   pop_valid;
-  queue_t pop_queue;
-  cells_t pop_cells;
-  logic   lane_valid [     REL_PORTS];
-  group_t lane_group [     REL_PORTS];
-  logic   lane_resv  [     REL_PORTS];
+  logic   [   HALVES-1:0] pop_valid;
+  queue_t [   HALVES-1:0] pop_queue;
+  cells_t [   HALVES-1:0] pop_cells;
+  logic   [REL_PORTS-1:0] lane_valid;
+  group_t [REL_PORTS-1:0] lane_group;
+  logic   [REL_PORTS-1:0] lane_resv;
 
-  logic   charge_on;
-  logic   reverse_on;
+  logic   [    LANES-1:0] charge_on;
+  logic   [    LANES-1:0] reverse_on;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pop_valid  <= 1'b0;
-      lane_valid <= '{default: 1'b0};
+      pop_valid  <= '0;
+      lane_valid <= '0;
     end else begin
-      pop_valid <= queue.done_valid;
-      for (int unsigned l = 0; l < REL_PORTS; l++) begin
-        lane_valid[l] <= discharge.valid[l];
-      end
+      pop_valid  <= pop_in_valid;
+      lane_valid <= discharge_valid;
     end
   end
 
   always_ff @(posedge clk) begin
-    pop_queue <= queue.done_queue;
-    pop_cells <= cells_of_len(queue.done_desc.len);
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      pop_queue[h] <= pop_in_queue[h];
+      pop_cells[h] <= cells_of_len(pop_in_len[h]);
+    end
     for (int unsigned l = 0; l < REL_PORTS; l++) begin
-      lane_group[l] <= {discharge.tag[l].src_port, discharge.tag[l].pri};
-      lane_resv[l]  <= discharge.tag[l].resv;
+      lane_group[l] <= {discharge_tag[l].src_port, discharge_tag[l].pri};
+      lane_resv[l]  <= discharge_tag[l].resv;
     end
   end
 
   // The same departures one-hot by entry, so no decode sits in front of the counter sums
-  logic [NUM_QUEUES-1:0] pop_onehot;
+  logic [NUM_QUEUES-1:0] pop_onehot [HALVES];
   logic [NUM_GROUPS-1:0] lane_onehot[REL_PORTS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pop_onehot  <= '0;
+      pop_onehot  <= '{default: '0};
       lane_onehot <= '{default: '0};
     end else begin
-      pop_onehot <= '0;
-      if (queue.done_valid) begin
-        pop_onehot[queue.done_queue] <= 1'b1;
+      for (int unsigned h = 0; h < HALVES; h++) begin
+        pop_onehot[h] <= '0;
+        if (pop_in_valid[h]) begin
+          pop_onehot[h][pop_in_queue[h]] <= 1'b1;
+        end
       end
       for (int unsigned l = 0; l < REL_PORTS; l++) begin
         lane_onehot[l] <= '0;
-        if (discharge.valid[l]) begin
-          lane_onehot[l][{discharge.tag[l].src_port, discharge.tag[l].pri}] <= 1'b1;
+        if (discharge_valid[l]) begin
+          lane_onehot[l][{discharge_tag[l].src_port, discharge_tag[l].pri}] <= 1'b1;
         end
       end
     end
   end
 
-  assign charge_on  = commit && charge_valid;
-  assign reverse_on = commit && reverse_valid;
+  assign charge_on  = commit ? charge_valid : '0;
+  assign reverse_on = commit ? reverse_valid : '0;
 
-  // Queues that the charge and the reversal of this cycle touch
+  // Queues that the charges and the reversals of this cycle touch
   function automatic logic [NUM_QUEUES-1:0] queues_of(input logic [NUM_PORTS-1:0] ports,
                                                       input logic [CLASS_W-1:0] class_of);
     queues_of = '0;
@@ -197,60 +196,34 @@ module ltm_adm_counters
     end
   endfunction
 
-  logic [NUM_QUEUES-1:0] charge_queues;
-  logic [NUM_QUEUES-1:0] reverse_queues;
+  logic [NUM_QUEUES-1:0] charge_queues [LANES];
+  logic [NUM_QUEUES-1:0] reverse_queues[LANES];
 
-  assign charge_queues  = queues_of(charge_ports, charge_class);
-  assign reverse_queues = queues_of(reverse_ports, reverse_class);
+  always_comb begin
+    for (int unsigned k = 0; k < LANES; k++) begin
+      charge_queues[k]  = queues_of(charge_ports[k], charge_class[k]);
+      reverse_queues[k] = queues_of(reverse_ports[k], reverse_class[k]);
+    end
+  end
 
-  // Queue view: reversal and pop leave shared first, then the charge lands
-  function automatic queue_occ_t queue_apply(input queue_occ_t now, input logic reverse_hit,
-                                             input logic pop_hit, input logic charge_hit);
-    logic   borrow;
-    occ_t   rest;
-    cells_t sub_reverse;
-    cells_t sub_pop;
-    cells_t add_resv;
-    cells_t add_shared;
-    sub_reverse = reverse_hit ? reverse_cells : '0;
-    sub_pop = pop_hit ? pop_cells : '0;
-    add_resv = charge_hit ? charge_resv : '0;
-    add_shared = charge_hit ? charge_over : '0;
-    {borrow, rest} = {1'b0, now.shared} - DIFF_W'(sub_reverse) - DIFF_W'(sub_pop);
+  // Queue view: reversals and pops leave shared first, then the charges land
+  function automatic queue_occ_t queue_apply(input queue_occ_t now, input leave_t leaving,
+                                             input leave_t add_resv, input leave_t add_shared);
+    logic borrow;
+    occ_t rest;
+    {borrow, rest} = {1'b0, now.shared} - DIFF_W'(leaving);
     queue_apply.shared = (borrow ? '0 : rest) + OCC_W'(add_shared);
     queue_apply.resv = now.resv + (borrow ? rest : '0) + OCC_W'(add_resv);
   endfunction
 
   // Group view: untagged cells leave headroom first, then shared
-  function automatic pool_occ_t pool_apply(input pool_occ_t now, input logic reverse_hit,
-                                           input logic charge_hit, input logic lane0_hit,
-                                           input logic lane1_hit);
+  function automatic pool_occ_t pool_apply(input pool_occ_t now, input leave_t leaving,
+                                           input leave_t add_shared, input leave_t add_headroom);
     logic borrow;
     occ_t rest;
-    cells_t sub_over;
-    logic [1:0] lanes_over;
-    cells_t add_shared;
-    cells_t add_headroom;
-    sub_over = reverse_hit ? reverse_over : '0;
-    lanes_over = 2'(lane0_hit && !lane_resv[0]) + 2'(lane1_hit && !lane_resv[1]);
-    add_shared = (charge_hit && !charge_headroom) ? charge_over : '0;
-    add_headroom = (charge_hit && charge_headroom) ? charge_over : '0;
-    {borrow, rest} = {1'b0, now.headroom} - DIFF_W'(sub_over) - DIFF_W'(lanes_over);
+    {borrow, rest} = {1'b0, now.headroom} - DIFF_W'(leaving);
     pool_apply.headroom = (borrow ? '0 : rest) + OCC_W'(add_headroom);
     pool_apply.shared = now.shared + (borrow ? rest : '0) + OCC_W'(add_shared);
-  endfunction
-
-  // Group view: tagged cells leave reserved
-  function automatic occ_t resv_apply(input occ_t now, input logic reverse_hit,
-                                      input logic charge_hit, input logic lane0_hit,
-                                      input logic lane1_hit);
-    cells_t sub_resv;
-    logic [1:0] lanes_resv;
-    cells_t add_resv;
-    sub_resv   = reverse_hit ? reverse_resv : '0;
-    lanes_resv = 2'(lane0_hit && lane_resv[0]) + 2'(lane1_hit && lane_resv[1]);
-    add_resv   = charge_hit ? charge_resv : '0;
-    return now - OCC_W'(sub_resv) - OCC_W'(lanes_resv) + OCC_W'(add_resv);
   endfunction
 
   // Counter update. The watermarks take the new counts here, so the counter outputs, which
@@ -270,12 +243,23 @@ module ltm_adm_counters
     end else begin
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
         queue_occ_t next;
-        next = queue_apply(
-          '{resv: q_resv[q], shared: q_shared[q]},
-          reverse_on && reverse_queues[q],
-          pop_onehot[q],
-          charge_on && charge_queues[q]
-        );
+        leave_t leaving;
+        leave_t add_resv;
+        leave_t add_shared;
+        leaving = '0;
+        add_resv = '0;
+        add_shared = '0;
+        for (int unsigned k = 0; k < LANES; k++) begin
+          if (reverse_on[k] && reverse_queues[k][q]) leaving = leaving + leave_t'(reverse_cells[k]);
+          if (charge_on[k] && charge_queues[k][q]) begin
+            add_resv   = add_resv + leave_t'(charge_resv[k]);
+            add_shared = add_shared + leave_t'(charge_over[k]);
+          end
+        end
+        for (int unsigned h = 0; h < HALVES; h++) begin
+          if (pop_onehot[h][q]) leaving = leaving + leave_t'(pop_cells[h]);
+        end
+        next = queue_apply('{resv: q_resv[q], shared: q_shared[q]}, leaving, add_resv, add_shared);
         q_resv[q]   <= next.resv;
         q_shared[q] <= next.shared;
         if ((stat_q_mark_clear && stat_queue == queue_t'(q)) ||
@@ -284,24 +268,42 @@ module ltm_adm_counters
         end
       end
       for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-        logic reverse_hit;
-        logic charge_hit;
-        logic lane0_hit;
-        logic lane1_hit;
         pool_occ_t next;
         occ_t resv_next;
-        reverse_hit = reverse_on && reverse_group == group_t'(g);
-        charge_hit = charge_on && charge_group == group_t'(g);
-        lane0_hit = lane_onehot[0][g];
-        lane1_hit = lane_onehot[1][g];
+        leave_t over_out;
+        leave_t resv_out;
+        leave_t add_resv;
+        leave_t add_shared;
+        leave_t add_headroom;
+        over_out = '0;
+        resv_out = '0;
+        add_resv = '0;
+        add_shared = '0;
+        add_headroom = '0;
+        for (int unsigned k = 0; k < LANES; k++) begin
+          if (reverse_on[k] && reverse_group[k] == group_t'(g)) begin
+            over_out = over_out + leave_t'(reverse_over[k]);
+            resv_out = resv_out + leave_t'(reverse_resv[k]);
+          end
+          if (charge_on[k] && charge_group[k] == group_t'(g)) begin
+            add_resv = add_resv + leave_t'(charge_resv[k]);
+            if (charge_headroom[k]) add_headroom = add_headroom + leave_t'(charge_over[k]);
+            else add_shared = add_shared + leave_t'(charge_over[k]);
+          end
+        end
+        for (int unsigned l = 0; l < REL_PORTS; l++) begin
+          if (lane_onehot[l][g]) begin
+            if (lane_resv[l]) resv_out = resv_out + 1'b1;
+            else over_out = over_out + 1'b1;
+          end
+        end
         next = pool_apply(
           '{shared: g_shared[g], headroom: g_headroom[g]},
-          reverse_hit,
-          charge_hit,
-          lane0_hit,
-          lane1_hit
+          over_out,
+          add_shared,
+          add_headroom
         );
-        resv_next = resv_apply(g_resv[g], reverse_hit, charge_hit, lane0_hit, lane1_hit);
+        resv_next = g_resv[g] - OCC_W'(resv_out) + OCC_W'(add_resv);
         g_resv[g]     <= resv_next;
         g_shared[g]   <= next.shared;
         g_headroom[g] <= next.headroom;
@@ -313,21 +315,9 @@ module ltm_adm_counters
     end
   end
 
-  // Untagged lane releases of one group
-  function automatic logic [1:0] untagged_lanes(input logic lane0_hit, input logic lane1_hit,
-                                                input logic lane0_resv, input logic lane1_resv);
-    return 2'(lane0_hit && !lane0_resv) + 2'(lane1_hit && !lane1_resv);
-  endfunction
-
-  // Forwarded read terms. The ahead port takes the decision stage's terms without waiting
+  // Read terms. The ahead port takes the reversals of the decision stage without waiting
   // for commit, which keeps commit off this path, and is used only when that stage commits
   // or is empty. The leaving cells are summed beside the counter read.
-  logic ahead_reverse_q;
-  logic ahead_charge_q;
-  logic ahead_reverse_g;
-  logic ahead_charge_g;
-  logic [1:0] ahead_lanes;
-  logic [1:0] hold_lanes;
 
   // Port bit and class compare rather than a lookup in the decoded queues, which keeps the
   // decode off the threshold path
@@ -336,22 +326,13 @@ module ltm_adm_counters
     return ports[port_of_queue(target)] && class_of == target[CLASS_W-1:0];
   endfunction
 
-  assign ahead_reverse_q = reverse_valid && names_queue(reverse_ports, reverse_class, ahead_queue);
-  assign ahead_charge_q = charge_valid && names_queue(charge_ports, charge_class, ahead_queue);
-  assign ahead_reverse_g = reverse_valid && reverse_group == ahead_group;
-  assign ahead_charge_g = charge_valid && charge_group == ahead_group;
-  assign ahead_lanes = untagged_lanes(
-      lane_valid[0] && lane_group[0] == ahead_group,
-      lane_valid[1] && lane_group[1] == ahead_group,
-      lane_resv[0],
-      lane_resv[1]
-  );
-  assign hold_lanes = untagged_lanes(
-      lane_valid[0] && lane_group[0] == hold_group,
-      lane_valid[1] && lane_group[1] == hold_group,
-      lane_resv[0],
-      lane_resv[1]
-  );
+  // Untagged discharges of one group
+  function automatic slots_t untagged(input group_t group);
+    untagged = '0;
+    for (int unsigned l = 0; l < REL_PORTS; l++) begin
+      untagged = untagged + slots_t'(lane_valid[l] && !lane_resv[l] && lane_group[l] == group);
+    end
+  endfunction
 
   // The threshold checks read through one-hot selects registered with their beat, which
   // takes the index decode off the longest path of S2
@@ -371,27 +352,6 @@ module ltm_adm_counters
     end
   endfunction
 
-  assign ahead_q_resv = queue_pick(q_resv, ahead_queue_sel);
-  assign ahead_q_shared = queue_pick(q_shared, ahead_queue_sel);
-  assign ahead_q_leave = (ahead_reverse_q ? leave_t'(reverse_cells) : '0) +
-      ((pop_valid && pop_queue == ahead_queue) ? leave_t'(pop_cells) : '0);
-  assign ahead_q_add_resv = ahead_charge_q ? charge_resv : '0;
-  assign ahead_q_add_shared = ahead_charge_q ? charge_over : '0;
-
-  assign ahead_g_shared = group_pick(g_shared, ahead_group_sel);
-  assign ahead_g_headroom = group_pick(g_headroom, ahead_group_sel);
-  assign ahead_g_leave = (ahead_reverse_g ? leave_t'(reverse_over) : '0) + leave_t'(ahead_lanes);
-  assign ahead_g_add_shared = (ahead_charge_g && !charge_headroom) ? charge_over : '0;
-  assign ahead_g_add_headroom = (ahead_charge_g && charge_headroom) ? charge_over : '0;
-
-  assign hold_q_resv = queue_pick(q_resv, hold_queue_sel);
-  assign hold_q_shared = queue_pick(q_shared, hold_queue_sel);
-  assign hold_q_leave = (pop_valid && pop_queue == hold_queue) ? leave_t'(pop_cells) : '0;
-
-  assign hold_g_shared = group_pick(g_shared, hold_group_sel);
-  assign hold_g_headroom = group_pick(g_headroom, hold_group_sel);
-  assign hold_g_leave = leave_t'(hold_lanes);
-
   // Replica checks read the queue of the beat's class on each port through the class select
   function automatic occ_t class_pick(input occ_t counts[NUM_QUEUES], input port_t port,
                                       input logic [NUM_CLASSES-1:0] sel);
@@ -406,30 +366,76 @@ module ltm_adm_counters
     return sel[class_of];
   endfunction
 
+  // Cells popped from one queue, and from the queue of a class on one port
+  function automatic leave_t popped(input queue_t target);
+    popped = '0;
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      if (pop_valid[h] && pop_queue[h] == target) popped = popped + leave_t'(pop_cells[h]);
+    end
+  endfunction
+
+  function automatic leave_t popped_class(input port_t port, input logic [NUM_CLASSES-1:0] sel);
+    popped_class = '0;
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      if (pop_valid[h] && port_of_queue(pop_queue[h]) == port &&
+          class_hit(pop_queue[h][CLASS_W-1:0], sel)) begin
+        popped_class = popped_class + leave_t'(pop_cells[h]);
+      end
+    end
+  endfunction
+
   always_comb begin
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      logic pop_ahead;
-      logic pop_hold;
-      pop_ahead = pop_valid && port_of_queue(pop_queue) == port_t'(p) &&
-          class_hit(pop_queue[CLASS_W-1:0], ahead_class_sel);
-      pop_hold = pop_valid && port_of_queue(pop_queue) == port_t'(p) &&
-          class_hit(pop_queue[CLASS_W-1:0], hold_class_sel);
-      ahead_mc_shared[p] = class_pick(q_shared, port_t'(p), ahead_class_sel);
-      ahead_mc_leave[p] =
-          ((reverse_valid && reverse_ports[p] && class_hit(reverse_class, ahead_class_sel)) ?
-           leave_t'(reverse_cells) : '0) + (pop_ahead ? leave_t'(pop_cells) : '0);
-      ahead_mc_add_shared[p] = (charge_valid && charge_ports[p] &&
-                                class_hit(charge_class, ahead_class_sel)) ? charge_over : '0;
-      hold_mc_shared[p] = class_pick(q_shared, port_t'(p), hold_class_sel);
-      hold_mc_leave[p] = pop_hold ? leave_t'(pop_cells) : '0;
-      ramp_counts[p] = class_pick(q_resv, port_t'(p), ramp_class_sel) +
-          class_pick(q_shared, port_t'(p), ramp_class_sel);
+    for (int unsigned l = 0; l < LANES; l++) begin
+      leave_t reversed_q;
+      leave_t reversed_g;
+      reversed_q = '0;
+      reversed_g = '0;
+      for (int unsigned k = 0; k < LANES; k++) begin
+        if (reverse_valid[k] && names_queue(reverse_ports[k], reverse_class[k], ahead_queue[l])) begin
+          reversed_q = reversed_q + leave_t'(reverse_cells[k]);
+        end
+        if (reverse_valid[k] && reverse_group[k] == ahead_group[l]) begin
+          reversed_g = reversed_g + leave_t'(reverse_over[k]);
+        end
+      end
+
+      ahead_q_resv[l] = queue_pick(q_resv, ahead_queue_sel[l]);
+      ahead_q_shared[l] = queue_pick(q_shared, ahead_queue_sel[l]);
+      ahead_q_leave[l] = reversed_q + popped(ahead_queue[l]);
+      ahead_g_shared[l] = group_pick(g_shared, ahead_group_sel[l]);
+      ahead_g_headroom[l] = group_pick(g_headroom, ahead_group_sel[l]);
+      ahead_g_leave[l] = reversed_g + leave_t'(untagged(ahead_group[l]));
+
+      hold_q_resv[l] = queue_pick(q_resv, hold_queue_sel[l]);
+      hold_q_shared[l] = queue_pick(q_shared, hold_queue_sel[l]);
+      hold_q_leave[l] = popped(hold_queue[l]);
+      hold_g_shared[l] = group_pick(g_shared, hold_group_sel[l]);
+      hold_g_headroom[l] = group_pick(g_headroom, hold_group_sel[l]);
+      hold_g_leave[l] = leave_t'(untagged(hold_group[l]));
+
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        leave_t reversed_p;
+        reversed_p = '0;
+        for (int unsigned k = 0; k < LANES; k++) begin
+          if (reverse_valid[k] && reverse_ports[k][p] &&
+              class_hit(reverse_class[k], ahead_class_sel[l])) begin
+            reversed_p = reversed_p + leave_t'(reverse_cells[k]);
+          end
+        end
+        ahead_mc_shared[l][p] = class_pick(q_shared, port_t'(p), ahead_class_sel[l]);
+        ahead_mc_leave[l][p] = reversed_p + popped_class(port_t'(p), ahead_class_sel[l]);
+        hold_mc_shared[l][p] = class_pick(q_shared, port_t'(p), hold_class_sel[l]);
+        hold_mc_leave[l][p] = popped_class(port_t'(p), hold_class_sel[l]);
+        ramp_counts[l][p] = class_pick(q_resv, port_t'(p), ramp_class_sel[l]) +
+            class_pick(q_shared, port_t'(p), ramp_class_sel[l]);
+      end
     end
   end
 
   // Shared pool use. A queue gives up min(shared, leaving) shared cells, and a group gives
   // up what its leaving untagged cells take beyond its headroom. Departures of one cycle
-  // touch at most two queues (reversal and pop) and three groups (reversal and two lanes).
+  // touch the pops' queues and the reversals' queues, and the groups of the reversals and
+  // the discharge slots.
   function automatic leave_t shared_taken(input occ_t shared, input leave_t leaving);
     return (shared < occ_t'(leaving)) ? leave_t'(shared) : leaving;
   endfunction
@@ -438,65 +444,103 @@ module ltm_adm_counters
     return (occ_t'(leaving) > headroom) ? leave_t'(occ_t'(leaving) - headroom) : '0;
   endfunction
 
-  // A reversal touches every queue of its packet, and a pop to one of them leaves
-  // together with the reversal there. Index 1 is with the reversal, index 0 without.
-  pool_leave_t queue_leave[2];
+  // A reversal touches every queue of its packet, and a pop or a later lane's reversal to one
+  // of them leaves together with the first reversal there. Index 1 is with the reversals,
+  // index 0 without.
+  pool_cells_t queue_leave[2];
   leave_t      group_leave[2];
 
   always_comb begin
     for (int unsigned with_reverse = 0; with_reverse < 2; with_reverse++) begin
-      logic rev_on;
-      logic pop_in_reverse;
-      rev_on = with_reverse != 0 && reverse_valid;
-      pop_in_reverse = rev_on && names_queue(reverse_ports, reverse_class, pop_queue);
+      logic [LANES-1:0] rev_on;
+      rev_on = (with_reverse != 0) ? reverse_valid : '0;
       queue_leave[with_reverse] = '0;
-      if (pop_valid && !pop_in_reverse) begin
-        queue_leave[with_reverse] =
-            pool_leave_t'(shared_taken(queue_pick(q_shared, pop_onehot), leave_t'(pop_cells)));
+      for (int unsigned h = 0; h < HALVES; h++) begin
+        logic pop_in_reverse;
+        pop_in_reverse = 1'b0;
+        for (int unsigned k = 0; k < LANES; k++) begin
+          if (rev_on[k] && names_queue(reverse_ports[k], reverse_class[k], pop_queue[h])) begin
+            pop_in_reverse = 1'b1;
+          end
+        end
+        if (pop_valid[h] && !pop_in_reverse) begin
+          queue_leave[with_reverse] = queue_leave[with_reverse] + pool_cells_t'(
+              shared_taken(queue_pick(q_shared, pop_onehot[h]), leave_t'(pop_cells[h])));
+        end
       end
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        queue_t rev_queue;
-        leave_t leaving;
-        rev_queue = {port_t'(p), reverse_class};
-        leaving = leave_t'(reverse_cells) +
-            ((pop_valid && pop_queue == rev_queue) ? leave_t'(pop_cells) : '0);
-        if (rev_on && reverse_ports[p]) begin
-          queue_leave[with_reverse] = queue_leave[with_reverse] +
-              pool_leave_t'(shared_taken(class_pick(q_shared, port_t'(p), reverse_class_sel),
-                                         leaving));
+      for (int unsigned k = 0; k < LANES; k++) begin
+        for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+          queue_t rev_queue;
+          leave_t leaving;
+          logic   earlier;
+          rev_queue = {port_t'(p), reverse_class[k]};
+          leaving = leave_t'(reverse_cells[k]) + popped(rev_queue);
+          earlier = 1'b0;
+          for (int unsigned j = 0; j < LANES; j++) begin
+            if (rev_on[j] && names_queue(reverse_ports[j], reverse_class[j], rev_queue)) begin
+              if (j < k) earlier = 1'b1;
+              if (j > k) leaving = leaving + leave_t'(reverse_cells[j]);
+            end
+          end
+          if (rev_on[k] && reverse_ports[k][p] && !earlier) begin
+            queue_leave[with_reverse] = queue_leave[with_reverse] +
+                pool_cells_t'(shared_taken(class_pick(q_shared, port_t'(p), reverse_class_sel[k]),
+                                           leaving));
+          end
         end
       end
     end
   end
 
+  // Group sources: reversals first, then the discharge slots. The first source of a group
+  // takes every source's cells of that group.
   always_comb begin
     for (int unsigned with_reverse = 0; with_reverse < 2; with_reverse++) begin
-      logic   rev_on;
-      logic   lane_on     [REL_PORTS];
-      logic   lane_to_rev [REL_PORTS];
-      logic   lane1_to_0;
-      leave_t rev_cells;
-      leave_t lane0_cells;
-      leave_t lane1_cells;
-      rev_on = with_reverse != 0 && reverse_valid;
-      for (int unsigned l = 0; l < REL_PORTS; l++) begin
-        lane_on[l] = lane_valid[l] && !lane_resv[l];
-        lane_to_rev[l] = lane_on[l] && rev_on && lane_group[l] == reverse_group;
+      logic   source_on   [SOURCES];
+      group_t source_group[SOURCES];
+      leave_t source_cells[SOURCES];
+      for (int unsigned k = 0; k < LANES; k++) begin
+        source_on[k] = with_reverse != 0 && reverse_valid[k];
+        source_group[k] = reverse_group[k];
+        source_cells[k] = leave_t'(reverse_over[k]);
       end
-      lane1_to_0 = lane_on[1] && lane_on[0] && !lane_to_rev[0] && lane_group[1] == lane_group[0];
-      rev_cells = (rev_on ? leave_t'(reverse_over) : '0) + leave_t'(lane_to_rev[0]) +
-          leave_t'(lane_to_rev[1]);
-      lane0_cells = leave_t'(lane_on[0] && !lane_to_rev[0]) + leave_t'(lane1_to_0);
-      lane1_cells = leave_t'(lane_on[1] && !lane_to_rev[1] && !lane1_to_0);
-      group_leave[with_reverse] = (rev_on ? beyond_headroom(g_headroom[reverse_group], rev_cells) :
-                                   '0) +
-          (lane_on[0] ? beyond_headroom(g_headroom[lane_group[0]], lane0_cells) : '0) +
-          (lane_on[1] ? beyond_headroom(g_headroom[lane_group[1]], lane1_cells) : '0);
+      for (int unsigned l = 0; l < REL_PORTS; l++) begin
+        source_on[LANES+l] = lane_valid[l] && !lane_resv[l];
+        source_group[LANES+l] = lane_group[l];
+        source_cells[LANES+l] = leave_t'(1'b1);
+      end
+      group_leave[with_reverse] = '0;
+      for (int unsigned s = 0; s < SOURCES; s++) begin
+        logic   first;
+        leave_t cells;
+        first = source_on[s];
+        cells = source_cells[s];
+        for (int unsigned j = 0; j < SOURCES; j++) begin
+          if (source_on[j] && source_group[j] == source_group[s]) begin
+            if (j < s) first = 1'b0;
+            if (j > s) cells = cells + source_cells[j];
+          end
+        end
+        if (first) begin
+          group_leave[with_reverse] = group_leave[with_reverse] +
+              beyond_headroom(g_headroom[source_group[s]], cells);
+        end
+      end
     end
   end
 
-  assign ahead_e_add   = charge_valid ? charge_egress : '0;
-  assign ahead_i_add   = (charge_valid && !charge_headroom) ? charge_over : '0;
+  pool_cells_t charged_egress;
+  cells_t      charged_ingress;
+
+  always_comb begin
+    charged_egress  = '0;
+    charged_ingress = '0;
+    for (int unsigned k = 0; k < LANES; k++) begin
+      if (charge_valid[k]) charged_egress = charged_egress + charge_egress[k];
+      if (charge_valid[k] && !charge_headroom[k]) charged_ingress = charged_ingress + charge_over[k];
+    end
+  end
+
   assign ahead_e_leave = queue_leave[1];
   assign ahead_i_leave = group_leave[1];
   assign hold_e_leave  = queue_leave[0];
@@ -505,7 +549,7 @@ module ltm_adm_counters
   use_t egress_total;
   use_t egress_next;
 
-  assign egress_next = commit ? egress_total + use_t'(ahead_e_add) - use_t'(ahead_e_leave) :
+  assign egress_next = commit ? egress_total + use_t'(charged_egress) - use_t'(ahead_e_leave) :
       egress_total - use_t'(hold_e_leave);
 
   always_ff @(posedge clk) begin
@@ -517,7 +561,7 @@ module ltm_adm_counters
       egress_total <= egress_next;
       egress_use   <= (egress_next > use_t'({OCC_W{1'b1}})) ? '1 : occ_t'(egress_next);
       if (commit) begin
-        ingress_use <= ingress_use + occ_t'(ahead_i_add) - occ_t'(ahead_i_leave);
+        ingress_use <= ingress_use + occ_t'(charged_ingress) - occ_t'(ahead_i_leave);
       end else begin
         ingress_use <= ingress_use - occ_t'(hold_i_leave);
       end

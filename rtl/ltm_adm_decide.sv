@@ -9,7 +9,8 @@
 module ltm_adm_decide
   import ltm_pkg::*;
 #(
-    parameter int unsigned COUNT_W = $clog2(NUM_PORTS + 1)
+    parameter int unsigned COUNT_W = $clog2(NUM_PORTS + 1),
+    parameter int unsigned LANE    = 0
 ) (
     input logic clk,
     input logic rst_n,
@@ -74,6 +75,8 @@ module ltm_adm_decide
     ltm_link_if.src    link,
     ltm_release_if.src drop_rel,
     ltm_chain_if.src   chain,
+    // Halves that took the cell links of the failed packet on chain
+    output logic [HALVES-1:0] chain_halves,
     ltm_qevent_if.adm  qevent,
 
     // Replica ids reserved at the decision and given back after a failure
@@ -83,12 +86,14 @@ module ltm_adm_decide
     output logic [COUNT_W-1:0] cancel_count,
 
     output logic [ ADM_EV_W-1:0] event_pulse,
+    // A first-beat failure waiting one cycle for its report
+    output logic                 failure_held,
     // Ports with an admitted packet open here or being appended
     output logic [NUM_PORTS-1:0] busy_ports
 );
 
   localparam int unsigned DROP_W = CELL_W + TAG_W;
-  localparam int unsigned CHAIN_W = CELL_W + PKT_CELLS_W + TAG_W;
+  localparam int unsigned CHAIN_W = HALVES + CELL_W + PKT_CELLS_W + TAG_W;
 
   typedef logic [PKT_CELLS_W-1:0] cells_t;
   typedef logic [PKT_CELLS_W+3:0] pool_cells_t;
@@ -128,6 +133,7 @@ module ltm_adm_decide
   logic           [     TS_W-1:0] rec_timestamp;
   logic           [NUM_PORTS-1:0] rec_marks;
   logic           [NUM_CLASSES-1:0] rec_class_sel;
+  logic           [   HALVES-1:0] rec_halves;
 
   // Ports, storm drops and replica checks of a first beat
   logic           [NUM_PORTS-1:0] storm_ports;
@@ -190,6 +196,18 @@ module ltm_adm_decide
   assign kept_queue = {lowest_port(kept_ports), beat_class};
   assign kept_marks = beat_ecn_mark & kept_ports;
   assign multi = beat_mcast && !mc_single;
+
+  // Halves whose cell link RAMs take the packet's links
+  logic [HALVES-1:0] kept_halves;
+
+  always_comb begin
+    if (multi) begin
+      kept_halves = halves_of_mask(kept_ports);
+    end else begin
+      kept_halves = '0;
+      kept_halves[half_of_queue(kept_queue)] = 1'b1;
+    end
+  end
 
   // Replica ids: the group's shared ids, else for a lossless packet the group's id headroom
   assign id_shared = mc_drawn_count <= beat_id_room || mc_fit_count <= beat_id_room;
@@ -297,6 +315,7 @@ module ltm_adm_decide
         rec_timestamp <= now;
         rec_marks     <= kept_marks;
         rec_class_sel <= NUM_CLASSES'(1'b1) << beat_class;
+        rec_halves    <= kept_halves;
       end else begin
         rec_beats   <= beats_next;
         rec_at_last <= beats_next + 1'b1 == rec_cells;
@@ -360,7 +379,7 @@ module ltm_adm_decide
     if (commit) begin
       link.link_cell <= rec_prev;
       link.link_next <= beat_cell;
-      link.link_halves <= '1;
+      link.link_halves <= (HALVES > 1) ? rec_halves : '1;
       link.app_queue <= beat_sop ? kept_queue : rec_queue;
       link.app_node  <= {1'b0, append_desc.head};
       link.app_desc  <= append_desc;
@@ -439,14 +458,15 @@ module ltm_adm_decide
       .rst_n    (rst_n),
       .in_valid (commit && need_chain),
       .in_ready (chain_ready),
-      .in_data  ({rec_head, chain_cells, chain_tag}),
+      .in_data  ({rec_halves, rec_head, chain_cells, chain_tag}),
       .out_valid(chain_out_valid),
       .out_ready(chain.ready),
       .out_data (chain_out_data)
   );
 
   assign chain.valid = chain_out_valid;
-  assign {chain.head, chain.cells, chain.tag} = chain_out_data;
+  assign {chain_halves, chain.head, chain.cells, chain.tag} = chain_out_data;
+  assign chain.lane = lane_t'(LANE);
 
   // Events, one bit per cause
   logic [ADM_EV_W-1:0] event_next;
@@ -514,7 +534,8 @@ module ltm_adm_decide
   logic [NUM_PORTS-1:0] decided_rest;
 
   assign live_ports   = beat_ports & ~beat_down;
-  assign stream_drop  = beat_drop_event[EV_BAD_LEN] || beat_drop_event[EV_DISCARD];
+  assign stream_drop  = beat_drop_event[EV_BAD_LEN] || beat_drop_event[EV_DISCARD] ||
+      beat_drop_event[EV_WRONG_LANE];
   assign decided_kept = admit ? kept_ports : '0;
   assign decided_rest = stream_drop ? '0 : live_ports & ~beat_storm & ~decided_kept;
 
@@ -552,6 +573,7 @@ module ltm_adm_decide
   failure_t fail_record;
 
   assign open_fail = commit && need_chain;
+  assign failure_held = fail_waiting;
   assign first_fail_on = commit && first_fail;
   assign open_record = '{class_of: rec_queue[CLASS_W-1:0], ports: rec_ports, len: rec_len};
   assign first_record = '{class_of: beat_class, ports: kept_ports, len: beat_len};

@@ -14,10 +14,10 @@ module ltm_adm_pair
     input logic rst_n,
 
     // S1 of every lane
-    input  logic         [LANES-1:0] s1_valid,
-    input  parsed_beat_t [LANES-1:0] s1,
-    input  ramps_t       [LANES-1:0] s1_ramps,
-    output logic                     s2_ready,
+    input logic         [LANES-1:0] s1_valid,
+    input parsed_beat_t [LANES-1:0] s1,
+    input ramps_t       [LANES-1:0] s1_ramps,
+    input logic                     s2_ready,
 
     // Counts of each lane's beat as the counters hold them, with this cycle's departures and
     // reversals, for the beat entering S2 (ahead) and the beat kept there (hold)
@@ -53,6 +53,16 @@ module ltm_adm_pair
 
     output logic commit,
 
+    // S2 registers and the outcome that each lane's decision takes
+    output logic          [    LANES-1:0] s2_valid,
+    output checked_beat_t [    LANES-1:0] s2,
+    output outcome_t      [    LANES-1:0] decided,
+    output prob_t         [NUM_PORTS-1:0] lfsr,
+
+    // Largest id count of the lane before, for the beats entering S2 and held there
+    output logic [LANES-1:0][COUNT_W-1:0] ahead_pair_ids,
+    output logic [LANES-1:0][COUNT_W-1:0] hold_pair_ids,
+
     // Charges and reversals of every lane, on commit
     output logic        [LANES-1:0]                  charge_valid,
     output logic        [LANES-1:0][  NUM_PORTS-1:0] charge_ports,
@@ -84,7 +94,9 @@ module ltm_adm_pair
     output logic [LANES-1:0]                cancel_valid,
     output logic [LANES-1:0][  COUNT_W-1:0] cancel_count,
     output logic [LANES-1:0][ ADM_EV_W-1:0] event_pulse,
-    output logic [LANES-1:0][NUM_PORTS-1:0] busy_ports
+    output logic [LANES-1:0][NUM_PORTS-1:0] busy_ports,
+    output logic [LANES-1:0][   HALVES-1:0] chain_halves,
+    output logic [LANES-1:0]                failure_held
 );
 
   // Draw lanes, one per port, each 8,192 steps of the same sequence ahead of the one before
@@ -92,31 +104,6 @@ module ltm_adm_pair
   localparam prob_t [NUM_PORTS-1:0] LFSR_SEEDS = {
     16'h5FA2, 16'h2D25, 16'h312F, 16'h0362, 16'h1AA2, 16'h718C, 16'hE27B, 16'h0001
   };
-
-  // Outcome of the threshold check for one case of the lane before
-  typedef struct packed {
-    logic   fits;
-    cells_t resv;
-    cells_t over;
-    logic   headroom;
-    logic   group_fits;
-    occ_t   seen_g_shared;
-    occ_t   seen_g_headroom;
-    occ_t   seen_ingress_use;
-  } outcome_t;
-
-  // Index 1: the packet of the lane before was admitted into this beat's queue
-  typedef struct packed {
-    parsed_beat_t         beat;
-    chances_t             chances;
-    outcome_t [1:0]       outcome;
-    logic                 same_queue;
-    logic [NUM_PORTS-1:0] queue_ok;
-    logic [NUM_PORTS-1:0] replica_fits;
-    logic [NUM_PORTS-1:0] storm;
-    logic [NUM_PORTS-1:0] ecn_mark;
-    logic [NUM_PORTS-1:0] ecn_drop;
-  } checked_beat_t;
 
   function automatic logic names_queue(input logic [NUM_PORTS-1:0] ports,
                                        input logic [CLASS_W-1:0] class_of, input queue_t target);
@@ -130,39 +117,34 @@ module ltm_adm_pair
     end
   endfunction
 
-  function automatic logic checked_first(input parsed_beat_t beat);
-    return beat.sop && beat.drop_event == '0;
-  endfunction
-
-  // Largest charges of an undecided first beat
-  function automatic pool_cells_t largest_egress(input parsed_beat_t beat);
+  // Largest charges of an undecided first beat that passed its stream checks
+  function automatic pool_cells_t largest_egress(
+      input logic first, input logic mcast, input logic [NUM_PORTS-1:0] ports, input cells_t cells,
+      input pool_cells_t [NUM_PORTS-1:0] replica_cells);
     logic [COUNT_W-1:0] count;
-    count = ones(beat.ports);
-    if (!checked_first(beat) || count == '0) return '0;
-    return beat.mcast ? beat.replica_cells[PORT_W'(count-1'b1)] : pool_cells_t'(beat.cells);
+    count = ones(ports);
+    if (!first || count == '0) return '0;
+    return mcast ? replica_cells[PORT_W'(count-1'b1)] : pool_cells_t'(cells);
   endfunction
 
-  function automatic logic [COUNT_W-1:0] largest_ids(input parsed_beat_t beat);
-    return (checked_first(beat) && beat.mcast) ? ones(beat.ports) : '0;
+  function automatic logic [COUNT_W-1:0] largest_ids(input logic first, input logic mcast,
+                                                     input logic [NUM_PORTS-1:0] ports);
+    return (first && mcast) ? ones(ports) : '0;
   endfunction
 
-  function automatic cells_t pair_queue_cells(input parsed_beat_t earlier, input queue_t target);
-    if (!checked_first(earlier)) return '0;
-    return names_queue(earlier.ports, earlier.dest[CLASS_W-1:0], target) ? earlier.cells : '0;
+  function automatic cells_t pair_queue_cells(input logic first, input logic [NUM_PORTS-1:0] ports,
+                                              input logic [CLASS_W-1:0] class_of,
+                                              input cells_t cells, input queue_t target);
+    return (first && names_queue(ports, class_of, target)) ? cells : '0;
   endfunction
 
   // Forwarded charges of the decisions in S3, one term per lane
   logic commit_on;
   logic [LANES-1:0] decide_ready;
   logic [LANES-1:0] lane_commit;
-  logic s2_any;
-  logic [LANES-1:0] s2_valid;
-  checked_beat_t [LANES-1:0] s2;
 
-  assign s2_any = s2_valid != '0;
   assign commit_on = &(decide_ready | ~s2_valid);
   assign commit = |lane_commit;
-  assign s2_ready = !s2_any || commit_on;
 
   pool_cells_t [LANES-1:0] fwd_egress;
   cells_t      [LANES-1:0] fwd_ingress;
@@ -176,7 +158,6 @@ module ltm_adm_pair
 
   // ECN draws. Each LFSR steps once per lane and cycle, and lane l compares with step l + 1,
   // so the two beats of one cycle draw apart.
-  prob_t [NUM_PORTS-1:0] lfsr;
   prob_t [LANES-1:0][NUM_PORTS-1:0] draw;
 
   function automatic prob_t step(input prob_t value);
@@ -253,21 +234,68 @@ module ltm_adm_pair
       assign ahead_pair_mc = '0;
       assign hold_pair_mc = '0;
       assign ahead_same = 1'b0;
+      assign ahead_pair_ids[l] = '0;
+      assign hold_pair_ids[l] = '0;
     end else begin : g_after
+      // The lane before in S1 and in S2, its first beats only while its stage holds one
+      logic                   ahead_first;
+      logic                   hold_first;
+      logic                   ahead_mcast;
+      logic                   hold_mcast;
+      logic   [NUM_PORTS-1:0] ahead_ports;
+      logic   [NUM_PORTS-1:0] hold_ports;
+      queue_t                 ahead_dest;
+      queue_t                 hold_dest;
+      cells_t                 ahead_cells;
+      cells_t                 hold_cells;
+
+      assign ahead_first = s1_valid[l-1] && s1[l-1].sop && s1[l-1].drop_event == '0;
+      assign hold_first  = s2_valid[l-1] && s2[l-1].beat.sop && s2[l-1].beat.drop_event == '0;
+      assign ahead_mcast = s1[l-1].mcast;
+      assign hold_mcast  = s2[l-1].beat.mcast;
+      assign ahead_ports = s1[l-1].ports;
+      assign hold_ports  = s2[l-1].beat.ports;
+      assign ahead_dest  = s1[l-1].dest;
+      assign hold_dest   = s2[l-1].beat.dest;
+      assign ahead_cells = s1[l-1].cells;
+      assign hold_cells  = s2[l-1].beat.cells;
+
       always_comb begin
-        ahead_pair_cells = pair_queue_cells(s1[l-1], s1[l].dest);
-        hold_pair_cells = pair_queue_cells(s2[l-1].beat, s2[l].beat.dest);
-        ahead_pair_egress = largest_egress(s1[l-1]);
-        hold_pair_egress = largest_egress(s2[l-1].beat);
-        ahead_pair_ingress = checked_first(s1[l-1]) ? s1[l-1].cells : '0;
-        hold_pair_ingress = checked_first(s2[l-1].beat) ? s2[l-1].beat.cells : '0;
+        ahead_pair_cells = pair_queue_cells(ahead_first, ahead_ports, ahead_dest[CLASS_W-1:0],
+                                            ahead_cells, s1[l].dest);
+        hold_pair_cells = pair_queue_cells(hold_first, hold_ports, hold_dest[CLASS_W-1:0],
+                                           hold_cells, s2[l].beat.dest);
+        ahead_pair_egress = largest_egress(ahead_first, ahead_mcast, ahead_ports, ahead_cells,
+                                           s1[l-1].replica_cells);
+        hold_pair_egress = largest_egress(hold_first, hold_mcast, hold_ports, hold_cells,
+                                          s2[l-1].beat.replica_cells);
+        ahead_pair_ingress = ahead_first ? ahead_cells : '0;
+        hold_pair_ingress = hold_first ? hold_cells : '0;
         for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-          ahead_pair_mc[p] = pair_queue_cells(s1[l-1], {port_t'(p), s1[l].dest[CLASS_W-1:0]});
-          hold_pair_mc[p] =
-              pair_queue_cells(s2[l-1].beat, {port_t'(p), s2[l].beat.dest[CLASS_W-1:0]});
+          ahead_pair_mc[p] = pair_queue_cells(
+            ahead_first,
+            ahead_ports,
+            ahead_dest[CLASS_W-1:0],
+            ahead_cells,
+            {
+              port_t'(p), s1[l].dest[CLASS_W-1:0]
+            }
+          );
+          hold_pair_mc[p] = pair_queue_cells(
+            hold_first,
+            hold_ports,
+            hold_dest[CLASS_W-1:0],
+            hold_cells,
+            {
+              port_t'(p), s2[l].beat.dest[CLASS_W-1:0]
+            }
+          );
         end
-        ahead_same = checked_first(s1[l-1]) && !s1[l-1].mcast && s1[l-1].dest == s1[l].dest;
+        ahead_same = ahead_first && !ahead_mcast && ahead_dest == s1[l].dest;
       end
+
+      assign ahead_pair_ids[l] = largest_ids(ahead_first, ahead_mcast, ahead_ports);
+      assign hold_pair_ids[l]  = largest_ids(hold_first, hold_mcast, hold_ports);
     end
 
     // Unicast checks, index 1 with the lane before admitted into this queue
@@ -497,11 +525,12 @@ module ltm_adm_pair
     end else begin : g_after
       logic [COUNT_W-1:0] before_ids;
       assign before_in_queue = charge_valid[l-1] && s2[l].same_queue;
-      assign before_ids = s2_valid[l-1] ? largest_ids(s2[l-1].beat) : '0;
+      assign before_ids = hold_pair_ids[l];
       assign available = (replica_available > before_ids) ? replica_available - before_ids : '0;
     end
 
     assign outcome = s2[l].outcome[before_in_queue];
+    assign decided[l] = outcome;
 
     ltm_adm_decide #(
         .COUNT_W(COUNT_W)
@@ -562,12 +591,14 @@ module ltm_adm_pair
         .link                 (link[l]),
         .drop_rel             (drop_rel[l]),
         .chain                (chain[l]),
+        .chain_halves         (chain_halves[l]),
         .qevent               (qevent[l]),
         .reserve_valid        (reserve_valid[l]),
         .reserve_count        (reserve_count[l]),
         .cancel_valid         (cancel_valid[l]),
         .cancel_count         (cancel_count[l]),
         .event_pulse          (event_pulse[l]),
+        .failure_held         (failure_held[l]),
         .busy_ports           (busy_ports[l])
     );
   end

@@ -1,11 +1,13 @@
-// Input skid and S1 of admission. A beat is parsed as it leaves the skid: we find its queue,
-// group and ports, the drop causes of a first beat and its settings from the live set, and
-// start one ECN ramp per port from the cell count of the queue of its class there. The S1
-// register holds the beat and its ramps until S2 takes them.
+// Input skid and S1 of one admission lane. A beat is parsed as it leaves the skid: we find
+// its queue, group and ports, the drop causes of a first beat and its settings from the live
+// set, and start one ECN ramp per port from the cell count of the queue of its class there.
+// The S1 register holds the beat and its ramps until S2 takes them.
 module ltm_adm_parse
   import ltm_pkg::*;
   import ltm_adm_pkg::*;
-(
+#(
+    parameter int unsigned LANE = 0
+) (
     input logic clk,
     input logic rst_n,
     input logic init_done,
@@ -13,6 +15,9 @@ module ltm_adm_parse
     // Enqueue stream
     input  logic                  enq_valid,
     output logic                  enq_ready,
+    // Skid room of this lane, and of every lane, since the lanes accept together
+    output logic                  skid_ready,
+    input  logic                  lanes_ready,
     input  cell_t                 enq_cell,
     input  logic                  enq_sop,
     input  logic                  enq_eop,
@@ -47,7 +52,7 @@ module ltm_adm_parse
     // counts of the parsed beat's class on every port for its ramps
     output logic [  NUM_PORTS-1:0] pending_ports,
     output logic [NUM_CLASSES-1:0] ramp_class_sel,
-    input  occ_t                   ramp_counts   [NUM_PORTS],
+    input  occ_t [NUM_PORTS-1:0]   ramp_counts,
 
     // S1 register
     input  logic         s2_ready,
@@ -71,7 +76,8 @@ module ltm_adm_parse
     end
   end
 
-  assign enq_ready = rst_n && accept_en && in_ready;
+  assign skid_ready = in_ready;
+  assign enq_ready = rst_n && accept_en && lanes_ready;
 
   // First-beat fields are don't-care on later beats, so they are zeroed there
   raw_beat_t enq_beat;
@@ -97,7 +103,7 @@ module ltm_adm_parse
   ) u_in_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (enq_valid && accept_en),
+      .in_valid (enq_valid && accept_en && (LANES == 1 || lanes_ready)),
       .in_ready (in_ready),
       .in_data  (enq_beat),
       .out_valid(raw_valid),
@@ -150,7 +156,9 @@ module ltm_adm_parse
     parsed.dest_sel[parsed.dest]   = 1'b1;
     parsed.group_sel[parsed_group] = 1'b1;
     if (raw.sop) begin
-      if (raw.len == '0 || raw.len > LEN_W'(MAX_PKT_BYTES)) begin
+      if (LANES > 1 && lane_of_port(raw.src_port) != lane_t'(LANE)) begin
+        parsed.drop_event[EV_WRONG_LANE] = 1'b1;
+      end else if (raw.len == '0 || raw.len > LEN_W'(MAX_PKT_BYTES)) begin
         parsed.drop_event[EV_BAD_LEN] = 1'b1;
       end else if (raw.port_mask == '0) begin
         parsed.drop_event[EV_EMPTY_MASK] = 1'b1;

@@ -86,6 +86,45 @@ package ltm_adm_pkg;
     setting_t               setting;
   } parsed_beat_t;
 
+  // Outcome of the threshold check for one case of the lane before
+  typedef struct packed {
+    logic   fits;
+    cells_t resv;
+    cells_t over;
+    logic   headroom;
+    logic   group_fits;
+    occ_t   seen_g_shared;
+    occ_t   seen_g_headroom;
+    occ_t   seen_ingress_use;
+  } outcome_t;
+
+  // A first beat after the threshold checks. Outcome index 1 holds the case of the packet of
+  // the lane before admitted into this beat's queue.
+  typedef struct packed {
+    parsed_beat_t         beat;
+    chances_t             chances;
+    outcome_t [1:0]       outcome;
+    logic                 same_queue;
+    logic [NUM_PORTS-1:0] queue_ok;
+    logic [NUM_PORTS-1:0] replica_fits;
+    logic [NUM_PORTS-1:0] storm;
+    logic [NUM_PORTS-1:0] ecn_mark;
+    logic [NUM_PORTS-1:0] ecn_drop;
+  } checked_beat_t;
+
+  // Lane 0's decided beat in the fields of the one-lane pipeline, for the bound checkers
+  typedef struct packed {
+    parsed_beat_t         beat;
+    chances_t             chances;
+    logic                 fits;
+    logic                 group_fits;
+    logic [NUM_PORTS-1:0] queue_ok;
+    logic [NUM_PORTS-1:0] replica_fits;
+    logic [NUM_PORTS-1:0] storm;
+    logic [NUM_PORTS-1:0] ecn_mark;
+    logic [NUM_PORTS-1:0] ecn_drop;
+  } one_lane_beat_t;
+
   // Below KMIN wins over at or above KMAX, so a KMAX under KMIN makes a step at KMIN
   function automatic ramp_t ramp_of(input occ_t count, input occ_t kmin, input occ_t kmax);
     ramp_of.below  = count < kmin;
@@ -102,7 +141,7 @@ package ltm_adm_pkg;
     return (product < (OCC_W + PROB_W)'(pmax)) ? chance_t'(product) : chance_t'(pmax);
   endfunction
 
-  function automatic ramps_t ramps_of(input occ_t counts[NUM_PORTS],
+  function automatic ramps_t ramps_of(input occ_t [NUM_PORTS-1:0] counts,
                                       input ecn_setting_t [NUM_PORTS-1:0] ecn);
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       ramps_of[p] = ramp_of(counts[p], ecn[p].kmin, ecn[p].kmax);

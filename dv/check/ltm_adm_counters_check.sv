@@ -6,20 +6,20 @@ module ltm_adm_counters_check
 (
     input logic                     clk,
     input logic                     rst_n,
-    input logic                     commit,
-    input logic                     reverse_valid,
-    input logic   [  NUM_PORTS-1:0] reverse_ports,
-    input logic   [    CLASS_W-1:0] reverse_class,
-    input logic   [    GROUP_W-1:0] reverse_group,
-    input logic   [PKT_CELLS_W-1:0] reverse_cells,
-    input logic   [PKT_CELLS_W-1:0] reverse_resv,
-    input logic   [PKT_CELLS_W-1:0] reverse_over,
-    input logic                     pop_valid,
-    input queue_t                   pop_queue,
-    input logic   [PKT_CELLS_W-1:0] pop_cells,
-    input logic                     lane_valid   [         2],
-    input logic   [    GROUP_W-1:0] lane_group   [         2],
-    input logic                     lane_resv    [         2],
+    input logic                                commit,
+    input logic   [    LANES-1:0]               reverse_valid,
+    input logic   [    LANES-1:0][NUM_PORTS-1:0] reverse_ports,
+    input logic   [    LANES-1:0][  CLASS_W-1:0] reverse_class,
+    input group_t [    LANES-1:0]               reverse_group,
+    input cells_t [    LANES-1:0]               reverse_cells,
+    input cells_t [    LANES-1:0]               reverse_resv,
+    input cells_t [    LANES-1:0]               reverse_over,
+    input logic   [   HALVES-1:0]               pop_valid,
+    input queue_t [   HALVES-1:0]               pop_queue,
+    input cells_t [   HALVES-1:0]               pop_cells,
+    input logic   [2*LANES-1:0]                 lane_valid,
+    input group_t [2*LANES-1:0]                 lane_group,
+    input logic   [2*LANES-1:0]                 lane_resv,
     input occ_t                     q_resv       [NUM_QUEUES],
     input occ_t                     q_shared     [NUM_QUEUES],
     input occ_t                     g_resv       [NUM_GROUPS],
@@ -35,7 +35,7 @@ module ltm_adm_counters_check
   endclocking
   default disable iff (!rst_n);
 
-  logic reverse_on;
+  logic [LANES-1:0] reverse_on;
   int   queue_sub   [NUM_QUEUES];
   int   group_resv  [NUM_GROUPS];
   int   group_over  [NUM_GROUPS];
@@ -43,7 +43,7 @@ module ltm_adm_counters_check
   logic group_short;
   logic over_size;
 
-  assign reverse_on = commit && reverse_valid;
+  assign reverse_on = commit ? reverse_valid : '0;
 
   // Subtractions of this cycle per entry, summed over every source
   always_comb begin
@@ -52,15 +52,21 @@ module ltm_adm_counters_check
       group_resv[g] = 0;
       group_over[g] = 0;
     end
-    if (reverse_on) begin
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        if (reverse_ports[p]) queue_sub[{port_t'(p), reverse_class}] += int'(reverse_cells);
+    for (int unsigned k = 0; k < LANES; k++) begin
+      if (reverse_on[k]) begin
+        for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+          if (reverse_ports[k][p]) begin
+            queue_sub[{port_t'(p), reverse_class[k]}] += int'(reverse_cells[k]);
+          end
+        end
+        group_resv[reverse_group[k]] += int'(reverse_resv[k]);
+        group_over[reverse_group[k]] += int'(reverse_over[k]);
       end
-      group_resv[reverse_group] += int'(reverse_resv);
-      group_over[reverse_group] += int'(reverse_over);
     end
-    if (pop_valid) queue_sub[pop_queue] += int'(pop_cells);
-    for (int unsigned l = 0; l < 2; l++) begin
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      if (pop_valid[h]) queue_sub[pop_queue[h]] += int'(pop_cells[h]);
+    end
+    for (int unsigned l = 0; l < 2 * LANES; l++) begin
       if (lane_valid[l] && lane_resv[l]) group_resv[lane_group[l]] += 1;
       if (lane_valid[l] && !lane_resv[l]) group_over[lane_group[l]] += 1;
     end

@@ -18,6 +18,8 @@ bind ltm_admission ltm_admission_check u_admission_check (
     .chain_head        (chain.head),
     .chain_cells       (chain.cells),
     .chain_tag         (chain.tag),
+    .chain_lane        (chain.lane),
+    .chain_halves      (chain_halves[0]),
     .link_valid        (link.link_valid),
     .link_cell         (link.link_cell),
     .link_next         (link.link_next),

@@ -22,6 +22,8 @@ module ltm_admission_check
     input cell_t                   chain_head,
     input logic  [PKT_CELLS_W-1:0] chain_cells,
     input tag_t                    chain_tag,
+    input lane_t                   chain_lane,
+    input logic   [    HALVES-1:0] chain_halves,
     input logic                    link_valid,
     input cell_t                   link_cell,
     input cell_t                   link_next,
@@ -146,6 +148,10 @@ module ltm_admission_check
 
   a_chain_size :
   assert property (chain_valid |-> chain_cells != '0 && chain_cells <= PKT_CELLS_W'(MAX_PKT_CELLS));
+
+  // A failed packet names the lane of its cell links and at least one half that took them
+  a_chain_lane :
+  assert property (chain_valid |-> chain_lane == '0 && chain_halves != '0);
 
   // Link writes and appends
   a_link_known :

@@ -143,6 +143,8 @@ module ltm_adm_decide_m45_view
       .link                 (decided),
       .drop_rel             (drop_rel),
       .chain                (chain),
+      .chain_halves         (),
+      .failure_held         (),
       .qevent               (qevent),
       .reserve_valid        (replica.reserve_valid),
       .reserve_count        (replica.reserve_count),
