@@ -83,12 +83,12 @@ module ltm_admission
   logic          [ LANES-1:0]                  skid_ready;
   logic                                        lanes_ready;
   logic                                        s2_ready;
-  logic          [ LANES-1:0]                  lane_s2_valid;
+  logic          [ LANES-1:0]                  s2_valid;
   checked_beat_t [ LANES-1:0]                  lane_s2;
   logic                                        commit;
 
   assign lanes_ready = &skid_ready;
-  assign s2_ready = !lane_s2_valid || commit;
+  assign s2_ready = !s2_valid || commit;
 
   for (genvar l = 0; l < LANES; l++) begin : g_parse
     ltm_adm_parse #(
@@ -234,7 +234,7 @@ module ltm_admission
       .replica_available (replica.available),
       .now               (age.now),
       .commit            (commit),
-      .s2_valid          (lane_s2_valid),
+      .s2_valid          (s2_valid),
       .s2                (lane_s2),
       .decided           (decided),
       .lfsr              (lfsr),
@@ -489,7 +489,7 @@ module ltm_admission
     pending = '0;
     for (int unsigned l = 0; l < LANES; l++) begin
       pending = pending | parse_pending[l] | busy_ports[l] | admissible_ports(
-          lane_s2_valid[l], lane_s2[l].beat.sop, lane_s2[l].beat.drop_event, lane_s2[l].beat.ports);
+          s2_valid[l], lane_s2[l].beat.sop, lane_s2[l].beat.drop_event, lane_s2[l].beat.ports);
     end
   end
 
@@ -636,7 +636,6 @@ module ltm_admission
 `endif
 
   // Lane 0's stages by their one-lane names, which the bound checkers and proofs read
-  logic                           s2_valid;
   one_lane_beat_t                 s2;
   alpha_t                         hold_mc_alpha      [NUM_PORTS];
   logic                           charge_valid;
@@ -653,7 +652,6 @@ module ltm_admission
   group_t                         reverse_group;
   replica_count_t                 reverse_ids;
 
-  assign s2_valid           = lane_s2_valid[0];
   assign charge_valid       = lane_charge_valid[0];
   assign charge_ports       = lane_charge_ports[0];
   assign charge_class       = lane_charge_class[0];
