@@ -20,5 +20,6 @@ rtl/ltm_adm_mcast_check.sv
 rtl/ltm_adm_counters.sv
 rtl/ltm_adm_ids.sv
 rtl/ltm_adm_decide.sv
+rtl/ltm_adm_pair.sv
 rtl/ltm_admission.sv
 formal/ltm_formal_adm.sv

@@ -353,11 +353,11 @@ module ltm_adm_counters
   endfunction
 
   // Replica checks read the queue of the beat's class on each port through the class select
-  function automatic occ_t class_pick(input occ_t counts[NUM_QUEUES], input port_t port,
+  function automatic occ_t class_pick(input occ_t counts[NUM_QUEUES], input port_t at_port,
                                       input logic [NUM_CLASSES-1:0] sel);
     class_pick = '0;
     for (int unsigned c = 0; c < NUM_CLASSES; c++) begin
-      class_pick = class_pick | (counts[{port, CLASS_W'(c)}] & {OCC_W{sel[c]}});
+      class_pick = class_pick | (counts[{at_port, CLASS_W'(c)}] & {OCC_W{sel[c]}});
     end
   endfunction
 
@@ -374,10 +374,11 @@ module ltm_adm_counters
     end
   endfunction
 
-  function automatic leave_t popped_class(input port_t port, input logic [NUM_CLASSES-1:0] sel);
+  function automatic leave_t popped_class(input port_t at_port,
+                                          input logic [NUM_CLASSES-1:0] sel);
     popped_class = '0;
     for (int unsigned h = 0; h < HALVES; h++) begin
-      if (pop_valid[h] && port_of_queue(pop_queue[h]) == port &&
+      if (pop_valid[h] && port_of_queue(pop_queue[h]) == at_port &&
           class_hit(pop_queue[h][CLASS_W-1:0], sel)) begin
         popped_class = popped_class + leave_t'(pop_cells[h]);
       end

@@ -445,8 +445,19 @@ module ltm_adm_ids
       end
     end
 
-    // Per-lane views, registered with the beats
+    // Per-lane views, registered with the beats, and the exact shared charges of the lanes
+    // before each lane in this cycle
     view_t [LANES-1:0] view;
+    gap_t  [LANES-1:0] before_taken;
+
+    always_comb begin
+      gap_t taken;
+      taken = '0;
+      for (int unsigned k = 0; k < LANES; k++) begin
+        before_taken[k] = taken;
+        if (charge_valid[k] && !charge_id_headroom[k]) taken = taken + gap_t'(charge_ids[k]);
+      end
+    end
 
     for (genvar l = 0; l < LANES; l++) begin : g_lane
       ids_t   ahead_shared;
@@ -529,12 +540,7 @@ module ltm_adm_ids
       count_t own_now_shared;
       count_t own_now_headroom;
 
-      always_comb begin
-        pool_left = view[l].pool_gap - gap_t'(view[l].forward_pool);
-        for (int unsigned k = 0; k < l; k++) begin
-          if (charge_valid[k] && !charge_id_headroom[k]) pool_left = pool_left - gap_t'(charge_ids[k]);
-        end
-      end
+      assign pool_left = view[l].pool_gap - gap_t'(view[l].forward_pool) - before_taken[l];
 
       assign limit_left = view[l].limit_gap - gap_t'(view[l].forward_shared);
       assign room_before = (limit_left < pool_left) ? limit_left : pool_left;

@@ -245,7 +245,7 @@ module ltm_adm_pair
       logic   [NUM_PORTS-1:0] ahead_ports;
       logic   [NUM_PORTS-1:0] hold_ports;
       queue_t                 ahead_dest;
-      queue_t                 hold_dest;
+      logic   [  CLASS_W-1:0] hold_class;
       cells_t                 ahead_cells;
       cells_t                 hold_cells;
 
@@ -256,14 +256,14 @@ module ltm_adm_pair
       assign ahead_ports = s1[l-1].ports;
       assign hold_ports  = s2[l-1].beat.ports;
       assign ahead_dest  = s1[l-1].dest;
-      assign hold_dest   = s2[l-1].beat.dest;
+      assign hold_class  = s2[l-1].beat.dest[CLASS_W-1:0];
       assign ahead_cells = s1[l-1].cells;
       assign hold_cells  = s2[l-1].beat.cells;
 
       always_comb begin
         ahead_pair_cells = pair_queue_cells(ahead_first, ahead_ports, ahead_dest[CLASS_W-1:0],
                                             ahead_cells, s1[l].dest);
-        hold_pair_cells = pair_queue_cells(hold_first, hold_ports, hold_dest[CLASS_W-1:0],
+        hold_pair_cells = pair_queue_cells(hold_first, hold_ports, hold_class,
                                            hold_cells, s2[l].beat.dest);
         ahead_pair_egress = largest_egress(ahead_first, ahead_mcast, ahead_ports, ahead_cells,
                                            s1[l-1].replica_cells);
@@ -284,7 +284,7 @@ module ltm_adm_pair
           hold_pair_mc[p] = pair_queue_cells(
             hold_first,
             hold_ports,
-            hold_dest[CLASS_W-1:0],
+            hold_class,
             hold_cells,
             {
               port_t'(p), s2[l].beat.dest[CLASS_W-1:0]

@@ -83,11 +83,13 @@ module ltm_admission
   logic          [ LANES-1:0]                  skid_ready;
   logic                                        lanes_ready;
   logic                                        s2_ready;
-  logic          [ LANES-1:0]                  s2_valid;
+  logic          [ LANES-1:0]                  lane_s2_valid;
+  logic                                        s2_valid;
   checked_beat_t [ LANES-1:0]                  lane_s2;
   logic                                        commit;
 
   assign lanes_ready = &skid_ready;
+  assign s2_valid = |lane_s2_valid;
   assign s2_ready = !s2_valid || commit;
 
   for (genvar l = 0; l < LANES; l++) begin : g_parse
@@ -189,8 +191,11 @@ module ltm_admission
   replica_count_t [    LANES-1:0]                  hold_pair_ids;
   logic           [    LANES-1:0][  NUM_PORTS-1:0] busy_ports;
   logic           [    LANES-1:0][     HALVES-1:0] chain_halves;
+  // Read only by the bound checkers, which see lane 0 in the two-lane build
+  /* verilator lint_off UNUSEDSIGNAL */
   logic           [    LANES-1:0]                  failure_held;
   prob_t          [NUM_PORTS-1:0]                  lfsr;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   ltm_link_if lane_link[LANES] ();
   ltm_release_if lane_drop[LANES] ();
@@ -234,7 +239,7 @@ module ltm_admission
       .replica_available (replica.available),
       .now               (age.now),
       .commit            (commit),
-      .s2_valid          (s2_valid),
+      .s2_valid          (lane_s2_valid),
       .s2                (lane_s2),
       .decided           (decided),
       .lfsr              (lfsr),
@@ -489,7 +494,7 @@ module ltm_admission
     pending = '0;
     for (int unsigned l = 0; l < LANES; l++) begin
       pending = pending | parse_pending[l] | busy_ports[l] | admissible_ports(
-          s2_valid[l], lane_s2[l].beat.sop, lane_s2[l].beat.drop_event, lane_s2[l].beat.ports);
+          lane_s2_valid[l], lane_s2[l].beat.sop, lane_s2[l].beat.drop_event, lane_s2[l].beat.ports);
     end
   end
 
@@ -547,20 +552,40 @@ module ltm_admission
   // Failed packets to the walker of a half that took their cell links. A lane keeps its own
   // half where it can, so the lanes rarely meet, and where they do lane 0 goes first and lane
   // 1 waits in its hand-off.
-  half_t [LANES-1:0] chain_target;
-  logic [LANES-1:0][HALVES-1:0] chain_grant;
+  logic   [LANES-1:0]                  lane_chain_valid;
+  cell_t  [LANES-1:0]                  lane_chain_head;
+  cells_t [LANES-1:0]                  lane_chain_cells;
+  tag_t   [LANES-1:0]                  lane_chain_tag;
+  lane_t  [LANES-1:0]                  lane_chain_lane;
+  logic   [LANES-1:0]                  lane_chain_ready;
+  half_t  [LANES-1:0]                  chain_target;
+  logic   [LANES-1:0][HALVES-1:0]      chain_grant;
+  logic   [HALVES-1:0]                 half_chain_ready;
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane_chain
+    assign lane_chain_valid[l] = lane_chain[l].valid;
+    assign lane_chain_head[l]  = lane_chain[l].head;
+    assign lane_chain_cells[l] = lane_chain[l].cells;
+    assign lane_chain_tag[l]   = lane_chain[l].tag;
+    assign lane_chain_lane[l]  = lane_chain[l].lane;
+    assign lane_chain[l].ready = lane_chain_ready[l];
+  end
 
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
-      chain_target[l] = chain_halves[l][l%HALVES] ? half_t'(l % HALVES) : half_t'((l + 1) % HALVES);
+      chain_target[l] = chain_halves[l][l%HALVES] ? half_t'(l % HALVES) :
+          half_t'((l + 1) % HALVES);
     end
     for (int unsigned h = 0; h < HALVES; h++) begin
       logic taken;
       taken = 1'b0;
       for (int unsigned l = 0; l < LANES; l++) begin
-        chain_grant[l][h] = !taken && lane_chain[l].valid && chain_target[l] == half_t'(h);
+        chain_grant[l][h] = !taken && lane_chain_valid[l] && chain_target[l] == half_t'(h);
         taken = taken || chain_grant[l][h];
       end
+    end
+    for (int unsigned l = 0; l < LANES; l++) begin
+      lane_chain_ready[l] = |(chain_grant[l] & half_chain_ready);
     end
   end
 
@@ -574,21 +599,15 @@ module ltm_admission
       for (int unsigned l = 0; l < LANES; l++) begin
         if (chain_grant[l][h]) begin
           chain[h].valid = 1'b1;
-          chain[h].head  = lane_chain[l].head;
-          chain[h].cells = lane_chain[l].cells;
-          chain[h].tag   = lane_chain[l].tag;
-          chain[h].lane  = lane_chain[l].lane;
+          chain[h].head  = lane_chain_head[l];
+          chain[h].cells = lane_chain_cells[l];
+          chain[h].tag   = lane_chain_tag[l];
+          chain[h].lane  = lane_chain_lane[l];
         end
       end
     end
-  end
 
-  for (genvar l = 0; l < LANES; l++) begin : g_chain_ready
-    logic [HALVES-1:0] ready_of;
-    for (genvar h = 0; h < HALVES; h++) begin : g_half_ready
-      assign ready_of[h] = chain_grant[l][h] && chain[h].ready;
-    end
-    assign lane_chain[l].ready = |ready_of;
+    assign half_chain_ready[h] = chain[h].ready;
   end
 `else
   assign pop_valid               = queue.done_valid;
@@ -635,7 +654,9 @@ module ltm_admission
   assign qevent.fail_len         = lane_qevent[0].fail_len;
 `endif
 
-  // Lane 0's stages by their one-lane names, which the bound checkers and proofs read
+  // Lane 0's stages by their one-lane names, which the bound checkers and proofs read. In the
+  // two-lane build no checker is bound to them yet.
+  /* verilator lint_off UNUSEDSIGNAL */
   one_lane_beat_t                 s2;
   alpha_t                         hold_mc_alpha      [NUM_PORTS];
   logic                           charge_valid;
@@ -651,6 +672,7 @@ module ltm_admission
   logic                           reverse_valid;
   group_t                         reverse_group;
   replica_count_t                 reverse_ids;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   assign charge_valid       = lane_charge_valid[0];
   assign charge_ports       = lane_charge_ports[0];
@@ -668,7 +690,9 @@ module ltm_admission
 
   // Lane 0's decision stage under its one-lane instance name
   if (1) begin : u_decide
+    /* verilator lint_off UNUSEDSIGNAL */
     logic fail_waiting;
+    /* verilator lint_on UNUSEDSIGNAL */
     assign fail_waiting = failure_held[0];
   end
 
