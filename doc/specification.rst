@@ -197,6 +197,44 @@ A beat accepted in cycle t produces its link write, append, free or event in cyc
 
 Admitted beats go to the queue link manager. Every non-first beat writes the cell link of the previous cell, and the last beat appends the packet to its queue. Dropped beats free their cells on the internal release port without touching any counter.
 
+Admission in the two-lane build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The two-lane build runs the same admission with two enqueue lanes. Each lane has its own input skid, first stage and decision record, and the two lanes share one second stage and one third stage (``ltm_adm_pair``), the counters and the replica id counts. Ingress port p belongs to lane p mod 2, so the two first beats of one cycle always come from different ports and never share a priority group.
+
+Decisions follow acceptance order: cycle first, then lane 0 before lane 1. Lane 0 is decided exactly as in the one-lane build. Lane 1 is decided in the same cycle and cannot wait for lane 0's outcome, so for the counts that both lanes share it counts lane 0's packet of the same cycle at the largest charge that packet can take, whether lane 0 admits it or not:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Shared count
+     - Lane 0's packet as lane 1 sees it
+   * - Queue egress count and limit
+     - all its cells as shared, where it names lane 1's queue (unicast to that queue, or multicast of that class with the queue's port in its mask)
+   * - Egress pool
+     - its cells, times the number of ports in its mask for multicast
+   * - Ingress shared pool
+     - its cells
+   * - Replica ids (pool and free ids)
+     - the number of ports in its mask, for multicast
+
+The ingress group checks (shared limit, headroom and XOFF) need no such term, because the groups differ. The queue minimum's reserved split of lane 1 stays exact. The second stage checks lane 1's packet twice, once with lane 0's cells added to the reserved count of its queue and once without, and in the third stage lane 0's charge selects one of the two: the first when lane 0's unicast packet to the same queue is admitted, the second otherwise. For example, with a queue 3 cells below its minimum and two 2-cell packets to it in one cycle, lane 0 takes 2 reserved cells and lane 1 takes 1 reserved and 1 shared, as two decisions in a row would. The counters then apply both exact charges, so every counter still equals its recomputed sum. The rule can only drop, mark or send to headroom a lane 1 packet near a limit that an exact count would have let through. The PFC arrival of lane 1 reports the ingress pool use with lane 0's packet at the same largest charge.
+
+Both lanes move together once a beat is accepted. Either lane's stall holds both lanes' second and third stages and lowers both ``enq_ready`` bits, and a lane takes a beat only while every lane's input skid has room, so appends keep their fixed latency and their lane order. These are all the stalls:
+
+* A lane drops a beat while its drop hand-off to the cell pool is full.
+* A lane fails an admitted packet while its failed-packet hand-off is full. A failed packet goes to the maintenance walker of a half that took its cell links, its own lane's half where it can. When both lanes hand one to the same half in one cycle, lane 0's goes first and lane 1's waits in its hand-off.
+* The cell pool has not finished its sweep after reset.
+
+Line-rate unicast, multicast within the id rules and overload in which every arriving cell is dropped never stall either lane.
+
+Each of the eight ECN LFSRs steps twice per cycle. Lane 0 compares with the first new value and lane 1 with the second, so two packets to one port decided in the same cycle draw independently.
+
+Two pops (one per half), two reversals (one per lane) and four discharge slots (two egress release lanes and two internal ones) reach the counters in one cycle. A reversal and a pop of one queue, or two reversals of one queue, leave the egress pool together from that queue's shared count, and every release to one group in a cycle leaves headroom first together, as in the one-lane build. Replica ids are reserved and cancelled per lane, and lane l's decision compares its count with the free ids less lane 0's largest id count. Each lane reports its own PFC arrival and its own per-queue counter events and event pulses.
+
+The in-flight term of the buffer partition counts both lanes: two input skids and first stages, two drop hand-offs and two failed-packet hand-offs, and the addresses held by both allocation streams. The reset value of ``INGRESS_POOL`` scales with the lanes accordingly, ``NUM_CELLS`` - 2 x (32 + 9 + 12 x 36), which is 15,438 cells in the full two-lane build and 1,102 in the reduced one.
+
 Dequeue path
 ~~~~~~~~~~~~
 
@@ -246,6 +284,8 @@ Enqueue errors
 ~~~~~~~~~~~~~~
 
 The interface document lists the errors of the enqueue stream. A packet that fails after its decision has its recorded charge reversed in one step, by cell total with the departure rules: the queue view takes the cells from shared first, then reserved, and the group view takes the recorded reserved cells from reserved and the rest from headroom first, then shared. Reversing each recorded field would underflow a counter that a departure had reclassified while the packet was arriving. The cells the packet had already linked go to the maintenance walker as a partial chain, freed without a discharge.
+
+In the two-lane build a first beat whose source port belongs to the other lane is dropped with the wrong-lane event (``EV_WRONG_LANE``), and so is every later beat of that packet. Its cells are released uncharged, and the per-queue counters count it as a stream drop on every port of its mask.
 
 Queue flush and port down
 ~~~~~~~~~~~~~~~~~~~~~~~~~

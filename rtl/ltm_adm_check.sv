@@ -247,10 +247,10 @@ module ltm_adm_check
   // Group outcome alone, for a multicast packet, which is always split whole
   assign group_fits = split_none || group_ok || (lossless && head_ok);
 
-  // Counts the decision sees, for the PFC arrival
+  // Counts the decision sees, for the PFC arrival, with the packet of the lane before at its
+  // largest charge
   assign seen_g_shared = occ_t'(g_shared_after[g_borrow]);
   assign seen_g_headroom = occ_t'(g_head_after[g_borrow]);
-  assign seen_ingress_use = occ_t'(wide_t'(ingress_use) + ia - wide_t'(pair_ingress) -
-                                   wide_t'(ingress_leave));
+  assign seen_ingress_use = occ_t'(wide_t'(ingress_use) + ia - wide_t'(ingress_leave));
 
 endmodule

@@ -448,7 +448,8 @@ module ltm_admission
   );
 
   // PFC arrival of every lane, counts after the charge without this cycle's departures. A
-  // lane's ingress pool also holds the exact charges of the lanes before it.
+  // lane's ingress pool use holds the packet of the lane before at its largest charge, as its
+  // check did.
   occ_t [LANES-1:0] arrival_shared;
   occ_t [LANES-1:0] arrival_headroom;
   occ_t [LANES-1:0] arrival_limit;
@@ -457,19 +458,15 @@ module ltm_admission
     for (int unsigned l = 0; l < LANES; l++) begin
       occ_t shared_add;
       occ_t headroom_add;
-      occ_t used;
       shared_add = decided[l].headroom ? '0 : occ_t'(decided[l].over);
       headroom_add = decided[l].headroom ? occ_t'(decided[l].over) : '0;
-      used = decided[l].seen_ingress_use + shared_add;
-      for (int unsigned k = 0; k < l; k++) begin
-        if (lane_charge_valid[k] && !lane_charge_headroom[k]) begin
-          used = used + occ_t'(lane_charge_over[k]);
-        end
-      end
       arrival_shared[l] = decided[l].seen_g_shared + shared_add;
       arrival_headroom[l] = decided[l].seen_g_headroom + headroom_add;
-      arrival_limit[l] = dynamic_limit(lane_s2[l].beat.setting.g_alpha,
-                                       lane_s2[l].beat.setting.ingress_pool, used);
+      arrival_limit[l] = dynamic_limit(
+          lane_s2[l].beat.setting.g_alpha,
+          lane_s2[l].beat.setting.ingress_pool,
+          decided[l].seen_ingress_use + shared_add
+      );
     end
   end
 

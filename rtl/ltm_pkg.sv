@@ -258,10 +258,11 @@ package ltm_pkg;
   // Reset size of the ingress pool
   // The reset settings have no minimums or headroom, so the in-flight term of the partition is
   // the 32 addresses an ingress side may hold, 9 undecided or dropped cells and twelve failed
-  // packets. The pool takes the rest, which keeps the block inside the partition from reset.
-  localparam int unsigned RESET_INGRESS_HELD = 32;
-  localparam int unsigned UNDECIDED_AND_DROPPED = 9;
-  localparam int unsigned FAILED_PACKETS = 12;
+  // packets, each once per enqueue lane. The pool takes the rest, which keeps the block inside
+  // the partition from reset.
+  localparam int unsigned RESET_INGRESS_HELD = 32 * LANES;
+  localparam int unsigned UNDECIDED_AND_DROPPED = 9 * LANES;
+  localparam int unsigned FAILED_PACKETS = 12 * LANES;
   localparam int unsigned RESET_IN_FLIGHT =
       RESET_INGRESS_HELD + UNDECIDED_AND_DROPPED + FAILED_PACKETS * MAX_PKT_CELLS;
   localparam int unsigned RESET_INGRESS_POOL =

@@ -88,8 +88,19 @@ bind ltm_admission ltm_admission_check u_admission_check (
     .shared_ids        (u_ids.shared_ids),
     .headroom_ids      (u_ids.headroom_ids),
     .ids_used          (u_ids.pool_used),
-    .id_pop_valid      (u_ids.pop_valid),
-    .id_pop_group      (u_ids.pop_group)
+    .id_pop_valid      (u_ids.pop_valid[0]),
+    .id_pop_group      (u_ids.pop_group[0]),
+    .lane_enq_ready    (enq_ready),
+    .s2_ready          (s2_ready),
+    .lane_s2_valid     (lane_s2_valid),
+    .lane_s2           (lane_s2),
+    .lane_decided      (decided),
+    .lane_charge_valid (lane_charge_valid),
+    .lane_charge_group (lane_charge_group),
+    .lane_charge_resv  (lane_charge_resv),
+    .lane_charge_over  (lane_charge_over),
+    .lane_event        (cfg.adm_event),
+    .lane_failure_held (failure_held)
 );
 
 bind ltm_adm_decide ltm_adm_decide_check u_decide_check (

@@ -101,7 +101,20 @@ module ltm_admission_check
     input ids_t         headroom_ids      [NUM_GROUPS],
     input ids_t         ids_used,
     input logic         id_pop_valid,
-    input group_t       id_pop_group
+    input group_t       id_pop_group,
+
+    // Lanes: the ready of every lane, the shared S2 stage and each lane's decision
+    input logic          [LANES-1:0]               lane_enq_ready,
+    input logic                                    s2_ready,
+    input logic          [LANES-1:0]               lane_s2_valid,
+    input checked_beat_t [LANES-1:0]               lane_s2,
+    input outcome_t      [LANES-1:0]               lane_decided,
+    input logic          [LANES-1:0]               lane_charge_valid,
+    input group_t        [LANES-1:0]               lane_charge_group,
+    input cells_t        [LANES-1:0]               lane_charge_resv,
+    input cells_t        [LANES-1:0]               lane_charge_over,
+    input logic          [LANES-1:0][ADM_EV_W-1:0] lane_event,
+    input logic          [LANES-1:0]               lane_failure_held
 );
   default clocking cb @(posedge clk);
   endclocking
@@ -444,5 +457,70 @@ module ltm_admission_check
 
   a_id_within_block :
   assert property (id_shared_sum <= int'(NUM_REPLICAS));
+
+  // Lanes accept together, and a stall holds every lane's S2 beat
+  a_lanes_ready_together :
+  assert property (lane_enq_ready == '0 || lane_enq_ready == '1);
+
+  a_lanes_hold_together :
+  assert property (!s2_ready |=> $stable(lane_s2_valid));
+
+  a_lanes_commit_together :
+  assert property (commit |-> s2_ready && lane_s2_valid != '0);
+
+  a_failure_held_known :
+  assert property (!$isunknown(lane_failure_held));
+
+  // Each LFSR steps once per lane and cycle
+  function automatic prob_t [NUM_PORTS-1:0] lfsr_advance(input prob_t [NUM_PORTS-1:0] value);
+    for (int unsigned l = 0; l < LANES; l++) begin
+      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+        value[p] = {1'b0, value[p][PROB_W-1:1]} ^ (value[p][0] ? 16'hB400 : '0);
+      end
+    end
+    return value;
+  endfunction
+
+  a_lfsr_lane_steps :
+  assert property ($past(rst_n) |-> lfsr == lfsr_advance($past(lfsr)));
+
+  for (genvar l = 0; l < LANES; l++) begin : g_lane
+    // A lane charges only packets of its own ingress ports, and the wrong-lane drop exists
+    // only in the two-lane build
+    a_lane_of_charge :
+    assert property (lane_charge_valid[l] |->
+                     lane_of_port(port_t'(lane_charge_group[l] >> PRI_W)) == lane_t'(l));
+
+    if (LANES == 1) begin : g_one_lane
+      a_no_wrong_lane :
+      assert property (!lane_event[l][EV_WRONG_LANE]);
+    end
+
+    a_lane_charge_size :
+    assert property (lane_charge_valid[l] |->
+                     int'(lane_charge_resv[l]) + int'(lane_charge_over[l]) <= int'(MAX_PKT_CELLS));
+
+    if (l > 0) begin : g_after
+      // The same-queue case names a unicast first beat of the lane before to this queue
+      a_same_queue :
+      assert property (lane_s2_valid[l] && lane_s2[l].same_queue |->
+                       lane_s2_valid[l-1] && lane_s2[l-1].beat.sop &&
+                       !lane_s2[l-1].beat.mcast && lane_s2[l-1].beat.dest == lane_s2[l].beat.dest);
+
+      // The split follows the decision before it: a packet admitted past the queue minimum
+      // leaves no reserved cells to the next lane's packet of the same queue
+      a_split_after_before :
+      assert property (commit && lane_charge_valid[l-1] && lane_charge_valid[l] &&
+                       lane_s2[l].same_queue && lane_charge_over[l-1] != '0 |->
+                       lane_charge_resv[l] == '0);
+
+      a_outcome_select :
+      assert property (lane_s2_valid[l] |-> lane_decided[l] ==
+                       lane_s2[l].outcome[lane_charge_valid[l-1] && lane_s2[l].same_queue]);
+    end else begin : g_first
+      a_outcome_first :
+      assert property (lane_s2_valid[l] |-> lane_decided[l] == lane_s2[l].outcome[0]);
+    end
+  end
 
 endmodule
