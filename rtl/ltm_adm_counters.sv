@@ -34,11 +34,11 @@ module ltm_adm_counters
     input cells_t      [LANES-1:0]                  reverse_over,
 
     // Pops of every half and the discharge slots of the cell pool
-    input logic   [   HALVES-1:0]             pop_in_valid,
-    input queue_t [   HALVES-1:0]             pop_in_queue,
-    input logic   [   HALVES-1:0][LEN_W-1:0]  pop_in_len,
-    input logic   [REL_PORTS-1:0]             discharge_valid,
-    input tag_t                               discharge_tag   [REL_PORTS],
+    input logic   [   HALVES-1:0]            pop_in_valid,
+    input queue_t [   HALVES-1:0]            pop_in_queue,
+    input logic   [   HALVES-1:0][LEN_W-1:0] pop_in_len,
+    input logic   [REL_PORTS-1:0]            discharge_valid,
+    input tag_t                              discharge_tag  [REL_PORTS],
 
     // Counts of each lane's beat now with this cycle's departures, for the beat entering the
     // decision stage's register (ahead, with the reversals of the decision stage) and for
@@ -122,11 +122,11 @@ module ltm_adm_counters
     occ_t headroom;
   } pool_occ_t;
 
-  occ_t q_resv    [NUM_QUEUES];
-  occ_t q_shared  [NUM_QUEUES];
-  occ_t g_resv    [NUM_GROUPS];
-  occ_t g_shared  [NUM_GROUPS];
-  occ_t g_headroom[NUM_GROUPS];
+  occ_t                   q_resv     [NUM_QUEUES];
+  occ_t                   q_shared   [NUM_QUEUES];
+  occ_t                   g_resv     [NUM_GROUPS];
+  occ_t                   g_shared   [NUM_GROUPS];
+  occ_t                   g_headroom [NUM_GROUPS];
 
   // Departures, registered
   logic   [   HALVES-1:0] pop_valid;
@@ -161,7 +161,7 @@ module ltm_adm_counters
   end
 
   // The same departures one-hot by entry, so no decode sits in front of the counter sums
-  logic [NUM_QUEUES-1:0] pop_onehot [HALVES];
+  logic [NUM_QUEUES-1:0] pop_onehot[HALVES];
   logic [NUM_GROUPS-1:0] lane_onehot[REL_PORTS];
 
   always_ff @(posedge clk) begin
@@ -297,12 +297,8 @@ module ltm_adm_counters
             else over_out = over_out + 1'b1;
           end
         end
-        next = pool_apply(
-          '{shared: g_shared[g], headroom: g_headroom[g]},
-          over_out,
-          add_shared,
-          add_headroom
-        );
+        next = pool_apply('{shared: g_shared[g], headroom: g_headroom[g]}, over_out, add_shared,
+                          add_headroom);
         resv_next = g_resv[g] - OCC_W'(resv_out) + OCC_W'(add_resv);
         g_resv[g]     <= resv_next;
         g_shared[g]   <= next.shared;
@@ -374,12 +370,14 @@ module ltm_adm_counters
     end
   endfunction
 
-  function automatic leave_t popped_class(input port_t at_port,
-                                          input logic [NUM_CLASSES-1:0] sel);
+  function automatic leave_t popped_class(input port_t at_port, input logic [NUM_CLASSES-1:0] sel);
     popped_class = '0;
     for (int unsigned h = 0; h < HALVES; h++) begin
-      if (pop_valid[h] && port_of_queue(pop_queue[h]) == at_port &&
-          class_hit(pop_queue[h][CLASS_W-1:0], sel)) begin
+      if (pop_valid[h] && port_of_queue(
+              pop_queue[h]
+          ) == at_port && class_hit(
+              pop_queue[h][CLASS_W-1:0], sel
+          )) begin
         popped_class = popped_class + leave_t'(pop_cells[h]);
       end
     end
@@ -392,7 +390,9 @@ module ltm_adm_counters
       reversed_q = '0;
       reversed_g = '0;
       for (int unsigned k = 0; k < LANES; k++) begin
-        if (reverse_valid[k] && names_queue(reverse_ports[k], reverse_class[k], ahead_queue[l])) begin
+        if (reverse_valid[k] && names_queue(
+                reverse_ports[k], reverse_class[k], ahead_queue[l]
+            )) begin
           reversed_q = reversed_q + leave_t'(reverse_cells[k]);
         end
         if (reverse_valid[k] && reverse_group[k] == ahead_group[l]) begin
@@ -418,8 +418,9 @@ module ltm_adm_counters
         leave_t reversed_p;
         reversed_p = '0;
         for (int unsigned k = 0; k < LANES; k++) begin
-          if (reverse_valid[k] && reverse_ports[k][p] &&
-              class_hit(reverse_class[k], ahead_class_sel[l])) begin
+          if (reverse_valid[k] && reverse_ports[k][p] && class_hit(
+                  reverse_class[k], ahead_class_sel[l]
+              )) begin
             reversed_p = reversed_p + leave_t'(reverse_cells[k]);
           end
         end
@@ -465,8 +466,8 @@ module ltm_adm_counters
           end
         end
         if (pop_valid[h] && !pop_in_reverse) begin
-          queue_leave[with_reverse] = queue_leave[with_reverse] + pool_cells_t'(
-              shared_taken(queue_pick(q_shared, pop_onehot[h]), leave_t'(pop_cells[h])));
+          queue_leave[with_reverse] = queue_leave[with_reverse] + pool_cells_t
+              '(shared_taken(queue_pick(q_shared, pop_onehot[h]), leave_t'(pop_cells[h])));
         end
       end
       for (int unsigned k = 0; k < LANES; k++) begin
@@ -475,8 +476,8 @@ module ltm_adm_counters
           leave_t leaving;
           logic   earlier;
           rev_queue = {port_t'(p), reverse_class[k]};
-          leaving = leave_t'(reverse_cells[k]) + popped(rev_queue);
-          earlier = 1'b0;
+          leaving   = leave_t'(reverse_cells[k]) + popped(rev_queue);
+          earlier   = 1'b0;
           for (int unsigned j = 0; j < LANES; j++) begin
             if (rev_on[j] && names_queue(reverse_ports[j], reverse_class[j], rev_queue)) begin
               if (j < k) earlier = 1'b1;
@@ -484,9 +485,8 @@ module ltm_adm_counters
             end
           end
           if (rev_on[k] && reverse_ports[k][p] && !earlier) begin
-            queue_leave[with_reverse] = queue_leave[with_reverse] +
-                pool_cells_t'(shared_taken(class_pick(q_shared, port_t'(p), reverse_class_sel[k]),
-                                           leaving));
+            queue_leave[with_reverse] = queue_leave[with_reverse] + pool_cells_t
+                '(shared_taken(class_pick(q_shared, port_t'(p), reverse_class_sel[k]), leaving));
           end
         end
       end
@@ -538,7 +538,8 @@ module ltm_adm_counters
     charged_ingress = '0;
     for (int unsigned k = 0; k < LANES; k++) begin
       if (charge_valid[k]) charged_egress = charged_egress + charge_egress[k];
-      if (charge_valid[k] && !charge_headroom[k]) charged_ingress = charged_ingress + charge_over[k];
+      if (charge_valid[k] && !charge_headroom[k])
+        charged_ingress = charged_ingress + charge_over[k];
     end
   end
 
@@ -570,7 +571,7 @@ module ltm_adm_counters
   end
 
   // PFC scan reads
-  assign scan_shared = g_shared[scan_group];
+  assign scan_shared   = g_shared[scan_group];
   assign scan_headroom = g_headroom[scan_group];
 
   // Statistics

@@ -14,14 +14,14 @@ module ltm_adm_ids
     input logic rst_n,
 
     // Decision stage, the charges and the cancels take effect on commit
-    input logic                              commit,
-    input logic   [LANES-1:0]                charge_valid,
-    input group_t [LANES-1:0]                charge_group,
-    input logic   [LANES-1:0][COUNT_W-1:0]   charge_ids,
-    input logic   [LANES-1:0]                charge_id_headroom,
-    input logic   [LANES-1:0]                reverse_valid,
-    input group_t [LANES-1:0]                reverse_group,
-    input logic   [LANES-1:0][COUNT_W-1:0]   reverse_ids,
+    input logic                            commit,
+    input logic   [LANES-1:0]              charge_valid,
+    input group_t [LANES-1:0]              charge_group,
+    input logic   [LANES-1:0][COUNT_W-1:0] charge_ids,
+    input logic   [LANES-1:0]              charge_id_headroom,
+    input logic   [LANES-1:0]              reverse_valid,
+    input group_t [LANES-1:0]              reverse_group,
+    input logic   [LANES-1:0][COUNT_W-1:0] reverse_ids,
 
     // Popped replicas of every half
     input logic   [HALVES-1:0] pop_in_valid,
@@ -83,10 +83,10 @@ module ltm_adm_ids
   // before this beat's forwarded charge, and the forwarded parts are the charge of the
   // decision made while the beat moved into the decision stage.
   typedef struct packed {
-    ids_t   shared;
-    ids_t   headroom;
-    gap_t   limit_gap;
-    gap_t   pool_gap;
+    ids_t shared;
+    ids_t headroom;
+    gap_t limit_gap;
+    gap_t pool_gap;
     count_t forward_shared;
     logic [COUNT_W:0] forward_pool;
     count_t forward_headroom;
@@ -94,7 +94,7 @@ module ltm_adm_ids
     count_t headroom_room;
   } view_t;
 
-  ids_t shared_ids  [NUM_GROUPS];
+  ids_t shared_ids[NUM_GROUPS];
   ids_t headroom_ids[NUM_GROUPS];
   ids_t pool_used;
 
@@ -363,7 +363,7 @@ module ltm_adm_ids
           leaving = leaving + count_t'(pop_onehot[h][g]);
         end
         headroom_leave[g] = take_from(headroom_ids[g], leaving);
-        shared_leave[g] = leaving - headroom_leave[g];
+        shared_leave[g]   = leaving - headroom_leave[g];
       end
     end
 
@@ -376,7 +376,7 @@ module ltm_adm_ids
           ids_t to_headroom;
           ids_t to_shared;
           to_headroom = '0;
-          to_shared = '0;
+          to_shared   = '0;
           for (int unsigned k = 0; k < LANES; k++) begin
             if (charge_on[k] && charge_group[k] == group_t'(g)) begin
               if (charge_id_headroom[k]) to_headroom = to_headroom + ids_t'(charge_ids[k]);
@@ -384,7 +384,7 @@ module ltm_adm_ids
             end
           end
           headroom_ids[g] <= headroom_ids[g] - ids_t'(headroom_leave[g]) + to_headroom;
-          shared_ids[g] <= shared_ids[g] - ids_t'(shared_leave[g]) + to_shared;
+          shared_ids[g]   <= shared_ids[g] - ids_t'(shared_leave[g]) + to_shared;
         end
       end
     end
@@ -438,8 +438,8 @@ module ltm_adm_ids
     always_comb begin
       cancel_pool = '0;
       for (int unsigned k = 0; k < LANES; k++) begin
-        cancel_headroom[k] = reverse_valid[k] ? take_from(
-            headroom_ids[reverse_group[k]], reverse_ids[k]) : '0;
+        cancel_headroom[k] = reverse_valid[k] ?
+            take_from(headroom_ids[reverse_group[k]], reverse_ids[k]) : '0;
         cancel_shared[k] = (reverse_valid[k] ? reverse_ids[k] : '0) - cancel_headroom[k];
         cancel_pool = cancel_pool + gap_t'(cancel_shared[k]);
       end
@@ -460,20 +460,20 @@ module ltm_adm_ids
     end
 
     for (genvar l = 0; l < LANES; l++) begin : g_lane
-      ids_t   ahead_shared;
-      ids_t   ahead_headroom;
-      gap_t   ahead_cancel_shared;
-      gap_t   ahead_cancel_headroom;
-      gap_t   own_shared;
-      gap_t   own_headroom;
-      gap_t   other_shared;
-      gap_t   limit_after;
-      gap_t   pool_after;
-      gap_t   head_after;
-      view_t  ahead_view;
-      ids_t   hold_shared;
-      ids_t   hold_headroom;
-      view_t  hold_view;
+      ids_t  ahead_shared;
+      ids_t  ahead_headroom;
+      gap_t  ahead_cancel_shared;
+      gap_t  ahead_cancel_headroom;
+      gap_t  own_shared;
+      gap_t  own_headroom;
+      gap_t  other_shared;
+      gap_t  limit_after;
+      gap_t  pool_after;
+      gap_t  head_after;
+      view_t ahead_view;
+      ids_t  hold_shared;
+      ids_t  hold_headroom;
+      view_t hold_view;
 
       always_comb begin
         ahead_shared = pick(shared_ids, ahead_group_sel[l]);
@@ -485,7 +485,7 @@ module ltm_adm_ids
         other_shared = '0;
         for (int unsigned k = 0; k < LANES; k++) begin
           if (reverse_valid[k] && reverse_group[k] == ahead_group[l]) begin
-            ahead_cancel_shared = ahead_cancel_shared + gap_t'(cancel_shared[k]);
+            ahead_cancel_shared   = ahead_cancel_shared + gap_t'(cancel_shared[k]);
             ahead_cancel_headroom = ahead_cancel_headroom + gap_t'(cancel_headroom[k]);
           end
           if (charge_valid[k] && charge_group[k] == ahead_group[l]) begin
@@ -519,10 +519,10 @@ module ltm_adm_ids
         hold_view.forward_shared = '0;
         hold_view.forward_pool = '0;
         hold_view.forward_headroom = '0;
-        hold_view.room = saturate(smaller(
-            clip(hold_view.limit_gap), clip(hold_view.pool_gap - gap_t'(hold_pair_ids[l]))));
-        hold_view.headroom_room = saturate(
-            clip(gap_t'(hold_headroom_size[l]) - gap_t'(hold_headroom)));
+        hold_view.room = saturate(smaller(clip(hold_view.limit_gap),
+                                          clip(hold_view.pool_gap - gap_t'(hold_pair_ids[l]))));
+        hold_view.headroom_room =
+            saturate(clip(gap_t'(hold_headroom_size[l]) - gap_t'(hold_headroom)));
       end
 
       always_ff @(posedge clk) begin

@@ -57,6 +57,7 @@ module ltm_adm_pair
     output logic          [    LANES-1:0] s2_valid,
     output checked_beat_t [    LANES-1:0] s2,
     output outcome_t      [    LANES-1:0] decided,
+    output logic          [    LANES-1:0] decided_case,
     output prob_t         [NUM_PORTS-1:0] lfsr,
 
     // Largest id count of the lane before, for the beats entering S2 and held there
@@ -183,9 +184,25 @@ module ltm_adm_pair
     end
   end
 
-  // Checks of every lane
+  // Checks of every lane. In the two-lane build the egress pool-free check leaves out the
+  // cycle's departures, like the dynamic limits. Its exact sum over two pops and two
+  // reversals would not fit in front of the compares.
   checked_beat_t [LANES-1:0] ahead_checked;
   checked_beat_t [LANES-1:0] hold_checked;
+  pool_cells_t               pool_leave_ahead;
+  pool_cells_t               pool_leave_hold;
+
+  assign pool_leave_ahead = (LANES > 1) ? '0 : ahead_e_leave;
+  assign pool_leave_hold  = (LANES > 1) ? '0 : hold_e_leave;
+
+  // A unicast first beat that its decision stage will admit, from the fields it enters S3 with
+  function automatic logic admits(
+      input logic valid, input logic sop, input logic [ADM_EV_W-1:0] drop_event,
+      input logic [NUM_PORTS-1:0] ports, input logic [NUM_PORTS-1:0] stormed, input logic fits,
+      input logic [NUM_PORTS-1:0] ecn_drop, input logic eop, input cells_t cells);
+    return valid && sop && drop_event == '0 && (ports & ~stormed) != '0 && fits &&
+        (ecn_drop & ports) == '0 && eop == (cells == cells_t'(1));
+  endfunction
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
     // Forwarded terms of each S3 charge for this lane's ahead beat
@@ -223,6 +240,8 @@ module ltm_adm_pair
     logic [NUM_PORTS-1:0][PKT_CELLS_W-1:0] ahead_pair_mc;
     logic [NUM_PORTS-1:0][PKT_CELLS_W-1:0] hold_pair_mc;
     logic ahead_same;
+    logic ahead_before_admitted;
+    logic hold_before_admitted;
 
     if (l == 0) begin : g_first
       assign ahead_pair_cells = '0;
@@ -234,6 +253,8 @@ module ltm_adm_pair
       assign ahead_pair_mc = '0;
       assign hold_pair_mc = '0;
       assign ahead_same = 1'b0;
+      assign ahead_before_admitted = 1'b0;
+      assign hold_before_admitted = 1'b0;
       assign ahead_pair_ids[l] = '0;
       assign hold_pair_ids[l] = '0;
     end else begin : g_after
@@ -263,8 +284,8 @@ module ltm_adm_pair
       always_comb begin
         ahead_pair_cells = pair_queue_cells(ahead_first, ahead_ports, ahead_dest[CLASS_W-1:0],
                                             ahead_cells, s1[l].dest);
-        hold_pair_cells = pair_queue_cells(hold_first, hold_ports, hold_class,
-                                           hold_cells, s2[l].beat.dest);
+        hold_pair_cells =
+            pair_queue_cells(hold_first, hold_ports, hold_class, hold_cells, s2[l].beat.dest);
         ahead_pair_egress = largest_egress(ahead_first, ahead_mcast, ahead_ports, ahead_cells,
                                            s1[l-1].replica_cells);
         hold_pair_egress = largest_egress(hold_first, hold_mcast, hold_ports, hold_cells,
@@ -294,8 +315,33 @@ module ltm_adm_pair
         ahead_same = ahead_first && !ahead_mcast && ahead_dest == s1[l].dest;
       end
 
+      // Lane 0's unicast admission into this queue, worked out as the beats enter S2 so that
+      // S3 selects this lane's split from a register
+      assign ahead_before_admitted = ahead_same && admits(
+          s1_valid[l-1],
+          s1[l-1].sop,
+          s1[l-1].drop_event,
+          s1[l-1].ports,
+          ahead_checked[l-1].storm,
+          ahead_checked[l-1].outcome[0].fits,
+          ahead_checked[l-1].ecn_drop,
+          s1[l-1].eop,
+          s1[l-1].cells
+      );
+      assign hold_before_admitted = s2[l].same_queue && admits(
+          s2_valid[l-1],
+          s2[l-1].beat.sop,
+          s2[l-1].beat.drop_event,
+          s2[l-1].beat.ports,
+          hold_checked[l-1].storm,
+          hold_checked[l-1].outcome[0].fits,
+          hold_checked[l-1].ecn_drop,
+          s2[l-1].beat.eop,
+          s2[l-1].beat.cells
+      );
+
       assign ahead_pair_ids[l] = largest_ids(ahead_first, ahead_mcast, ahead_ports);
-      assign hold_pair_ids[l]  = largest_ids(hold_first, hold_mcast, hold_ports);
+      assign hold_pair_ids[l] = largest_ids(hold_first, hold_mcast, hold_ports);
     end
 
     // Unicast checks, index 1 with the lane before admitted into this queue
@@ -326,7 +372,7 @@ module ltm_adm_pair
           .g_add_headroom  (g_add_headroom),
           .egress_use      (egress_use),
           .egress_add      (fwd_egress),
-          .egress_leave    (ahead_e_leave),
+          .egress_leave    (pool_leave_ahead),
           .ingress_use     (ingress_use),
           .ingress_add     (fwd_ingress),
           .ingress_leave   (ahead_i_leave),
@@ -367,7 +413,7 @@ module ltm_adm_pair
           .g_add_headroom  ('0),
           .egress_use      (egress_use),
           .egress_add      ('0),
-          .egress_leave    (hold_e_leave),
+          .egress_leave    (pool_leave_hold),
           .ingress_use     (ingress_use),
           .ingress_add     ('0),
           .ingress_leave   (hold_i_leave),
@@ -479,6 +525,7 @@ module ltm_adm_pair
           chances: ahead_chances,
           outcome: ahead_outcome,
           same_queue: ahead_same,
+          before_admitted: ahead_before_admitted,
           queue_ok: ahead_queue_ok,
           replica_fits: ahead_replica_fits,
           storm: ahead_storm,
@@ -490,6 +537,7 @@ module ltm_adm_pair
           chances: s2[l].chances,
           outcome: hold_outcome,
           same_queue: s2[l].same_queue,
+          before_admitted: hold_before_admitted,
           queue_ok: hold_queue_ok,
           replica_fits: hold_replica_fits,
           storm: hold_storm,
@@ -512,8 +560,8 @@ module ltm_adm_pair
     s2 <= s2_ready ? ahead_checked : hold_checked;
   end
 
-  // S3 decisions. Lane l's outcome is selected by the charge of lane l - 1 into its queue,
-  // which is the only term that the lane before decides late.
+  // S3 decisions. Lane l's outcome is selected by the admission of lane l - 1 into its queue,
+  // registered with the beats.
   for (genvar l = 0; l < LANES; l++) begin : g_decide
     logic before_in_queue;
     outcome_t outcome;
@@ -524,13 +572,14 @@ module ltm_adm_pair
       assign available = replica_available;
     end else begin : g_after
       logic [COUNT_W-1:0] before_ids;
-      assign before_in_queue = charge_valid[l-1] && s2[l].same_queue;
+      assign before_in_queue = s2[l].before_admitted;
       assign before_ids = hold_pair_ids[l];
       assign available = (replica_available > before_ids) ? replica_available - before_ids : '0;
     end
 
     assign outcome = s2[l].outcome[before_in_queue];
     assign decided[l] = outcome;
+    assign decided_case[l] = before_in_queue;
 
     ltm_adm_decide #(
         .COUNT_W(COUNT_W)

@@ -105,6 +105,7 @@ package ltm_adm_pkg;
     chances_t             chances;
     outcome_t [1:0]       outcome;
     logic                 same_queue;
+    logic                 before_admitted;
     logic [NUM_PORTS-1:0] queue_ok;
     logic [NUM_PORTS-1:0] replica_fits;
     logic [NUM_PORTS-1:0] storm;

@@ -185,6 +185,7 @@ module ltm_admission
   cells_t         [    LANES-1:0]                  lane_reverse_over;
   replica_count_t [    LANES-1:0]                  lane_reverse_ids;
   outcome_t       [    LANES-1:0]                  decided;
+  logic           [    LANES-1:0]                  decided_case;
   replica_count_t [    LANES-1:0]                  id_room;
   replica_count_t [    LANES-1:0]                  id_headroom_room;
   replica_count_t [    LANES-1:0]                  ahead_pair_ids;
@@ -242,6 +243,7 @@ module ltm_admission
       .s2_valid          (lane_s2_valid),
       .s2                (lane_s2),
       .decided           (decided),
+      .decided_case      (decided_case),
       .lfsr              (lfsr),
       .ahead_pair_ids    (ahead_pair_ids),
       .hold_pair_ids     (hold_pair_ids),
@@ -454,19 +456,27 @@ module ltm_admission
   occ_t [LANES-1:0] arrival_headroom;
   occ_t [LANES-1:0] arrival_limit;
 
+  // Lane 1's outcome is selected late by lane 0's decision, so its limit is formed for both
+  // outcomes and the select comes after them
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
       occ_t shared_add;
       occ_t headroom_add;
+      occ_t case_limit[2];
       shared_add = decided[l].headroom ? '0 : occ_t'(decided[l].over);
       headroom_add = decided[l].headroom ? occ_t'(decided[l].over) : '0;
       arrival_shared[l] = decided[l].seen_g_shared + shared_add;
       arrival_headroom[l] = decided[l].seen_g_headroom + headroom_add;
-      arrival_limit[l] = dynamic_limit(
+      for (int unsigned c = 0; c < 2; c++) begin
+        occ_t case_add;
+        case_add = lane_s2[l].outcome[c].headroom ? '0 : occ_t'(lane_s2[l].outcome[c].over);
+        case_limit[c] = dynamic_limit(
           lane_s2[l].beat.setting.g_alpha,
           lane_s2[l].beat.setting.ingress_pool,
-          decided[l].seen_ingress_use + shared_add
-      );
+          lane_s2[l].outcome[c].seen_ingress_use + case_add
+        );
+      end
+      arrival_limit[l] = case_limit[decided_case[l]];
     end
   end
 
@@ -549,15 +559,15 @@ module ltm_admission
   // Failed packets to the walker of a half that took their cell links. A lane keeps its own
   // half where it can, so the lanes rarely meet, and where they do lane 0 goes first and lane
   // 1 waits in its hand-off.
-  logic   [LANES-1:0]                  lane_chain_valid;
-  cell_t  [LANES-1:0]                  lane_chain_head;
-  cells_t [LANES-1:0]                  lane_chain_cells;
-  tag_t   [LANES-1:0]                  lane_chain_tag;
-  lane_t  [LANES-1:0]                  lane_chain_lane;
-  logic   [LANES-1:0]                  lane_chain_ready;
-  half_t  [LANES-1:0]                  chain_target;
-  logic   [LANES-1:0][HALVES-1:0]      chain_grant;
-  logic   [HALVES-1:0]                 half_chain_ready;
+  logic   [ LANES-1:0]             lane_chain_valid;
+  cell_t  [ LANES-1:0]             lane_chain_head;
+  cells_t [ LANES-1:0]             lane_chain_cells;
+  tag_t   [ LANES-1:0]             lane_chain_tag;
+  lane_t  [ LANES-1:0]             lane_chain_lane;
+  logic   [ LANES-1:0]             lane_chain_ready;
+  half_t  [ LANES-1:0]             chain_target;
+  logic   [ LANES-1:0][HALVES-1:0] chain_grant;
+  logic   [HALVES-1:0]             half_chain_ready;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane_chain
     assign lane_chain_valid[l] = lane_chain[l].valid;
@@ -570,8 +580,7 @@ module ltm_admission
 
   always_comb begin
     for (int unsigned l = 0; l < LANES; l++) begin
-      chain_target[l] = chain_halves[l][l%HALVES] ? half_t'(l % HALVES) :
-          half_t'((l + 1) % HALVES);
+      chain_target[l] = chain_halves[l][l%HALVES] ? half_t'(l % HALVES) : half_t'((l + 1) % HALVES);
     end
     for (int unsigned h = 0; h < HALVES; h++) begin
       logic taken;
