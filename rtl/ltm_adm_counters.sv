@@ -551,8 +551,32 @@ module ltm_adm_counters
   use_t egress_total;
   use_t egress_next;
 
-  assign egress_next = commit ? egress_total + use_t'(charged_egress) - use_t'(ahead_e_leave) :
-      egress_total - use_t'(hold_e_leave);
+  // In the two-lane build the egress pool's departures come off one cycle late, because their
+  // sum over two pops and two reversals does not fit in front of the pool's adder. The
+  // checks then see the use before the departures of this cycle and the one before.
+  pool_cells_t egress_pending;
+  pool_cells_t egress_out_ahead;
+  pool_cells_t egress_out_hold;
+
+  if (LANES > 1) begin : g_late_leave
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        egress_pending <= '0;
+      end else begin
+        egress_pending <= commit ? ahead_e_leave : hold_e_leave;
+      end
+    end
+
+    assign egress_out_ahead = egress_pending;
+    assign egress_out_hold  = egress_pending;
+  end else begin : g_leave
+    assign egress_pending   = '0;
+    assign egress_out_ahead = ahead_e_leave;
+    assign egress_out_hold  = hold_e_leave;
+  end
+
+  assign egress_next = commit ? egress_total + use_t'(charged_egress) - use_t'(egress_out_ahead) :
+      egress_total - use_t'(egress_out_hold);
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

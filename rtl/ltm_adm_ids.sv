@@ -445,20 +445,9 @@ module ltm_adm_ids
       end
     end
 
-    // Per-lane views, registered with the beats, and the exact shared charges of the lanes
-    // before each lane in this cycle
+    // Per-lane views, registered with the beats. The pool gap of a lane leaves out the largest
+    // id count of the lane before, for its room and for its PFC arrival.
     view_t [LANES-1:0] view;
-    gap_t  [LANES-1:0] before_taken;
-
-    always_comb begin
-      gap_t taken;
-      taken = '0;
-      for (int unsigned k = 0; k < LANES; k++) begin
-        before_taken[k] = taken;
-        if (charge_valid[k] && !charge_id_headroom[k]) taken = taken + gap_t'(charge_ids[k]);
-      end
-    end
-
     for (genvar l = 0; l < LANES; l++) begin : g_lane
       ids_t  ahead_shared;
       ids_t  ahead_headroom;
@@ -499,12 +488,13 @@ module ltm_adm_ids
         ahead_view.shared = ahead_shared - ids_t'(ahead_cancel_shared);
         ahead_view.headroom = ahead_headroom - ids_t'(ahead_cancel_headroom);
         ahead_view.limit_gap = gap_t'(ahead_limit[l]) - gap_t'(ahead_shared) + ahead_cancel_shared;
-        ahead_view.pool_gap = gap_t'(ahead_pool[l]) - gap_t'(pool_used) + cancel_pool;
+        ahead_view.pool_gap = gap_t'(ahead_pool[l]) - gap_t'(pool_used) + cancel_pool -
+            gap_t'(ahead_pair_ids[l]);
         ahead_view.forward_shared = count_t'(own_shared);
         ahead_view.forward_pool = (COUNT_W + 1)'(own_shared + other_shared);
         ahead_view.forward_headroom = count_t'(own_headroom);
         limit_after = ahead_view.limit_gap - own_shared;
-        pool_after = ahead_view.pool_gap - own_shared - other_shared - gap_t'(ahead_pair_ids[l]);
+        pool_after = ahead_view.pool_gap - own_shared - other_shared;
         head_after = gap_t'(ahead_headroom_size[l]) - gap_t'(ahead_headroom) +
             ahead_cancel_headroom - own_headroom;
         ahead_view.room = saturate(smaller(clip(limit_after), clip(pool_after)));
@@ -515,12 +505,12 @@ module ltm_adm_ids
         hold_view.shared = hold_shared;
         hold_view.headroom = hold_headroom;
         hold_view.limit_gap = gap_t'(hold_limit[l]) - gap_t'(hold_shared);
-        hold_view.pool_gap = gap_t'(hold_pool[l]) - gap_t'(pool_used);
+        hold_view.pool_gap = gap_t'(hold_pool[l]) - gap_t'(pool_used) - gap_t'(hold_pair_ids[l]);
         hold_view.forward_shared = '0;
         hold_view.forward_pool = '0;
         hold_view.forward_headroom = '0;
         hold_view.room = saturate(smaller(clip(hold_view.limit_gap),
-                                          clip(hold_view.pool_gap - gap_t'(hold_pair_ids[l]))));
+                                          clip(hold_view.pool_gap)));
         hold_view.headroom_room =
             saturate(clip(gap_t'(hold_headroom_size[l]) - gap_t'(hold_headroom)));
       end
@@ -532,7 +522,7 @@ module ltm_adm_ids
       assign room[l] = view[l].room;
       assign headroom_room[l] = view[l].headroom_room;
 
-      // Arrival counts. Lane l's pool also loses the exact charges of the lanes before it.
+      // Arrival counts
       gap_t   limit_left;
       gap_t   pool_left;
       gap_t   room_before;
@@ -540,7 +530,7 @@ module ltm_adm_ids
       count_t own_now_shared;
       count_t own_now_headroom;
 
-      assign pool_left = view[l].pool_gap - gap_t'(view[l].forward_pool) - before_taken[l];
+      assign pool_left = view[l].pool_gap - gap_t'(view[l].forward_pool);
 
       assign limit_left = view[l].limit_gap - gap_t'(view[l].forward_shared);
       assign room_before = (limit_left < pool_left) ? limit_left : pool_left;

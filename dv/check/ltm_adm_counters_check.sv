@@ -26,6 +26,7 @@ module ltm_adm_counters_check
     input occ_t                     g_shared     [NUM_GROUPS],
     input occ_t                     g_headroom   [NUM_GROUPS],
     input use_t                     egress_total,
+    input logic [PKT_CELLS_W+3:0]   egress_pending,
     input occ_t                     egress_use,
     input occ_t                     ingress_use,
     input occ_t                     q_mark       [NUM_QUEUES],
@@ -108,12 +109,17 @@ module ltm_adm_counters_check
     for (int unsigned g = 0; g < NUM_GROUPS; g++) group_shared_sum += int'(g_shared[g]);
   end
 
+  // In the two-lane build the last cycle's departures are still pending in the pool's use
+  int egress_sum;
+
+  assign egress_sum = queue_shared_sum + int'(egress_pending);
+
   a_egress_use_sum :
-  assert property (int'(egress_total) == queue_shared_sum);
+  assert property (int'(egress_total) == egress_sum);
 
   a_egress_use_saturated :
-  assert property (int'(egress_use) == ((queue_shared_sum > int'({OCC_W{1'b1}})) ?
-                                         int'({OCC_W{1'b1}}) : queue_shared_sum));
+  assert property (int'(egress_use) == ((egress_sum > int'({OCC_W{1'b1}})) ?
+                                         int'({OCC_W{1'b1}}) : egress_sum));
 
   a_ingress_use_sum :
   assert property (int'(ingress_use) == group_shared_sum);

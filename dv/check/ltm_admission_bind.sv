@@ -155,6 +155,7 @@ bind ltm_adm_counters ltm_adm_counters_check u_counters_check (
     .g_shared     (g_shared),
     .g_headroom   (g_headroom),
     .egress_total (egress_total),
+    .egress_pending(egress_pending),
     .egress_use   (egress_use),
     .ingress_use  (ingress_use),
     .q_mark       (q_mark),
