@@ -449,14 +449,16 @@ module ltm_adm_counters
   // A reversal touches every queue of its packet, and a pop or a later lane's reversal to one
   // of them leaves together with the first reversal there. Index 1 is with the reversals,
   // index 0 without.
+  localparam int unsigned TERMS = HALVES + LANES * NUM_PORTS;
+
   pool_cells_t queue_leave[2];
   leave_t      group_leave[2];
+  leave_t      leave_term [2][TERMS];
 
   always_comb begin
     for (int unsigned with_reverse = 0; with_reverse < 2; with_reverse++) begin
       logic [LANES-1:0] rev_on;
       rev_on = (with_reverse != 0) ? reverse_valid : '0;
-      queue_leave[with_reverse] = '0;
       for (int unsigned h = 0; h < HALVES; h++) begin
         logic pop_in_reverse;
         pop_in_reverse = 1'b0;
@@ -465,10 +467,8 @@ module ltm_adm_counters
             pop_in_reverse = 1'b1;
           end
         end
-        if (pop_valid[h] && !pop_in_reverse) begin
-          queue_leave[with_reverse] = queue_leave[with_reverse] + pool_cells_t
-              '(shared_taken(queue_pick(q_shared, pop_onehot[h]), leave_t'(pop_cells[h])));
-        end
+        leave_term[with_reverse][h] = (pop_valid[h] && !pop_in_reverse) ?
+            shared_taken(queue_pick(q_shared, pop_onehot[h]), leave_t'(pop_cells[h])) : '0;
       end
       for (int unsigned k = 0; k < LANES; k++) begin
         for (int unsigned p = 0; p < NUM_PORTS; p++) begin
@@ -484,11 +484,15 @@ module ltm_adm_counters
               if (j > k) leaving = leaving + leave_t'(reverse_cells[j]);
             end
           end
-          if (rev_on[k] && reverse_ports[k][p] && !earlier) begin
-            queue_leave[with_reverse] = queue_leave[with_reverse] + pool_cells_t
-                '(shared_taken(class_pick(q_shared, port_t'(p), reverse_class_sel[k]), leaving));
-          end
+          leave_term[with_reverse][HALVES+k*NUM_PORTS+p] =
+              (rev_on[k] && reverse_ports[k][p] && !earlier) ?
+              shared_taken(class_pick(q_shared, port_t'(p), reverse_class_sel[k]), leaving) : '0;
         end
+      end
+      queue_leave[with_reverse] = '0;
+      for (int unsigned i = 0; i < TERMS; i++) begin
+        queue_leave[with_reverse] = queue_leave[with_reverse] +
+            pool_cells_t'(leave_term[with_reverse][i]);
       end
     end
   end
@@ -551,19 +555,29 @@ module ltm_adm_counters
   use_t egress_total;
   use_t egress_next;
 
-  // In the two-lane build the egress pool's departures come off one cycle late, because their
-  // sum over two pops and two reversals does not fit in front of the pool's adder. The
-  // checks then see the use before the departures of this cycle and the one before.
+  // In the two-lane build the egress pool's departures come off one cycle late: each queue's
+  // share is registered and summed in the next cycle, because the sum over two pops and two
+  // reversals does not fit behind the counter reads. The checks then see the use before the
+  // departures of this cycle and the one before.
   pool_cells_t egress_pending;
   pool_cells_t egress_out_ahead;
   pool_cells_t egress_out_hold;
 
   if (LANES > 1) begin : g_late_leave
+    leave_t pending_term[TERMS];
+
     always_ff @(posedge clk) begin
       if (!rst_n) begin
-        egress_pending <= '0;
+        pending_term <= '{default: '0};
       end else begin
-        egress_pending <= commit ? ahead_e_leave : hold_e_leave;
+        pending_term <= commit ? leave_term[1] : leave_term[0];
+      end
+    end
+
+    always_comb begin
+      egress_pending = '0;
+      for (int unsigned i = 0; i < TERMS; i++) begin
+        egress_pending = egress_pending + pool_cells_t'(pending_term[i]);
       end
     end
 
