@@ -453,7 +453,7 @@ module ltm_adm_counters
 
   pool_cells_t queue_leave[2];
   leave_t      group_leave[2];
-  leave_t      leave_term [2][TERMS];
+  leave_t      leave_term [2] [TERMS];
 
   always_comb begin
     for (int unsigned with_reverse = 0; with_reverse < 2; with_reverse++) begin

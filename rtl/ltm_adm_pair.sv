@@ -195,13 +195,14 @@ module ltm_adm_pair
   assign pool_leave_ahead = (LANES > 1) ? '0 : ahead_e_leave;
   assign pool_leave_hold  = (LANES > 1) ? '0 : hold_e_leave;
 
-  // A unicast first beat that its decision stage will admit, from the fields it enters S3 with
+  // A unicast first beat that its decision stage will admit unless its ECN draw drops it, from
+  // the fields it enters S3 with
   function automatic logic admits(
       input logic valid, input logic sop, input logic [ADM_EV_W-1:0] drop_event,
       input logic [NUM_PORTS-1:0] ports, input logic [NUM_PORTS-1:0] stormed, input logic fits,
-      input logic [NUM_PORTS-1:0] ecn_drop, input logic eop, input cells_t cells);
+      input logic eop, input cells_t cells);
     return valid && sop && drop_event == '0 && (ports & ~stormed) != '0 && fits &&
-        (ecn_drop & ports) == '0 && eop == (cells == cells_t'(1));
+        eop == (cells == cells_t'(1));
   endfunction
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane
@@ -324,7 +325,6 @@ module ltm_adm_pair
           s1[l-1].ports,
           ahead_checked[l-1].storm,
           ahead_checked[l-1].outcome[0].fits,
-          ahead_checked[l-1].ecn_drop,
           s1[l-1].eop,
           s1[l-1].cells
       );
@@ -335,7 +335,6 @@ module ltm_adm_pair
           s2[l-1].beat.ports,
           hold_checked[l-1].storm,
           hold_checked[l-1].outcome[0].fits,
-          hold_checked[l-1].ecn_drop,
           s2[l-1].beat.eop,
           s2[l-1].beat.cells
       );
@@ -572,7 +571,9 @@ module ltm_adm_pair
       assign available = replica_available;
     end else begin : g_after
       logic [COUNT_W-1:0] before_ids;
-      assign before_in_queue = s2[l].before_admitted;
+      // The ECN drop of the lane before joins here, since its draw comes last in S2
+      assign before_in_queue = s2[l].before_admitted &&
+          (s2[l-1].ecn_drop & s2[l-1].beat.ports) == '0;
       assign before_ids = hold_pair_ids[l];
       assign available = (replica_available > before_ids) ? replica_available - before_ids : '0;
     end
