@@ -491,7 +491,7 @@ module ltm_adm_ids
         ahead_view.pool_gap = gap_t'(ahead_pool[l]) - gap_t'(pool_used) + cancel_pool -
             gap_t'(ahead_pair_ids[l]);
         ahead_view.forward_shared = count_t'(own_shared);
-        ahead_view.forward_pool = (COUNT_W + 1)'(own_shared + other_shared);
+        ahead_view.forward_pool = (COUNT_W + 1)'(unsigned'(own_shared + other_shared));
         ahead_view.forward_headroom = count_t'(own_headroom);
         limit_after = ahead_view.limit_gap - own_shared;
         pool_after = ahead_view.pool_gap - own_shared - other_shared;

@@ -194,8 +194,11 @@ module ltm_admission
   logic           [    LANES-1:0][     HALVES-1:0] chain_halves;
   // Read only by the bound checkers, which see lane 0 in the two-lane build
   /* verilator lint_off UNUSEDSIGNAL */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
   logic           [    LANES-1:0]                  failure_held;
   prob_t          [NUM_PORTS-1:0]                  lfsr;
+`pragma diagnostic pop
   /* verilator lint_on UNUSEDSIGNAL */
 
   ltm_link_if lane_link[LANES] ();
@@ -663,6 +666,8 @@ module ltm_admission
   // Lane 0's stages by their one-lane names, which the bound checkers and proofs read. In the
   // two-lane build no checker is bound to them yet.
   /* verilator lint_off UNUSEDSIGNAL */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
   one_lane_beat_t                 s2;
   alpha_t                         hold_mc_alpha      [NUM_PORTS];
   logic                           charge_valid;
@@ -678,6 +683,7 @@ module ltm_admission
   logic                           reverse_valid;
   group_t                         reverse_group;
   replica_count_t                 reverse_ids;
+`pragma diagnostic pop
   /* verilator lint_on UNUSEDSIGNAL */
 
   assign charge_valid       = lane_charge_valid[0];
@@ -697,7 +703,10 @@ module ltm_admission
   // Lane 0's decision stage under its one-lane instance name
   if (1) begin : u_decide
     /* verilator lint_off UNUSEDSIGNAL */
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
     logic fail_waiting;
+`pragma diagnostic pop
     /* verilator lint_on UNUSEDSIGNAL */
     assign fail_waiting = failure_held[0];
   end
