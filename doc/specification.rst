@@ -219,7 +219,7 @@ Decisions follow acceptance order: cycle first, then lane 0 before lane 1. Lane 
    * - Replica ids (pool and free ids)
      - the number of ports in its mask, for multicast
 
-The ingress group checks (shared limit, headroom and XOFF) need no such term, because the groups differ. The queue minimum's reserved split of lane 1 stays exact. The second stage checks lane 1's packet twice, once with lane 0's cells added to the reserved count of its queue and once without, and in the third stage lane 0's charge selects one of the two: the first when lane 0's unicast packet to the same queue is admitted, the second otherwise. For example, with a queue 3 cells below its minimum and two 2-cell packets to it in one cycle, lane 0 takes 2 reserved cells and lane 1 takes 1 reserved and 1 shared, as two decisions in a row would. Which of the two applies is known before the third stage, because a unicast first beat's admission follows from fields that the second stage registers (its stream checks, storms, fit and ECN drops), so the select is a register bit and no chain runs from lane 0's decision through lane 1's. The counters then apply both exact charges, so every counter still equals its recomputed sum. The rule can only drop, mark or send to headroom a lane 1 packet near a limit that an exact count would have let through. The PFC arrival of lane 1 reports the ingress pool use with lane 0's packet at the same largest charge.
+The ingress group checks (shared limit, headroom and XOFF) need no such term, because the groups differ. The queue minimum's reserved split of lane 1 stays exact. The second stage checks lane 1's packet twice, once with lane 0's cells added to the reserved count of its queue and once without, and in the third stage lane 0's charge selects one of the two: the first when lane 0's unicast packet to the same queue is admitted, the second otherwise. For example, with a queue 3 cells below its minimum and two 2-cell packets to it in one cycle, lane 0 takes 2 reserved cells and lane 1 takes 1 reserved and 1 shared, as two decisions in a row would. Which of the two applies is mostly known before the third stage, because a unicast first beat's admission follows from fields that the second stage registers (its stream checks, storms and fit). The second stage registers that part of the select, and lane 0's ECN drop joins it in the third stage, so no chain runs from lane 0's decision logic through lane 1's. The counters then apply both exact charges, so every counter still equals its recomputed sum. The rule can only drop, mark or send to headroom a lane 1 packet near a limit that an exact count would have let through. The PFC arrival of lane 1 reports the ingress pool use with lane 0's packet at the same largest charge.
 
 The egress pool's departures are summed over two pops and two reversals, which does not fit in front of the compares or of the pool's adder at 384 MHz. So the counters take them off the pool's use E one cycle late, and the egress pool-free check of both lanes leaves out the cycle's own departures, as the dynamic limits do in both builds. A packet can therefore be refused by at most the shared cells that leave the egress pool in two cycles, and only near the pool's end. E, and the register that reads it, runs above the sum of the queues' shared counts by the last cycle's departures. The ingress pool-free check, the reserved split and headroom stay exact.
 
