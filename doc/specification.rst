@@ -219,7 +219,7 @@ Decisions follow acceptance order: cycle first, then lane 0 before lane 1. Lane 
    * - Replica ids (pool and free ids)
      - the number of ports in its mask, for multicast
 
-The ingress group checks (shared limit, headroom and XOFF) need no such term, because the groups differ. The queue minimum's reserved split of lane 1 stays exact. The second stage checks lane 1's packet twice, once with lane 0's cells added to the reserved count of its queue and once without, and in the third stage lane 0's charge selects one of the two: the first when lane 0's unicast packet to the same queue is admitted, the second otherwise. For example, with a queue 3 cells below its minimum and two 2-cell packets to it in one cycle, lane 0 takes 2 reserved cells and lane 1 takes 1 reserved and 1 shared, as two decisions in a row would. Which of the two applies is mostly known before the third stage, because a unicast first beat's admission follows from fields that the second stage registers (its stream checks, storms and fit). The second stage registers that part of the select, and lane 0's ECN drop joins it in the third stage, so no chain runs from lane 0's decision logic through lane 1's. The counters then apply both exact charges, so every counter still equals its recomputed sum. The rule can only drop, mark or send to headroom a lane 1 packet near a limit that an exact count would have let through. The PFC arrival of lane 1 reports the ingress pool use with lane 0's packet at the same largest charge.
+The ingress group checks (shared limit, headroom and XOFF) need no such term, because the groups differ. The queue minimum's reserved split of lane 1 stays exact. The second stage checks lane 1's packet twice, once with lane 0's cells added to the reserved count of its queue and once without, and lane 0's outcome selects one of the two in the third stage: the first when lane 0's unicast packet to the same queue is admitted, the second otherwise. For example, with a queue 3 cells below its minimum and two 2-cell packets to it in one cycle, lane 0 takes 2 reserved cells and lane 1 takes 1 reserved and 1 shared, as two decisions in a row would. Which of the two applies is mostly known before the third stage, because a unicast first beat's admission follows from fields that the second stage registers (its stream checks, storms and fit). The second stage registers that part of the select, and lane 0's ECN drop joins it in the third stage, so no chain runs from lane 0's decision logic through lane 1's. The counters then apply both exact charges, so every counter still equals its recomputed sum. The rule can only drop, mark or send to headroom a lane 1 packet near a limit that an exact count would have let through. The PFC arrival of lane 1 reports the ingress pool use with lane 0's packet at the same largest charge.
 
 The egress pool's departures are summed over two pops and two reversals, which does not fit in front of the compares or of the pool's adder at 384 MHz. So the counters take them off the pool's use E one cycle late, and the egress pool-free check of both lanes leaves out the cycle's own departures, as the dynamic limits do in both builds. A packet can therefore be refused by at most the shared cells that leave the egress pool in two cycles, and only near the pool's end. E, and the register that reads it, runs above the sum of the queues' shared counts by the last cycle's departures. The ingress pool-free check, the reserved split and headroom stay exact.
 
@@ -227,13 +227,13 @@ Both lanes move together once a beat is accepted. Either lane's stall holds both
 
 * A lane drops a beat while its drop hand-off to the cell pool is full.
 * A lane fails an admitted packet while its failed-packet hand-off is full. A failed packet goes to the maintenance walker of a half that took its cell links, its own lane's half where it can. When both lanes hand one to the same half in one cycle, lane 0's goes first and lane 1's waits in its hand-off.
-* The cell pool has not finished its sweep after reset.
+* The cell pool has not finished its sweep after reset (both lanes are closed).
 
 Line-rate unicast, multicast within the id rules and overload in which every arriving cell is dropped never stall either lane.
 
 Each of the eight ECN LFSRs steps twice per cycle. Lane 0 compares with the first new value and lane 1 with the second, so two packets to one port decided in the same cycle draw independently.
 
-Two pops (one per half), two reversals (one per lane) and four discharge slots (two egress release lanes and two internal ones) reach the counters in one cycle. A reversal and a pop of one queue, or two reversals of one queue, leave the egress pool together from that queue's shared count, and every release to one group in a cycle leaves headroom first together, as in the one-lane build. Replica ids are reserved and cancelled per lane, and lane l's decision compares its count with the free ids less lane 0's largest id count. Each lane reports its own PFC arrival and its own per-queue counter events and event pulses.
+Two pops (one per half), two reversals (one per lane) and four discharge slots (two egress release lanes and two internal ones) reach the counters in one cycle. A reversal and a pop of one queue, or two reversals of one queue, leave the egress pool together from that queue's shared count, and every release to one group in a cycle leaves headroom first together, as in the one-lane build. Replica ids are reserved and cancelled per lane, and lane 1's decision compares its count with the free ids less lane 0's largest id count. Each lane reports its own PFC arrival and its own per-queue counter events and event pulses.
 
 The in-flight term of the buffer partition counts both lanes: two input skids and first stages, two drop hand-offs and two failed-packet hand-offs, and the addresses held by both allocation streams. The reset value of ``INGRESS_POOL`` scales with the lanes accordingly, ``NUM_CELLS`` - 2 x (32 + 9 + 12 x 36), which is 15,438 cells in the full two-lane build and 1,102 in the reduced one.
 
