@@ -171,182 +171,182 @@ module ltm_adm_ids
   endfunction
 
   if (LANES == 1) begin : g_one
-    count_t headroom_leave[NUM_GROUPS];
-    count_t shared_leave  [NUM_GROUPS];
+  count_t headroom_leave[NUM_GROUPS];
+  count_t shared_leave  [NUM_GROUPS];
 
-    always_comb begin
+  always_comb begin
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      count_t leaving;
+      leaving = ((reverse_on && group_t'(reverse_group) == group_t'(g)) ? reverse_ids : '0) +
+          count_t'(pop_onehot[0][g]);
+      headroom_leave[g] = take_from(headroom_ids[g], leaving);
+      shared_leave[g] = leaving - headroom_leave[g];
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      shared_ids   <= '{default: '0};
+      headroom_ids <= '{default: '0};
+    end else begin
       for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-        count_t leaving;
-        leaving = ((reverse_on && group_t'(reverse_group) == group_t'(g)) ? reverse_ids : '0) +
-            count_t'(pop_onehot[0][g]);
-        headroom_leave[g] = take_from(headroom_ids[g], leaving);
-        shared_leave[g] = leaving - headroom_leave[g];
+        logic charge_hit;
+        charge_hit = charge_on && group_t'(charge_group) == group_t'(g);
+        headroom_ids[g] <= headroom_ids[g] - ids_t'(headroom_leave[g]) +
+            ((charge_hit && charge_id_headroom) ? ids_t'(charge_ids) : '0);
+        shared_ids[g] <= shared_ids[g] - ids_t'(shared_leave[g]) +
+            ((charge_hit && !charge_id_headroom) ? ids_t'(charge_ids) : '0);
       end
     end
+  end
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        shared_ids   <= '{default: '0};
-        headroom_ids <= '{default: '0};
-      end else begin
-        for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-          logic charge_hit;
-          charge_hit = charge_on && group_t'(charge_group) == group_t'(g);
-          headroom_ids[g] <= headroom_ids[g] - ids_t'(headroom_leave[g]) +
-              ((charge_hit && charge_id_headroom) ? ids_t'(charge_ids) : '0);
-          shared_ids[g] <= shared_ids[g] - ids_t'(shared_leave[g]) +
-              ((charge_hit && !charge_id_headroom) ? ids_t'(charge_ids) : '0);
-        end
-      end
+  // Pool use. At most two groups give ids back in one cycle, the cancel's and the pop's.
+  count_t pool_leave_cancel;
+  count_t pool_leave_pop;
+  logic   pop_apart;
+
+  assign pop_apart = !(reverse_on && reverse_group == pop_group);
+  assign pool_leave_cancel = reverse_on ? shared_leave[reverse_group] : '0;
+  assign pool_leave_pop = (pop_valid && pop_apart) ? shared_leave[pop_group] : '0;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      pool_used <= '0;
+    end else begin
+      pool_used <= pool_used - ids_t'(pool_leave_cancel) - ids_t'(pool_leave_pop) +
+          ((charge_on && !charge_id_headroom) ? ids_t'(charge_ids) : '0);
     end
+  end
 
-    // Pool use. At most two groups give ids back in one cycle, the cancel's and the pop's.
-    count_t pool_leave_cancel;
-    count_t pool_leave_pop;
-    logic   pop_apart;
 
-    assign pop_apart = !(reverse_on && reverse_group == pop_group);
-    assign pool_leave_cancel = reverse_on ? shared_leave[reverse_group] : '0;
-    assign pool_leave_pop = (pop_valid && pop_apart) ? shared_leave[pop_group] : '0;
 
-    always_ff @(posedge clk) begin
-      if (!rst_n) begin
-        pool_used <= '0;
-      end else begin
-        pool_used <= pool_used - ids_t'(pool_leave_cancel) - ids_t'(pool_leave_pop) +
-            ((charge_on && !charge_id_headroom) ? ids_t'(charge_ids) : '0);
-      end
+  // Cancel of this cycle as the next decision sees it. It is split on the headroom count
+  // before this cycle's pop, which can only leave more ids counted as held. The split is
+  // formed for every group while the record's group is decoded, and a select follows.
+  count_t cancel_split[NUM_GROUPS];
+  count_t cancel_ids;
+  count_t cancel_headroom;
+  count_t cancel_shared;
+  logic cancel_same;
+
+  always_comb begin
+    for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+      cancel_split[g] = take_from(headroom_ids[g], reverse_ids);
     end
+  end
 
+  assign cancel_ids = reverse_valid ? reverse_ids : '0;
+  assign cancel_headroom = reverse_valid ? cancel_split[reverse_group] : '0;
+  assign cancel_shared = cancel_ids - cancel_headroom;
+  assign cancel_same = reverse_valid && reverse_group == ahead_group;
 
+  // Ahead view. It leaves commit out because it is taken only when the decision stage
+  // commits or is empty.
+  ids_t   ahead_shared;
+  ids_t   ahead_headroom;
+  count_t ahead_cancel_shared;
+  count_t ahead_cancel_headroom;
+  gap_t   ahead_limit_gap;
+  gap_t   ahead_pool_gap;
+  logic   charge_same;
+  count_t charge_shared;
+  view_t  ahead_view;
 
-    // Cancel of this cycle as the next decision sees it. It is split on the headroom count
-    // before this cycle's pop, which can only leave more ids counted as held. The split is
-    // formed for every group while the record's group is decoded, and a select follows.
-    count_t cancel_split[NUM_GROUPS];
-    count_t cancel_ids;
-    count_t cancel_headroom;
-    count_t cancel_shared;
-    logic cancel_same;
+  assign ahead_shared = pick(shared_ids, ahead_group_sel);
+  assign ahead_headroom = pick(headroom_ids, ahead_group_sel);
+  assign ahead_cancel_shared = cancel_same ? cancel_shared : '0;
+  assign ahead_cancel_headroom = cancel_same ? cancel_headroom : '0;
+  assign ahead_limit_gap = gap_t'(ahead_limit) - gap_t'(ahead_shared) + gap_t'(ahead_cancel_shared);
+  assign ahead_pool_gap = gap_t'(ahead_pool) - gap_t'(pool_used) + gap_t'(cancel_shared);
+  assign charge_same = charge_valid && charge_group == ahead_group;
+  assign charge_shared = (charge_valid && !charge_id_headroom) ? charge_ids : '0;
 
-    always_comb begin
-      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
-        cancel_split[g] = take_from(headroom_ids[g], reverse_ids);
-      end
+  // Rooms after every size the charge of this cycle can have, for a charge to the beat's
+  // own group and for one to another group, which takes only from the pool
+  clip_t  limit_clip;
+  clip_t  pool_clip;
+  clip_t  headroom_clip;
+  count_t room_same          [SIZES];
+  count_t room_other         [SIZES];
+  count_t headroom_room_after[SIZES];
+
+  // The cancel comes late, so it meets each gap only in its clip
+  assign limit_clip = clip_after(gap_t'(ahead_limit) - gap_t'(ahead_shared), ahead_cancel_shared);
+  assign pool_clip = clip_after(
+      gap_t'(ahead_pool) - gap_t'(pool_used) - gap_t'(ahead_pair_ids), cancel_shared
+  );
+  assign headroom_clip = clip_after(
+      gap_t'(ahead_headroom_size) - gap_t'(ahead_headroom), ahead_cancel_headroom
+  );
+
+  always_comb begin
+    for (int unsigned size = 0; size < SIZES; size++) begin
+      room_same[size] = saturate(less(smaller(limit_clip, pool_clip), count_t'(size)));
+      room_other[size] = saturate(smaller(limit_clip, less(pool_clip, count_t'(size))));
+      headroom_room_after[size] = saturate(less(headroom_clip, count_t'(size)));
     end
+  end
 
-    assign cancel_ids = reverse_valid ? reverse_ids : '0;
-    assign cancel_headroom = reverse_valid ? cancel_split[reverse_group] : '0;
-    assign cancel_shared = cancel_ids - cancel_headroom;
-    assign cancel_same = reverse_valid && reverse_group == ahead_group;
+  always_comb begin
+    ahead_view.shared = ahead_shared - ids_t'(ahead_cancel_shared);
+    ahead_view.headroom = ahead_headroom - ids_t'(ahead_cancel_headroom);
+    ahead_view.limit_gap = ahead_limit_gap;
+    ahead_view.pool_gap = ahead_pool_gap;
+    ahead_view.forward_shared = charge_same ? charge_shared : '0;
+    ahead_view.forward_pool = (COUNT_W + 1)'(charge_shared);
+    ahead_view.forward_headroom = (charge_same && charge_id_headroom) ? charge_ids : '0;
+    ahead_view.room = charge_same ? room_same[charge_shared] : room_other[charge_shared];
+    ahead_view.headroom_room = headroom_room_after[ahead_view.forward_headroom];
+  end
 
-    // Ahead view. It leaves commit out because it is taken only when the decision stage
-    // commits or is empty.
-    ids_t   ahead_shared;
-    ids_t   ahead_headroom;
-    count_t ahead_cancel_shared;
-    count_t ahead_cancel_headroom;
-    gap_t   ahead_limit_gap;
-    gap_t   ahead_pool_gap;
-    logic   charge_same;
-    count_t charge_shared;
-    view_t  ahead_view;
+  // Hold view, while the decision stage neither commits a charge nor a cancel
+  ids_t  hold_shared;
+  ids_t  hold_headroom;
+  view_t hold_view;
 
-    assign ahead_shared = pick(shared_ids, ahead_group_sel);
-    assign ahead_headroom = pick(headroom_ids, ahead_group_sel);
-    assign ahead_cancel_shared = cancel_same ? cancel_shared : '0;
-    assign ahead_cancel_headroom = cancel_same ? cancel_headroom : '0;
-    assign ahead_limit_gap = gap_t'(ahead_limit) - gap_t'(ahead_shared) + gap_t'(ahead_cancel_shared);
-    assign ahead_pool_gap = gap_t'(ahead_pool) - gap_t'(pool_used) + gap_t'(cancel_shared);
-    assign charge_same = charge_valid && charge_group == ahead_group;
-    assign charge_shared = (charge_valid && !charge_id_headroom) ? charge_ids : '0;
+  assign hold_shared   = pick(shared_ids, hold_group_sel);
+  assign hold_headroom = pick(headroom_ids, hold_group_sel);
 
-    // Rooms after every size the charge of this cycle can have, for a charge to the beat's
-    // own group and for one to another group, which takes only from the pool
-    clip_t  limit_clip;
-    clip_t  pool_clip;
-    clip_t  headroom_clip;
-    count_t room_same          [SIZES];
-    count_t room_other         [SIZES];
-    count_t headroom_room_after[SIZES];
+  always_comb begin
+    hold_view.shared = hold_shared;
+    hold_view.headroom = hold_headroom;
+    hold_view.limit_gap = gap_t'(hold_limit) - gap_t'(hold_shared);
+    hold_view.pool_gap = gap_t'(hold_pool) - gap_t'(pool_used) - gap_t'(hold_pair_ids);
+    hold_view.forward_shared = '0;
+    hold_view.forward_pool = '0;
+    hold_view.forward_headroom = '0;
+    hold_view.room = saturate(smaller(clip(hold_view.limit_gap), clip(hold_view.pool_gap)));
+    hold_view.headroom_room = saturate(clip(gap_t'(hold_headroom_size) - gap_t'(hold_headroom)));
+  end
 
-    // The cancel comes late, so it meets each gap only in its clip
-    assign limit_clip = clip_after(gap_t'(ahead_limit) - gap_t'(ahead_shared), ahead_cancel_shared);
-    assign pool_clip = clip_after(
-        gap_t'(ahead_pool) - gap_t'(pool_used) - gap_t'(ahead_pair_ids), cancel_shared
-    );
-    assign headroom_clip = clip_after(
-        gap_t'(ahead_headroom_size) - gap_t'(ahead_headroom), ahead_cancel_headroom
-    );
+  view_t view;
 
-    always_comb begin
-      for (int unsigned size = 0; size < SIZES; size++) begin
-        room_same[size] = saturate(less(smaller(limit_clip, pool_clip), count_t'(size)));
-        room_other[size] = saturate(smaller(limit_clip, less(pool_clip, count_t'(size))));
-        headroom_room_after[size] = saturate(less(headroom_clip, count_t'(size)));
-      end
-    end
+  always_ff @(posedge clk) begin
+    view <= load_ahead ? ahead_view : hold_view;
+  end
 
-    always_comb begin
-      ahead_view.shared = ahead_shared - ids_t'(ahead_cancel_shared);
-      ahead_view.headroom = ahead_headroom - ids_t'(ahead_cancel_headroom);
-      ahead_view.limit_gap = ahead_limit_gap;
-      ahead_view.pool_gap = ahead_pool_gap;
-      ahead_view.forward_shared = charge_same ? charge_shared : '0;
-      ahead_view.forward_pool = (COUNT_W + 1)'(charge_shared);
-      ahead_view.forward_headroom = (charge_same && charge_id_headroom) ? charge_ids : '0;
-      ahead_view.room = charge_same ? room_same[charge_shared] : room_other[charge_shared];
-      ahead_view.headroom_room = headroom_room_after[ahead_view.forward_headroom];
-    end
+  assign room = view.room;
+  assign headroom_room = view.headroom_room;
 
-    // Hold view, while the decision stage neither commits a charge nor a cancel
-    ids_t  hold_shared;
-    ids_t  hold_headroom;
-    view_t hold_view;
+  // Arrival counts. The gaps with the forwarded charge are summed from registers, and only
+  // the decided beat's own charge comes after its replica count.
+  gap_t   limit_left;
+  gap_t   pool_left;
+  gap_t   room_before;
+  count_t own_shared;
+  count_t own_headroom;
+  gap_t   room_after;
 
-    assign hold_shared   = pick(shared_ids, hold_group_sel);
-    assign hold_headroom = pick(headroom_ids, hold_group_sel);
+  assign limit_left = view.limit_gap - gap_t'(view.forward_shared);
+  assign pool_left = view.pool_gap - gap_t'(view.forward_pool);
+  assign room_before = (limit_left < pool_left) ? limit_left : pool_left;
+  assign own_shared = (charge_valid && !charge_id_headroom) ? charge_ids : '0;
+  assign own_headroom = (charge_valid && charge_id_headroom) ? charge_ids : '0;
+  assign room_after = room_before - gap_t'(own_shared);
 
-    always_comb begin
-      hold_view.shared = hold_shared;
-      hold_view.headroom = hold_headroom;
-      hold_view.limit_gap = gap_t'(hold_limit) - gap_t'(hold_shared);
-      hold_view.pool_gap = gap_t'(hold_pool) - gap_t'(pool_used) - gap_t'(hold_pair_ids);
-      hold_view.forward_shared = '0;
-      hold_view.forward_pool = '0;
-      hold_view.forward_headroom = '0;
-      hold_view.room = saturate(smaller(clip(hold_view.limit_gap), clip(hold_view.pool_gap)));
-      hold_view.headroom_room = saturate(clip(gap_t'(hold_headroom_size) - gap_t'(hold_headroom)));
-    end
-
-    view_t view;
-
-    always_ff @(posedge clk) begin
-      view <= load_ahead ? ahead_view : hold_view;
-    end
-
-    assign room = view.room;
-    assign headroom_room = view.headroom_room;
-
-    // Arrival counts. The gaps with the forwarded charge are summed from registers, and only
-    // the decided beat's own charge comes after its replica count.
-    gap_t   limit_left;
-    gap_t   pool_left;
-    gap_t   room_before;
-    count_t own_shared;
-    count_t own_headroom;
-    gap_t   room_after;
-
-    assign limit_left = view.limit_gap - gap_t'(view.forward_shared);
-    assign pool_left = view.pool_gap - gap_t'(view.forward_pool);
-    assign room_before = (limit_left < pool_left) ? limit_left : pool_left;
-    assign own_shared = (charge_valid && !charge_id_headroom) ? charge_ids : '0;
-    assign own_headroom = (charge_valid && charge_id_headroom) ? charge_ids : '0;
-    assign room_after = room_before - gap_t'(own_shared);
-
-    assign arr_ids = view.shared + ids_t'(view.forward_shared) + ids_t'(own_shared);
-    assign arr_id_headroom = view.headroom + ids_t'(view.forward_headroom) + ids_t'(own_headroom);
-    assign arr_id_room = (room_after < 0) ? '0 : ids_t'(room_after);
+  assign arr_ids = view.shared + ids_t'(view.forward_shared) + ids_t'(own_shared);
+  assign arr_id_headroom = view.headroom + ids_t'(view.forward_headroom) + ids_t'(own_headroom);
+  assign arr_id_room = (room_after < 0) ? '0 : ids_t'(room_after);
   end else begin : g_lanes
     // Leaving ids per group, from the cancels and the pops
     count_t headroom_leave[NUM_GROUPS];
