@@ -18,6 +18,8 @@ bind ltm_admission ltm_admission_check u_admission_check (
     .chain_head        (chain.head),
     .chain_cells       (chain.cells),
     .chain_tag         (chain.tag),
+    .chain_lane        (chain.lane),
+    .chain_halves      (chain_halves[0]),
     .link_valid        (link.link_valid),
     .link_cell         (link.link_cell),
     .link_next         (link.link_next),
@@ -86,8 +88,19 @@ bind ltm_admission ltm_admission_check u_admission_check (
     .shared_ids        (u_ids.shared_ids),
     .headroom_ids      (u_ids.headroom_ids),
     .ids_used          (u_ids.pool_used),
-    .id_pop_valid      (u_ids.pop_valid),
-    .id_pop_group      (u_ids.pop_group)
+    .id_pop_valid      (u_ids.pop_valid[0]),
+    .id_pop_group      (u_ids.pop_group[0]),
+    .lane_enq_ready    (enq_ready),
+    .s2_ready          (s2_ready),
+    .lane_s2_valid     (lane_s2_valid),
+    .lane_s2           (lane_s2),
+    .lane_decided      (decided),
+    .lane_charge_valid (lane_charge_valid),
+    .lane_charge_group (lane_charge_group),
+    .lane_charge_resv  (lane_charge_resv),
+    .lane_charge_over  (lane_charge_over),
+    .lane_event        (cfg.adm_event),
+    .lane_failure_held (failure_held)
 );
 
 bind ltm_adm_decide ltm_adm_decide_check u_decide_check (
@@ -142,6 +155,7 @@ bind ltm_adm_counters ltm_adm_counters_check u_counters_check (
     .g_shared     (g_shared),
     .g_headroom   (g_headroom),
     .egress_total (egress_total),
+    .egress_pending(egress_pending),
     .egress_use   (egress_use),
     .ingress_use  (ingress_use),
     .q_mark       (q_mark),
