@@ -75,6 +75,7 @@ module ltm_dequeue
   logic   [    CLASS_W-1:0] walker_tc        [HALF_PORTS];
   logic   [ HALF_PORTS-1:0] walker_ce;
   tag_t                     walker_tag       [HALF_PORTS];
+  lane_t                    walker_lane      [HALF_PORTS];
   logic   [PKT_CELLS_W-1:0] walker_cells_left[HALF_PORTS];
   logic   [PKT_CELLS_W-1:0] walker_resv_left [HALF_PORTS];
   logic   [ HALF_PORTS-1:0] walker_idle;
@@ -89,6 +90,7 @@ module ltm_dequeue
   logic                     maint_forced;
   logic   [   STARVE_W-1:0] starve;
   cell_t                    maint_cell;
+  lane_t                    maint_lane;
 
   // Hand-off of down ports, partial chains and the work queue
   logic   [ HALF_PORTS-1:0] hand_req;
@@ -98,6 +100,7 @@ module ltm_dequeue
   cell_t                    chain_head;
   logic   [PKT_CELLS_W-1:0] chain_cells;
   tag_t                     chain_tag;
+  lane_t                    chain_lane;
   logic                     prefer_chain;
   logic                     side_room;
   logic                     take_chain;
@@ -110,6 +113,7 @@ module ltm_dequeue
   logic                     work_charged;
   logic                     work_tracked;
   queue_t                   work_queue;
+  lane_t                    work_lane;
   logic                     work_room;
   logic                     drain_room;
   logic   [HALF_QUEUES-1:0] queue_busy;
@@ -155,6 +159,7 @@ module ltm_dequeue
         .push_tc        (queue.done_queue[CLASS_W-1:0]),
         .push_ce        (queue.done_desc.ce),
         .push_tag       (done_tag),
+        .push_lane      (queue.done_lane),
         .emit           (emit[p]),
         .rd_next        (cell_link.rd_next),
         .hand_off       (hand_off[p]),
@@ -166,6 +171,7 @@ module ltm_dequeue
         .tc             (walker_tc[p]),
         .ce             (walker_ce[p]),
         .tag            (walker_tag[p]),
+        .lane           (walker_lane[p]),
         .cells_left     (walker_cells_left[p]),
         .resv_left      (walker_resv_left[p]),
         .idle           (walker_idle[p]),
@@ -225,7 +231,7 @@ module ltm_dequeue
   assign maint_grant = maint_want && !port_read;
   assign cell_link.rd_valid = port_read || maint_grant;
   assign cell_link.rd_cell = port_read ? egr_cell : maint_cell;
-  assign cell_link.rd_lane = '0;
+  assign cell_link.rd_lane = port_read ? walker_lane[slot_index] : maint_lane;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -255,6 +261,7 @@ module ltm_dequeue
       chain_head  <= chain.head;
       chain_cells <= chain.cells;
       chain_tag   <= chain.tag;
+      chain_lane  <= chain.lane;
     end
   end
 
@@ -300,6 +307,7 @@ module ltm_dequeue
       work_charged    = 1'b1;
       work_tracked    = 1'b1;
       work_queue      = queue.done_queue;
+      work_lane       = queue.done_lane;
     end else if (take_chain) begin
       work_cell       = chain_head;
       work_cells      = chain_cells;
@@ -308,6 +316,7 @@ module ltm_dequeue
       work_charged    = 1'b0;
       work_tracked    = 1'b0;
       work_queue      = '0;
+      work_lane       = chain_lane;
     end else begin
       work_cell       = walker_cell[hand_port];
       work_cells      = walker_cells_left[hand_port];
@@ -317,6 +326,7 @@ module ltm_dequeue
       work_charged    = 1'b1;
       work_tracked    = 1'b1;
       work_queue      = {half_port(32'(hand_port)), walker_tc[hand_port]};
+      work_lane       = walker_lane[hand_port];
     end
   end
 
@@ -335,11 +345,13 @@ module ltm_dequeue
       .push_charged   (work_charged),
       .push_tracked   (work_tracked),
       .push_queue     (work_queue),
+      .push_lane      (work_lane),
       .room           (work_room),
       .drain_room     (drain_room),
       .rd_want        (maint_want),
       .rd_grant       (maint_grant),
       .rd_cell        (maint_cell),
+      .rd_lane        (maint_lane),
       .rd_next        (cell_link.rd_next),
       .maint_rel      (maint_rel),
       .queue_busy     (queue_busy)

@@ -22,6 +22,7 @@ module ltm_maint_walker
     input  logic                     push_charged,
     input  logic                     push_tracked,
     input  queue_t                   push_queue,
+    input  lane_t                    push_lane,
     output logic                     room,
     output logic                     drain_room,
 
@@ -29,6 +30,7 @@ module ltm_maint_walker
     output logic  rd_want,
     input  logic  rd_grant,
     output cell_t rd_cell,
+    output lane_t rd_lane,
     input  cell_t rd_next,
 
     // Internal release port
@@ -46,6 +48,7 @@ module ltm_maint_walker
     logic                   charged;
     logic                   tracked;
     queue_t                 source_queue;
+    lane_t                  lane;
   } item_t;
 
   localparam int unsigned WORK_COUNT_W = $clog2(WORK_DEPTH + 1);
@@ -68,6 +71,7 @@ module ltm_maint_walker
   logic                      cur_charged;
   logic                      cur_tracked;
   queue_t                    cur_queue;
+  lane_t                     cur_lane;
 
   logic                      last;
   logic                      accept;
@@ -84,6 +88,7 @@ module ltm_maint_walker
     push_item.charged      = push_charged;
     push_item.tracked      = push_tracked;
     push_item.source_queue = push_queue;
+    push_item.lane         = push_lane;
   end
 
   ltm_fifo #(
@@ -112,6 +117,7 @@ module ltm_maint_walker
   assign load = (!busy || finish) && !work_empty;
   assign rd_want = busy && !last && !link_done && !reading;
   assign rd_cell = cur_cell;
+  assign rd_lane = cur_lane;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -142,6 +148,7 @@ module ltm_maint_walker
       cur_charged   <= head_item.charged;
       cur_tracked   <= head_item.tracked;
       cur_queue     <= head_item.source_queue;
+      cur_lane      <= head_item.lane;
     end else if (accept) begin
       cur_cell <= reading ? rd_next : next_cell;
       cur_left <= cur_left - 1'b1;

@@ -21,6 +21,7 @@ module ltm_port_walker
     input logic  [    CLASS_W-1:0] push_tc,
     input logic                    push_ce,
     input tag_t                    push_tag,
+    input lane_t                   push_lane,
 
     // Emission, the link read result and the hand-off to maintenance
     input logic  emit,
@@ -36,6 +37,7 @@ module ltm_port_walker
     output logic  [    CLASS_W-1:0] tc,
     output logic                    ce,
     output tag_t                    tag,
+    output lane_t                   lane,
     output logic  [PKT_CELLS_W-1:0] cells_left,
     output logic  [PKT_CELLS_W-1:0] resv_left,
 
@@ -52,6 +54,7 @@ module ltm_port_walker
     logic [CLASS_W-1:0]     tc;
     logic                   ce;
     tag_t                   tag;
+    lane_t                  lane;
   } entry_t;
 
   localparam int unsigned FIFO_COUNT_W = $clog2(DESC_DEPTH + 1);
@@ -74,6 +77,7 @@ module ltm_port_walker
   logic   [     CLASS_W-1:0] cur_tc;
   logic                      cur_ce;
   tag_t                      cur_tag;
+  lane_t                     cur_lane;
 
   logic   [     COUNT_W-1:0] count_add;
   logic   [     COUNT_W-1:0] count_sub;
@@ -89,6 +93,7 @@ module ltm_port_walker
     push_entry.tc         = push_tc;
     push_entry.ce         = push_ce;
     push_entry.tag        = push_tag;
+    push_entry.lane       = push_lane;
   end
 
   ltm_fifo #(
@@ -142,6 +147,7 @@ module ltm_port_walker
       cur_tc        <= head_entry.tc;
       cur_ce        <= head_entry.ce;
       cur_tag       <= head_entry.tag;
+      cur_lane      <= head_entry.lane;
     end else if (emit && cur_resv_left != '0) begin
       cur_resv_left <= cur_resv_left - 1'b1;
     end
@@ -158,6 +164,7 @@ module ltm_port_walker
   assign len = cur_len;
   assign tc = cur_tc;
   assign ce = cur_ce;
+  assign lane = cur_lane;
   assign cells_left = cur_left;
   assign resv_left = cur_resv_left;
 
