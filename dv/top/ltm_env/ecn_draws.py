@@ -30,3 +30,25 @@ def fit_offsets(outcomes, sequence=None):
                for cycle, port, probability, happened in outcomes if 1 < probability < ECN_ONE):
             fits.append(offset)
     return fits
+
+
+# Offsets, in LFSR steps, tried in the two-lane build
+TWO_LANE_FIT_RANGE = range(-40, 41)
+
+
+def two_lane_index(cycle, offset, port, lane):
+    """Step of port p's LFSR drawn by a lane in the two-lane build. Each LFSR steps twice
+    per cycle, lane 0 takes the first value of the cycle and lane 1 the second."""
+    return (2 * cycle + offset + lane + LANE_STEPS * port) % LFSR_PERIOD
+
+
+def fit_two_lane_offsets(outcomes, sequence=None):
+    """outcomes: (cycles from reset release to the first beat, port, lane, probability,
+    happened). Returns the step offsets that explain every outcome."""
+    sequence = sequence or lfsr_sequence()
+    fits = []
+    for offset in TWO_LANE_FIT_RANGE:
+        if all((sequence[two_lane_index(cycle, offset, port, lane)] < probability) == happened
+               for cycle, port, lane, probability, happened in outcomes if 1 < probability < ECN_ONE):
+            fits.append(offset)
+    return fits

@@ -2,7 +2,7 @@
 import heapq
 from collections import deque
 
-from .params import CELL_BYTES, NUM_PORTS, line_rate_bytes_per_cycle
+from .params import CELL_BYTES, LEN_W, NUM_PORTS, Tag, line_rate_bytes_per_cycle
 from .pins import Drive, read
 
 # Preamble and inter-frame gap, charged to the last cell of a frame at line rate
@@ -77,8 +77,8 @@ class EgressAgent:
             for name, value in knobs.items():
                 setattr(state, name, value)
 
-    def set_line_rate(self, breakout_mode):
-        self.line_rate = line_rate_bytes_per_cycle(breakout_mode)
+    def set_line_rate(self, breakout_mode, lanes=1):
+        self.line_rate = line_rate_bytes_per_cycle(breakout_mode, lanes)
 
     def drain_one(self, port, count=1):
         self.ports[port].manual_drains += count
@@ -96,6 +96,9 @@ class EgressAgent:
 
     def holding(self):
         return sum(len(port.fifo) for port in self.ports)
+
+    def releasing_cells(self):
+        return () if self.releasing is None else (self.releasing,)
 
     def _may_drain(self, state, cycle):
         mode = state.mode
@@ -198,3 +201,154 @@ class EgressAgent:
             raise EgressError(f"port {port} got cell {cell} with {state.outstanding - 1} cells outstanding, "
                               f"credit depth {depth}")
 
+
+
+class HalfEgressAgent(EgressAgent):
+    """Egress side of the two-lane build: a read address bus per dequeue half (port p in
+    half p mod 2) and a release lane per enqueue lane.
+
+    Releases due in a cycle go out on the lanes in the order they fell due. release_lanes
+    picks the lanes: "spread" uses lane 0 first, "random" any free lane, and a fixed lane
+    number puts every release on that lane. Releases queued with release_pair() go out
+    together on both lanes in one cycle (two replicas of one multicast cell).
+    """
+
+    def __init__(self, env, rng, lanes, cell_width):
+        self.lanes = lanes
+        self.cell_width = cell_width
+        super().__init__(env, rng)
+        self.release_lanes = "spread"
+        self.releasing_set = set()
+        self.pairs = deque()
+        self.lane_releases = [0] * lanes
+        self.half_emitted = [0] * lanes
+        self.both_halves = 0
+
+    def releasing_cells(self):
+        return self.releasing_set
+
+    def reset(self):
+        super().reset()
+        self.pairs.clear()
+
+    def idle(self):
+        return super().idle() and not self.pairs
+
+    def release_pair(self, first, second):
+        """(cell, tag) for lane 0 and lane 1 in one cycle, ahead of the due releases."""
+        self.pairs.append((first, second))
+
+    def drive(self, cycle):
+        self.releasing = None
+        self.releasing_set = set()
+        if self.forced:
+            credit_mask, releases = self.forced.popleft()
+            self.credit.set(credit_mask)
+            if releases is not None and not isinstance(releases, list):
+                releases = [releases]
+            slots = self._place(releases or [])
+            self._drive_releases(slots)
+            if not self.env.init_done:
+                self.env.model.before_init(len(releases or []), bin(credit_mask).count("1"))
+            return
+
+        credits = 0
+        for state in self.ports:
+            if not state.fifo:
+                state.budget = 0.0
+                continue
+            if not self._may_drain(state, cycle):
+                continue
+            cell, tag, signature, cost = state.fifo.popleft()
+            if state.mode == "line":
+                state.budget -= cost
+            seen = self.env.sram.read(cell)
+            if seen != signature:
+                raise EgressError(f"port {state.port} read cell {cell} holding {seen}, expected {signature}")
+            low, high = self.release_delay
+            heapq.heappush(self.releases, (cycle + self.rng.randint(low, high), self.sequence, cell, tag))
+            self.sequence += 1
+            credits |= 1 << state.port
+            state.outstanding -= 1
+        self.credit.set(credits)
+
+        if self.pairs:
+            slots = list(self.pairs.popleft())
+        else:
+            due = []
+            while self.releases and self.releases[0][0] <= cycle and len(due) < self.lanes:
+                _, _, cell, tag = heapq.heappop(self.releases)
+                due.append((cell, tag))
+            slots = self._place(due)
+        for lane, release in enumerate(slots):
+            if release is not None:
+                self.releasing_set.add(release[0])
+                self.lane_releases[lane] += 1
+                self.env.model.on_release(release[0], release[1])
+        self._drive_releases(slots)
+
+    def _place(self, releases):
+        slots = [None] * self.lanes
+        choice = self.release_lanes
+        if isinstance(choice, int):
+            if len(releases) > 1:
+                raise EgressError(f"{len(releases)} releases in one cycle on lane {choice} alone")
+            if releases:
+                slots[choice] = releases[0]
+            return slots
+        lanes = list(range(self.lanes))
+        if choice == "random":
+            self.rng.shuffle(lanes)
+        for lane, release in zip(lanes, releases):
+            slots[lane] = release
+        return slots
+
+    def _drive_releases(self, slots):
+        valid = cells = tags = 0
+        for lane, release in enumerate(slots):
+            if release is None:
+                continue
+            valid |= 1 << lane
+            cells |= release[0] << (lane * self.cell_width)
+            tags |= (release[1] if isinstance(release[1], int) else release[1].pack()) << (lane * Tag.WIDTH)
+        self.rel_valid.set(valid)
+        if valid:
+            self.rel_cell.set(cells)
+            self.rel_tag.set(tags)
+
+    def sample(self, cycle):
+        dut = self.dut
+        valid = read(dut.egr_valid)
+        if not valid:
+            return
+        fields = dict(cell=read(dut.egr_cell), sop=read(dut.egr_sop), eop=read(dut.egr_eop),
+                      length=read(dut.egr_len), tc=read(dut.egr_tc), ce=read(dut.egr_ce),
+                      tag=read(dut.egr_tag))
+        widths = dict(cell=self.cell_width, sop=1, eop=1, length=LEN_W, tc=3, ce=1, tag=Tag.WIDTH)
+        halves = 0
+        for half in range(self.lanes):
+            ports = [port for port in range(NUM_PORTS) if port % self.lanes == half and (valid >> port) & 1]
+            if len(ports) > 1:
+                raise EgressError(f"egr_valid 0x{valid:02x} has ports {ports} of half {half} in one cycle")
+            if not ports:
+                continue
+            halves += 1
+            port = ports[0]
+            cell, sop, eop, length, tc, ce, tag = (
+                (fields[name] >> (half * widths[name])) & ((1 << widths[name]) - 1)
+                for name in ("cell", "sop", "eop", "length", "tc", "ce", "tag"))
+            signature, index = self.env.scoreboard.on_emit(cycle, port, cell, sop, eop, length, tc, ce, tag)
+            state = self.ports[port]
+            cost = min(CELL_BYTES, length - index * CELL_BYTES) + (FRAME_OVERHEAD_BYTES if eop else 0)
+            state.fifo.append((cell, tag, signature, cost))
+            state.outstanding += 1
+            state.emitted += 1
+            self.emitted += 1
+            self.half_emitted[half] += 1
+            self.last_emit_cycle = cycle
+            depth = self.env.model.config.credit_depth[port]
+            if state.outstanding > depth:
+                raise EgressError(f"port {port} got cell {cell} with {state.outstanding - 1} cells outstanding, "
+                                  f"credit depth {depth}")
+        if halves == self.lanes:
+            self.both_halves += 1

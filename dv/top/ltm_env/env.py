@@ -9,11 +9,11 @@ from cocotb.utils import get_sim_time
 
 from . import regs
 from .apb import ApbAgent
-from .egress import EgressAgent
-from .ingress import IngressAgent
+from .egress import EgressAgent, HalfEgressAgent
+from .ingress import IngressAgent, LaneIngressAgent
 from .link_partner import LinkPartner
 from .model import RefModel
-from .params import CLOCK_PS, NUM_PORTS, Mode, ports_of_mode
+from .params import CLOCK_PS, NUM_PORTS, Mode, mode_legal, ports_of_mode
 from .pins import Drive, read
 from .scoreboard import Scoreboard, ScoreboardError
 from .sram import PacketSram
@@ -41,13 +41,21 @@ class LtmEnv:
         self.log = logging.getLogger("cocotb.ltm")
         self.seed = seed
         self.rng = random.Random(seed)
-        self.num_cells = 1 << len(dut.alloc_cell)
-        self.model = RefModel(self.num_cells)
+        # The build shows in the port widths: per-lane ports are packed arrays of LANES
+        self.lanes = len(dut.alloc_valid)
+        self.cell_width = len(dut.alloc_cell) // self.lanes
+        self.num_cells = 1 << self.cell_width
+        self.model = RefModel(self.num_cells, self.lanes)
         self.sram = PacketSram()
         self.apb = ApbAgent(dut)
         self.link = LinkPartner(self)
-        self.ingress = IngressAgent(self, random.Random(seed * 7 + 1))
-        self.egress = EgressAgent(self, random.Random(seed * 7 + 2))
+        if self.lanes == 1:
+            self.ingress = IngressAgent(self, random.Random(seed * 7 + 1))
+            self.egress = EgressAgent(self, random.Random(seed * 7 + 2))
+        else:
+            self.ingress = LaneIngressAgent(self, random.Random(seed * 7 + 1), self.lanes, self.cell_width)
+            self.egress = HalfEgressAgent(self, random.Random(seed * 7 + 2), self.lanes, self.cell_width)
+            self.egress.set_line_rate(self.model.config.mode, self.lanes)
         self.scoreboard = Scoreboard(self)
         self.rst_n = Drive(dut.rst_n, 0)
         self.init_done = False
@@ -83,6 +91,8 @@ class LtmEnv:
         self.link.reset()
         self.model.reset()
         self.scoreboard.reset()
+        if self.lanes > 1:
+            self.egress.set_line_rate(self.model.config.mode, self.lanes)
         self.init_done = False
         self.init_cycle = None
         self.port_down_cycle = {}
@@ -172,6 +182,12 @@ class LtmEnv:
     def describe(self):
         model = self.model
         waiting = {queue: len(packets) for queue, packets in enumerate(model.pending) if packets}
+        if self.lanes > 1:
+            return (f"ingress held {len(self.ingress.held)} planned {len(self.ingress.plans)}, "
+                    f"packets waiting per queue {waiting}, receiving "
+                    f"{[entry.packet.serial if entry and entry.packet else None for entry in model.opens]}, "
+                    f"in progress {[p.serial if p else None for p in model.in_progress]}, egress holds "
+                    f"{self.egress.holding()} and {len(self.egress.releases)} releases")
         return (f"ingress held {len(self.ingress.held)} planned {len(self.ingress.plans)}, "
                 f"packets waiting per queue {waiting}, in progress "
                 f"{[p.serial if p else None for p in model.in_progress]}, egress holds "
@@ -215,17 +231,25 @@ class LtmEnv:
             if seen != expected:
                 problems.append(f"pfc_quanta of port {port} is 0x{seen:04x}, expected 0x{expected:04x}")
         irq = read(self.dut.irq)
-        expected = int(bool(self.model.status & self.int_enable))
+        expected = self.expected_irq()
         if irq != expected:
             problems.append(f"irq is {irq}, expected {expected}")
+
+    def expected_irq(self):
+        expected = int(bool(self.model.status & self.int_enable))
+        if self.lanes > 1 and self.model.wrong_lane_status and self.int_enable >> regs.INT_STATUS_BITS:
+            expected = 1
+        return expected
 
     # Configuration
 
     async def set_mode(self, mode, refused=False):
         await self.apb.write_expect(regs.MODE, int(mode), refused)
         if not refused:
+            if not mode_legal(mode, self.lanes):
+                raise ScoreboardError(f"MODE {int(mode)} accepted, which the {self.lanes}-lane build refuses")
             self.model.config.mode = Mode(mode)
-            self.egress.set_line_rate(mode)
+            self.egress.set_line_rate(mode, self.lanes)
             self.scoreboard.new_mode()
 
     async def set_port_enable(self, mask, refused=False):

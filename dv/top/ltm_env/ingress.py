@@ -138,3 +138,183 @@ class IngressStats:
         self.allocs = 0
         self.alloc_idle = 0
         self.ready_low = 0
+
+
+class LaneIngressAgent(IngressAgent):
+    """Two allocation streams into one pointer pool and an enqueue driver per lane. A
+    packet goes on its source port's lane unless its plans name another."""
+
+    # Plans pulled from a source in one cycle while a lane has nothing to send
+    SOURCE_PULLS = 4
+    # No more pulls while this many plans wait
+    PLAN_BACKLOG = 64
+
+    def __init__(self, env, rng, lanes, cell_width):
+        self.lanes = lanes
+        self.cell_width = cell_width
+        super().__init__(env, rng)
+        self.lane_plans = [deque() for _ in range(lanes)]
+        self.currents = [None] * lanes
+        self.lane_stats = [IngressStats() for _ in range(lanes)]
+        # Probability that a lane offers nothing in a cycle, per lane
+        self.lane_gap_prob = [0.0] * lanes
+
+    @property
+    def plans(self):
+        return [plan for plans in getattr(self, "lane_plans", ()) for plan in plans]
+
+    @plans.setter
+    def plans(self, value):
+        if value:
+            raise ValueError("plans go in through send()")
+
+    @property
+    def current(self):
+        busy = [entry for entry in getattr(self, "currents", ()) if entry is not None]
+        return busy[0] if busy else None
+
+    @current.setter
+    def current(self, value):
+        if value is not None:
+            raise ValueError("beats go in through send()")
+        self.currents = [None] * self.lanes
+
+    def reset(self):
+        self.env.model.drop_ingress(self.held)
+        for entry in self.currents:
+            if entry is not None:
+                self.env.model.drop_ingress([entry[1]])
+        self.held.clear()
+        for plans in self.lane_plans:
+            plans.clear()
+        self.source = None
+        self.currents = [None] * self.lanes
+        self.enq_valid.set(0)
+        self.alloc_ready.set(0)
+
+    def send(self, plans):
+        for plan in plans:
+            lane = plan.lane if plan.lane is not None else plan.src_port % self.lanes
+            self.lane_plans[lane].append(plan)
+
+    def idle(self):
+        return (all(entry is None for entry in self.currents) and not any(self.lane_plans)
+                and self.source is None)
+
+    def _pull_source(self):
+        pulls = 0
+        while (self.source is not None and pulls < self.SOURCE_PULLS
+               and not all(self.lane_plans)
+               and sum(len(plans) for plans in self.lane_plans) < self.PLAN_BACKLOG):
+            pulls += 1
+            try:
+                plans = next(self.source)
+            except StopIteration:
+                self.source = None
+                break
+            if not plans:
+                break
+            self.send(plans)
+
+    def drive(self, cycle):
+        ready = 0
+        for lane in range(self.lanes):
+            if (self.alloc_enabled and len(self.held) < self.max_hold
+                    and (self.alloc_ready_prob >= 1.0 or self.rng.random() < self.alloc_ready_prob)):
+                ready |= 1 << lane
+        self.alloc_ready.set(ready)
+
+        self._pull_source()
+        valid = 0
+        for lane in range(self.lanes):
+            if self.currents[lane] is None and self.held and self.env.init_done:
+                plans = self.lane_plans[lane]
+                plan = plans[0] if plans else None
+                gap = max(self.gap_prob, self.lane_gap_prob[lane])
+                if (plan is not None and cycle >= plan.not_before
+                        and (gap <= 0.0 or self.rng.random() >= gap)
+                        and (not plan.sop or self.env.link.may_send(plan.src_port, plan.pri))):
+                    plans.popleft()
+                    cell = self.held.popleft()
+                    self.env.sram.write(cell, (plan.serial, plan.index))
+                    self.currents[lane] = (plan, cell)
+            if self.currents[lane] is not None:
+                valid |= 1 << lane
+        self._drive_beats()
+        self.enq_valid.set(valid)
+
+    def _lane_values(self, lane, plan, cell):
+        if plan.sop or not self.scramble:
+            values = (plan.length, plan.src_port, plan.pri, plan.tc, plan.port_mask, plan.ect,
+                      plan.discard)
+        else:
+            rng = self.rng
+            values = (rng.getrandbits(14), rng.getrandbits(3), rng.getrandbits(3), rng.getrandbits(3),
+                      rng.getrandbits(8), rng.getrandbits(1), rng.getrandbits(1))
+        return dict(zip(("cell", "sop", "eop", "length", "src_port", "pri", "tc", "port_mask", "ect",
+                         "discard"), (cell, plan.sop, plan.eop) + values))
+
+    def _drive_beats(self):
+        # Packed per lane, lane 0 in the low bits; an idle lane keeps its last fields
+        widths = dict(cell=self.cell_width, sop=1, eop=1, length=14, src_port=3, pri=3, tc=3,
+                      port_mask=8, ect=1, discard=1)
+        if not hasattr(self, "lane_fields"):
+            self.lane_fields = [dict.fromkeys(widths, 0) for _ in range(self.lanes)]
+        for lane, entry in enumerate(self.currents):
+            if entry is not None and entry[0] is not self.lane_fields[lane].get("plan"):
+                self.lane_fields[lane] = dict(self._lane_values(lane, *entry), plan=entry[0])
+        for name, width in widths.items():
+            packed = 0
+            for lane in range(self.lanes):
+                packed |= (self.lane_fields[lane][name] & ((1 << width) - 1)) << (lane * width)
+            self.fields[name].set(packed)
+
+    def sample(self, cycle):
+        dut = self.dut
+        stats = self.stats
+        ready = self.alloc_ready.value
+        if ready:
+            valid = read(dut.alloc_valid)
+            cells = read(dut.alloc_cell)
+            for lane in range(self.lanes):
+                if not (ready >> lane) & 1:
+                    continue
+                if (valid >> lane) & 1:
+                    cell = (cells >> (lane * self.cell_width)) & ((1 << self.cell_width) - 1)
+                    if cell in self.env.egress.releasing_cells():
+                        raise ModelError(f"cycle {cycle}: cell {cell} offered on lane {lane} in the "
+                                         "cycle of its release")
+                    self.env.model.on_alloc(cell)
+                    self.held.append(cell)
+                    stats.allocs += 1
+                    self.lane_stats[lane].allocs += 1
+                else:
+                    stats.alloc_idle += 1
+                    self.lane_stats[lane].alloc_idle += 1
+        enq_ready = read(dut.enq_ready)
+        if enq_ready != (1 << self.lanes) - 1:
+            stats.ready_low += 1
+        for lane in range(self.lanes):
+            lane_stats = self.lane_stats[lane]
+            lane_ready = (enq_ready >> lane) & 1
+            if not lane_ready:
+                lane_stats.ready_low += 1
+            entry = self.currents[lane]
+            if entry is not None and lane_ready:
+                plan, cell = entry
+                beat = Beat(cell=cell, sop=plan.sop, eop=plan.eop, length=plan.length,
+                            src_port=plan.src_port, pri=plan.pri, tc=plan.tc,
+                            port_mask=plan.port_mask, ect=plan.ect, discard=plan.discard)
+                events = self.env.model.on_beat(beat, serial=plan.serial, lane=lane, cycle=cycle)
+                self.env.scoreboard.on_beat(cycle, plan, cell, events, lane=lane)
+                self.last_beat_cycle[plan.serial] = cycle
+                self.currents[lane] = None
+                stats.beats += 1
+                lane_stats.beats += 1
+            lane_stats.cycles += 1
+        stats.cycles += 1
+
+    def clear_stats(self):
+        self.stats.clear()
+        for lane_stats in self.lane_stats:
+            lane_stats.clear()

@@ -9,9 +9,9 @@ from dataclasses import dataclass, field, replace
 
 from . import regs
 from .partition import reset_ingress_pool
-from .params import (MAX_PKT_BYTES, NUM_GROUPS, NUM_PORTS, NUM_PRIS, NUM_QUEUES,
+from .params import (MAX_PKT_BYTES, MAX_PKT_CELLS, NUM_GROUPS, NUM_PORTS, NUM_PRIS, NUM_QUEUES,
                      RESET_CREDIT_DEPTH, MIN_QUANTUM, Event, Mode, Tag,
-                     cells_of_len, group_of, ports_of_mode, queue_of)
+                     cells_of_len, group_of, lane_of_port, ports_of_mode, queue_of, reset_mode)
 
 
 class ModelError(AssertionError):
@@ -22,6 +22,8 @@ class ModelError(AssertionError):
 LOSSLESS_DROP = "LOSSLESS_DROP"
 ECN_MARK = "ECN_MARK"
 ECN_DROP = "ECN_DROP"
+# A packet on the enqueue lane of the other parity of its source port (two-lane build)
+WRONG_LANE = "WRONG_LANE"
 
 # Probability units of the ECN ramp, and the value that always marks
 ECN_ONE = 65536
@@ -207,6 +209,9 @@ class Packet:
     pending_drop: str = None
     # ECN probability seen by the decision, in 1/65536
     probability: int = 0
+    # Enqueue lane and acceptance cycle of the first beat
+    lane: int = 0
+    first_cycle: int = None
 
     @property
     def ncells(self):
@@ -246,6 +251,22 @@ class Verdict:
     # A drop the block may have made instead, for decisions too close to call
     maybe_drop: str = None
     ecn_near: bool = False
+    queue: int = None
+
+
+@dataclass
+class LaneOverlay:
+    """What lane 1's decision adds to the shared counts for lane 0's packet of its cycle,
+    beyond the exact charge already applied. An uncertain overlay is an upper bound, for a
+    lane-0 packet that never reached the threshold rules."""
+    queue: int = None
+    queue_cells: int = 0
+    egress: int = 0
+    ingress: int = 0
+    certain: bool = True
+
+    def queue_extra(self, queue):
+        return self.queue_cells if queue == self.queue else 0
 
 
 @dataclass
@@ -294,8 +315,9 @@ class Occupancy:
 class RefModel:
     """Expected state of the block, advanced by observed transactions."""
 
-    def __init__(self, num_cells):
+    def __init__(self, num_cells, lanes=1):
         self.num_cells = num_cells
+        self.lanes = lanes
         self.config = Config()
         self.next_pid = 0
         # Optional callable (kind, probability, packet) giving the ECN outcome when the
@@ -310,7 +332,8 @@ class RefModel:
 
     def reset(self):
         """State after a reset of the block; register values return to reset."""
-        self.config = Config(egress_pool=self.num_cells, ingress_pool=reset_ingress_pool(self.num_cells))
+        self.config = Config(mode=reset_mode(self.lanes), egress_pool=self.num_cells,
+                             ingress_pool=reset_ingress_pool(self.num_cells))
         self.shadow = ShadowRegisters(self.num_cells)
         self.verdict = None
         self.xoff = [{False} for _ in range(NUM_GROUPS)]
@@ -318,7 +341,13 @@ class RefModel:
         self.owner = {}
         self.pending = [deque() for _ in range(NUM_QUEUES)]
         self.in_progress = [None] * NUM_PORTS
-        self.open = None
+        self.opens = [None] * self.lanes
+        self.lane = 0
+        self.lane0_first = None
+        self.last_decision = None
+        self.beat_cycle = None
+        self.overlay = None
+        self.wrong_lane_status = False
         self.occ = Occupancy()
         self.events = Counter()
         self.status = 0
@@ -328,18 +357,34 @@ class RefModel:
         self.delivered_bytes = [0] * NUM_QUEUES
         self.aged = 0
 
+    @property
+    def open(self):
+        """Packet being received on the lane of the beat at hand."""
+        return self.opens[self.lane]
+
+    @open.setter
+    def open(self, value):
+        self.opens[self.lane] = value
+
+    def open_packets(self):
+        return [entry for entry in self.opens if entry is not None]
+
     # Event bookkeeping
 
     def _event(self, event):
         self.events[event] += 1
         if event in STATUS_BIT:
             self.status |= 1 << STATUS_BIT[event]
+        if event == WRONG_LANE:
+            self.wrong_lane_status = True
 
     def set_status(self, name):
         self.status |= 1 << STATUS_BIT[name]
 
     def clear_status(self, mask):
         self.status &= ~mask
+        if mask >> len(STATUS_BIT):
+            self.wrong_lane_status = False
 
     def before_init(self, releases, credits):
         """Releases and credit pulses seen before init_done are ignored and counted."""
@@ -406,11 +451,12 @@ class RefModel:
 
     # Admission thresholds and ECN
 
-    def pool_free(self):
+    def pool_free(self, overlay=None):
         """Free counts of the egress and the ingress shared pool, never below zero."""
         config = self.config
-        return (max(0, config.egress_pool - self.occ.egress_used()),
-                max(0, config.ingress_pool - self.occ.ingress_used()))
+        egress_extra, ingress_extra = (0, 0) if overlay is None else (overlay.egress, overlay.ingress)
+        return (max(0, config.egress_pool - self.occ.egress_used() - egress_extra),
+                max(0, config.ingress_pool - self.occ.ingress_used() - ingress_extra))
 
     def group_limit(self, group, ingress_free=None):
         if ingress_free is None:
@@ -426,12 +472,16 @@ class RefModel:
         resv = min(cells, max(0, config.queue_min[queue] - occ.queue_resv[queue]))
         shared = cells - resv
         lossless = config.is_lossless(beat.src_port, beat.pri)
-        verdict = Verdict(decision=Event.ADMIT, resv=resv, shared=shared, lossless=lossless)
+        if self.overlay is not None and not self.overlay.certain:
+            return self._bounded_admission(beat, queue)
+        verdict = Verdict(decision=Event.ADMIT, resv=resv, shared=shared, lossless=lossless, queue=queue)
 
         if shared:
-            egress_free, ingress_free = self.pool_free()
+            overlay = self.overlay
+            egress_free, ingress_free = self.pool_free(overlay)
             queue_limit = alpha_limit(config.queue_alpha[queue], egress_free)
-            queue_ok = ((queue_limit is None or occ.queue_shared[queue] + shared <= queue_limit)
+            queue_seen = occ.queue_shared[queue] + (overlay.queue_extra(queue) if overlay else 0)
+            queue_ok = ((queue_limit is None or queue_seen + shared <= queue_limit)
                         and shared <= egress_free)
             group_limit = alpha_limit(config.group_alpha[group], ingress_free)
             group_ok = ((group_limit is None or occ.group_shared[group] + shared <= group_limit)
@@ -481,6 +531,25 @@ class RefModel:
                 verdict.maybe_drop = ECN_DROP
         return verdict
 
+    def _bounded_admission(self, beat, queue):
+        """Lane 1 beside a lane-0 packet whose charge the documents leave open: decided
+        without it and with its upper bound, and a difference is left to the ports."""
+        overlay = self.overlay
+        try:
+            self.overlay = None
+            low = self.admission(beat, queue)
+            self.overlay = replace(overlay, certain=True)
+            high = self.admission(beat, queue)
+        finally:
+            self.overlay = overlay
+        if low.decision == high.decision and low.headroom == high.headroom:
+            return high
+        if low.decision == Event.ADMIT and high.decision != Event.ADMIT and low.maybe_drop is None:
+            low.maybe_drop = high.decision
+            return low
+        raise ModelError(f"lane 1 packet to queue {queue}: outcome {low.decision} or {high.decision}, "
+                         f"headroom {low.headroom} or {high.headroom}, beside an open lane-0 charge")
+
     def _ecn_certain(self, kind, probability, packet, near=False):
         """True or False when the outcome is known, None when a draw decides it or the
         count is too close to a ramp edge to call."""
@@ -516,10 +585,11 @@ class RefModel:
         if not packet.popped:
             self.occ.queue_depart(packet.queue, packet.ncells)
         self.occ.group_depart(packet.group, packet.group_resv, packet.ncells)
-        if self.open is not None and self.open.packet is packet:
+        arriving = [entry for entry in self.open_packets() if entry.packet is packet]
+        if arriving:
             # Still arriving: its later beats are freed like those of any dropped packet
-            self.open.decision = kind
-            self.open.packet = None
+            arriving[0].decision = kind
+            arriving[0].packet = None
         else:
             self.pending[packet.queue].remove(packet)
         for cell in packet.cells:
@@ -611,8 +681,52 @@ class RefModel:
                 getattr(config, name)[index] = value
         self._xoff_changed()
 
-    def on_beat(self, beat, serial=None):
-        """One accepted enqueue beat; returns the events it caused, in order."""
+    def on_beat(self, beat, serial=None, lane=0, cycle=None):
+        """One accepted enqueue beat; returns the events it caused, in order.
+
+        In the two-lane build the beats of a cycle come lane 0 first, with their cycle, so
+        that lane 1's decision sees lane 0's packet of the same cycle at its largest charge.
+        """
+        if self.lanes > 1:
+            return self._lane_beat(beat, serial, lane, cycle)
+        return self._beat(beat, serial)
+
+    def _lane_beat(self, beat, serial, lane, cycle):
+        if not 0 <= lane < self.lanes:
+            raise ModelError(f"beat on lane {lane}")
+        self.lane = lane
+        self.beat_cycle = cycle
+        self.last_decision = None
+        self.verdict = None
+        same_cycle = self.lane0_first is not None and self.lane0_first[0] == cycle
+        if lane == 1 and same_cycle:
+            self.overlay = self.lane0_first[1]
+        try:
+            events = self._beat(beat, serial)
+        finally:
+            self.overlay = None
+            self.lane = 0
+        if lane == 0 and self.last_decision is not None:
+            self.lane0_first = (cycle, self._largest_charge(beat, self.last_decision))
+        return events
+
+    def _largest_charge(self, beat, decision):
+        """Lane 0's packet as lane 1 of the same cycle counts it: at the shared charge it
+        would take if admitted, whatever lane 0 decided. Its reserved cells count exactly."""
+        verdict = self.verdict
+        if verdict is not None and verdict.queue is not None:
+            if decision == Event.ADMIT:
+                return LaneOverlay(ingress=verdict.shared if verdict.headroom else 0)
+            return LaneOverlay(queue=verdict.queue, queue_cells=verdict.shared, egress=verdict.shared,
+                               ingress=verdict.shared)
+        # Dropped before the threshold rules: bounded by the largest packet
+        cells = cells_of_len(beat.length) if 0 < beat.length <= MAX_PKT_BYTES else MAX_PKT_CELLS
+        queue = None
+        if beat.port_mask and not beat.port_mask & (beat.port_mask - 1):
+            queue = queue_of(beat.port_mask.bit_length() - 1, beat.tc)
+        return LaneOverlay(queue=queue, queue_cells=cells, egress=cells, ingress=cells, certain=False)
+
+    def _beat(self, beat, serial):
         events = []
         # A multicast mask left with one port up is a unicast packet to that port
         if beat.sop and 0 < beat.length <= MAX_PKT_BYTES and bin(beat.port_mask).count("1") > 1:
@@ -626,15 +740,22 @@ class RefModel:
                     events.append(Event.SOP_INSIDE)
                     self._fail(self.open)
                 self.open = None
-            decision = self.decide(beat)
+            if self.lanes > 1 and self.lane != lane_of_port(beat.src_port):
+                decision = WRONG_LANE
+            else:
+                decision = self.decide(beat)
+            self.last_decision = decision
             events.append(decision)
             self.open = OpenPacket(decision=decision, expected=cells_of_len(beat.length))
             if decision == Event.ADMIT:
                 self.open.packet = self._admit(beat)
                 self.open.packet.serial = serial
+                self.open.packet.lane = self.lane
+                self.open.packet.first_cycle = self.beat_cycle
             events += self._packet_beat(beat)
         elif self.open is None:
             events.append(Event.NO_SOP)
+            self.last_decision = Event.NO_SOP
             self._take(beat.cell, "ingress", None)
         else:
             events += self._packet_beat(beat)
@@ -843,13 +964,14 @@ class RefModel:
         for packet in self.in_progress:
             if packet is not None:
                 total += packet.ncells - packet.emitted
-        if self.open is not None and self.open.packet is not None:
-            total += len(self.open.packet.cells)
+        for entry in self.open_packets():
+            if entry.packet is not None:
+                total += len(entry.packet.cells)
         return total
 
     def idle(self):
         """No admitted packet is waiting, in emission or being received."""
-        return (self.open is None and not any(self.pending)
+        return (not self.open_packets() and not any(self.pending)
                 and all(packet is None for packet in self.in_progress))
 
     def port_idle(self, port):

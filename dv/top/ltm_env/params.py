@@ -43,8 +43,42 @@ DROP_EVENTS = (Event.BAD_LEN, Event.EMPTY_MASK, Event.MCAST, Event.PORT_DOWN,
                Event.DISCARD, Event.THRESHOLD)
 
 
+# Port speeds by mode code in the one-lane and the two-lane build; the codes keep their
+# values, so code 1 is 4x50G in one and 4x100G in the other
+MODE_NAMES = {1: {Mode.M2X100G: "2x100G", Mode.M4X50G: "4x50G", Mode.M8X25G: "8x25G"},
+              2: {Mode.M4X50G: "4x100G", Mode.M8X25G: "8x50G"}}
+MODE_4X100G = Mode.M4X50G
+MODE_8X50G = Mode.M8X25G
+
+
 def ports_of_mode(mode):
     return {Mode.M2X100G: 2, Mode.M4X50G: 4, Mode.M8X25G: 8}[Mode(mode)]
+
+
+def mode_legal(mode, lanes=1):
+    return mode in MODE_NAMES[lanes]
+
+
+def reset_mode(lanes=1):
+    return Mode.M2X100G if lanes == 1 else MODE_4X100G
+
+
+def mode_name(mode, lanes=1):
+    return MODE_NAMES[lanes].get(mode, f"code {int(mode)}")
+
+
+def lane_of_port(src_port):
+    """Enqueue lane of an ingress port in the two-lane build."""
+    return src_port % 2
+
+
+def half_of_port(port):
+    """Dequeue half of an egress port in the two-lane build."""
+    return port % 2
+
+
+def half_of_queue(queue):
+    return (queue >> 3) & 1
 
 
 def cells_of_len(length):
@@ -59,9 +93,9 @@ def group_of(src_port, pri):
     return src_port * NUM_PRIS + pri
 
 
-def line_rate_bytes_per_cycle(mode):
+def line_rate_bytes_per_cycle(mode, lanes=1):
     """Egress line rate of one port in bytes per core clock cycle."""
-    port_bits_per_second = 200e9 / ports_of_mode(mode)
+    port_bits_per_second = 200e9 * lanes / ports_of_mode(mode)
     return port_bits_per_second / 8 * CLOCK_PS * 1e-12
 
 

@@ -34,8 +34,19 @@ def rate_bits_per_second(code):
     return code * RATE_UNIT_BPS
 
 
-def port_line_bps(mode):
-    return 200e9 / ports_of_mode(mode)
+def port_line_bps(mode, lanes=1):
+    return 200e9 * lanes / ports_of_mode(mode)
+
+
+def slot_period(mode, lanes=1):
+    """Cycles between two slots of one port. In the two-lane build each half runs the
+    one-lane sequence of half as many ports over its own ports."""
+    return ports_of_mode(mode) // lanes
+
+
+def half_sequence(mode, half, lanes=2):
+    """Ports of one dequeue half in calendar order: half h owns ports h, h + 2, h + 4, h + 6."""
+    return [port for port in range(ports_of_mode(mode)) if port % lanes == half]
 
 
 def shaped_bytes(rate, burst, cycles):

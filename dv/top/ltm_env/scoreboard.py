@@ -22,26 +22,32 @@ class Scoreboard:
 
     def reset(self):
         self.slot_phase = None
+        self.half_phase = {}
         self.beat_log = []
         self.emit_log = []
         self.keep_logs = False
         self.touched_queues = set()
         self.touched_groups = set()
+        # Serials of packets sent on lane 1 (two-lane build)
+        self.beat_lanes = {}
         # Packets started per queue while rx_pause of its class was driven high (DR-12)
         self.starts_while_paused = {}
 
     def new_mode(self):
         self.slot_phase = None
+        self.half_phase = {}
 
     # Enqueue side
 
-    def on_beat(self, cycle, plan, cell, events):
+    def on_beat(self, cycle, plan, cell, events, lane=0):
         if plan.sop and plan.port_mask and not plan.port_mask & (plan.port_mask - 1):
             self.touched_queues.add((plan.port_mask.bit_length() - 1) * 8 + plan.tc)
         if plan.sop:
             self.touched_groups.add(plan.src_port * 8 + plan.pri)
         if self.keep_logs:
             self.beat_log.append((cycle, plan, cell, events))
+        if lane:
+            self.beat_lanes[plan.serial] = lane
 
     # Egress side
 
@@ -53,16 +59,32 @@ class Scoreboard:
         ports = ports_of_mode(model.config.mode)
         if port >= ports:
             self._fail(cycle, f"cell for port {port}, outside breakout mode {model.config.mode.name}")
-        phase = (cycle - port) % ports
-        if self.slot_phase is None:
-            self.slot_phase = phase
-        elif phase != self.slot_phase:
-            self._fail(cycle, f"cell for port {port} outside its slot (slot phase {phase}, "
-                              f"earlier cells had {self.slot_phase})")
+        if self.env.lanes > 1:
+            self._check_half_slot(cycle, port, ports)
+        else:
+            phase = (cycle - port) % ports
+            if self.slot_phase is None:
+                self.slot_phase = phase
+            elif phase != self.slot_phase:
+                self._fail(cycle, f"cell for port {port} outside its slot (slot phase {phase}, "
+                                  f"earlier cells had {self.slot_phase})")
         if not model.config.port_up(port):
             down_since = self.env.port_down_cycle.get(port)
             if down_since is None or cycle > down_since + PORT_DOWN_GRACE:
                 self._fail(cycle, f"cell for port {port}, which is disabled")
+
+    def _check_half_slot(self, cycle, port, ports):
+        """Each half runs the one-lane sequence of its own ports (h, h + 2, ...), so port p
+        has a slot every ports / 2 cycles at a phase of its own half's calendar."""
+        lanes = self.env.lanes
+        half = port % lanes
+        local = port // lanes
+        period = ports // lanes
+        phase = (cycle - local) % period
+        seen = self.half_phase.setdefault(half, phase)
+        if phase != seen:
+            self._fail(cycle, f"cell for port {port} outside the slot of half {half} (phase {phase}, "
+                              f"earlier cells of the half had {seen})")
 
     def on_emit(self, cycle, port, cell, sop, eop, length, tc, ce, tag):
         """One emitted cell; returns the signature its read must find and its index."""
@@ -100,9 +122,8 @@ class Scoreboard:
         env = self.env
         mask = 0
         for port in range(NUM_PORTS):
-            open_packet = env.model.open
-            receiving = (open_packet is not None and open_packet.packet is not None
-                         and open_packet.packet.port == port)
+            receiving = any(open_packet.packet is not None and open_packet.packet.port == port
+                            for open_packet in env.model.open_packets())
             if env.model.port_idle(port) and env.egress.ports[port].outstanding == 0 and not receiving:
                 mask |= 1 << port
         return mask
@@ -154,7 +175,15 @@ class Scoreboard:
             compare(name, seen, expected)
 
         int_status = await apb.read_ok(regs.INT_STATUS)
-        compare("INT_STATUS", f"0x{int_status:03x}", f"0x{model.status:03x}")
+        if env.lanes == 1:
+            compare("INT_STATUS", f"0x{int_status:03x}", f"0x{model.status:03x}")
+        else:
+            # The documents name no bit for a wrong-lane drop, so any bit above the named
+            # ones stands for it
+            compare("INT_STATUS bits 0 to 12", f"0x{int_status & regs.INT_STATUS_MASK:03x}",
+                    f"0x{model.status:03x}")
+            compare("INT_STATUS above bit 12 (wrong-lane drop)", bool(int_status >> regs.INT_STATUS_BITS),
+                    model.wrong_lane_status)
 
         drained = await apb.read_ok(regs.PORT_DRAINED)
         compare("PORT_DRAINED", f"0x{drained:02x}", f"0x{self.expected_drained():02x}")

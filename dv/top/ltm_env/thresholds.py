@@ -117,7 +117,7 @@ class Admission:
             if seen != expected:
                 problems.append(f"pfc_quanta of port {port} is 0x{seen:04x}, expected 0x{expected:04x}")
         irq = read(env.dut.irq)
-        expected = int(bool(self.model.status & env.int_enable))
+        expected = env.expected_irq()
         if irq != expected:
             problems.append(f"irq is {irq}, expected {expected}")
 

@@ -19,6 +19,8 @@ class BeatPlan:
     discard: int = 0
     # Cycle before which the beat is not offered
     not_before: int = 0
+    # Enqueue lane in the two-lane build, None for the source port's own lane
+    lane: int = None
 
 
 class PacketFactory:
@@ -50,6 +52,11 @@ class PacketFactory:
         serial = self._next_serial()
         return [BeatPlan(serial=serial, index=index, sop=0, eop=int(index == count - 1))
                 for index in range(count)]
+
+
+def on_lane(plans, lane):
+    """Every beat of the packet on a given enqueue lane, right or wrong."""
+    return [replace(plan, lane=lane) for plan in plans]
 
 
 def delayed(plans, cycle):

@@ -1,0 +1,247 @@
+"""Checks of the two-lane reference model alone, without a simulator (pytest or run_all)."""
+import random
+
+from . import regs
+from .ecn_draws import fit_two_lane_offsets, lfsr_sequence, two_lane_index
+from .model import WRONG_LANE, Beat, RefModel
+from .params import (MODE_4X100G, MODE_8X50G, Event, Mode, cells_of_len, line_rate_bytes_per_cycle,
+                     mode_legal, reset_mode)
+from .sched_model import half_sequence, slot_period
+
+NUM_CELLS = 64
+
+
+def _model(ports=0b1111):
+    model = RefModel(NUM_CELLS, lanes=2)
+    model.config.port_enable = ports
+    model.config.ingress_pool = NUM_CELLS
+    return model
+
+
+class Lanes:
+    """Beats of several packets, lane 0 before lane 1 in each cycle."""
+
+    def __init__(self, model):
+        self.model = model
+        self.cycle = 0
+        self.free = [cell for cell in range(NUM_CELLS)]
+
+    def cells(self, count):
+        taken, self.free = self.free[:count], self.free[count:]
+        for cell in taken:
+            self.model.on_alloc(cell)
+        return taken
+
+    def packet(self, length, **fields):
+        cells = self.cells(max(1, cells_of_len(length)))
+        return [Beat(cell=cell, sop=int(index == 0), eop=int(index == len(cells) - 1), length=length, **fields)
+                for index, cell in enumerate(cells)]
+
+    def run(self, lane0=(), lane1=()):
+        """One beat per lane per cycle until both lists are sent; events per lane."""
+        events = ([], [])
+        lane0, lane1 = list(lane0), list(lane1)
+        while lane0 or lane1:
+            for lane, beats in ((0, lane0), (1, lane1)):
+                if beats:
+                    serial = beats[0].cell
+                    events[lane].extend(self.model.on_beat(beats.pop(0), serial=serial, lane=lane,
+                                                           cycle=self.cycle))
+            self.cycle += 1
+        return events
+
+
+def test_modes_and_calendars():
+    assert reset_mode(2) == MODE_4X100G and reset_mode(1) == Mode.M2X100G
+    assert not mode_legal(Mode.M2X100G, 2) and mode_legal(MODE_4X100G, 2) and mode_legal(MODE_8X50G, 2)
+    assert _model().config.mode == MODE_4X100G
+    assert half_sequence(MODE_4X100G, 0) == [0, 2] and half_sequence(MODE_4X100G, 1) == [1, 3]
+    assert half_sequence(MODE_8X50G, 1) == [1, 3, 5, 7]
+    assert slot_period(MODE_4X100G, 2) == 2 and slot_period(MODE_8X50G, 2) == 4
+    # 100 Gb/s at 384 MHz is 32.55 bytes per cycle, in either build
+    assert abs(line_rate_bytes_per_cycle(MODE_4X100G, 2) - line_rate_bytes_per_cycle(Mode.M2X100G)) < 1e-9
+
+
+def test_lane_one_counts_lane_zero_at_largest_charge():
+    """A lane-0 packet dropped at the egress pool still counts for lane 1 of its cycle, and
+    not for lane 1 of the next cycle."""
+    model = _model()
+    model.config.egress_pool = 10
+    lanes = Lanes(model)
+    big = lanes.packet(12 * 256, tc=1, src_port=0)
+    small = lanes.packet(5 * 256, tc=2, src_port=1)
+    events = lanes.run(big[:1], small[:1])
+    assert events[0] == [Event.THRESHOLD] and events[1] == [Event.THRESHOLD], events
+    lanes.run(big[1:], small[1:])
+
+    big = lanes.packet(12 * 256, tc=1, src_port=0)
+    events = lanes.run(big[:1])
+    small = lanes.packet(5 * 256, tc=2, src_port=1)
+    events += lanes.run((), small[:1])
+    assert events[0] == [Event.THRESHOLD] and events[3] == [Event.ADMIT], events
+    lanes.run(big[1:], small[1:])
+    assert model.occ.egress_used() == 5
+
+
+def test_admitted_lane_zero_counts_exactly():
+    model = _model()
+    model.config.egress_pool = 10
+    lanes = Lanes(model)
+    first = lanes.packet(6 * 256, src_port=0)
+    second = lanes.packet(4 * 256, src_port=1, tc=3)
+    events = lanes.run(first, second)
+    assert events == ([Event.ADMIT], [Event.ADMIT]), events
+    assert model.occ.egress_used() == 10
+
+
+def test_reserved_split_is_exact():
+    """The queue minimum's split selects on lane 0's outcome: a dropped lane-0 packet leaves
+    the whole minimum to lane 1, an admitted one takes its share."""
+    model = _model()
+    queue = 2
+    model.config.queue_min[queue] = 4
+    model.config.egress_pool = 5
+    lanes = Lanes(model)
+    dropped = lanes.packet(10 * 256, tc=2, src_port=0)
+    after = lanes.packet(3 * 256, tc=2, src_port=1)
+    events = lanes.run(dropped, after)
+    assert events[0] == [Event.THRESHOLD] and events[1] == [Event.ADMIT], events
+    assert model.queue_counts(queue) == (3, 0)
+    _, packet = max(model.packets.items())
+    assert (packet.queue_resv, packet.queue_shared) == (3, 0)
+
+    model = _model()
+    model.config.queue_min[queue] = 4
+    lanes = Lanes(model)
+    events = lanes.run(lanes.packet(3 * 256, tc=2, src_port=0), lanes.packet(3 * 256, tc=2, src_port=1))
+    assert events == ([Event.ADMIT], [Event.ADMIT]), events
+    assert model.queue_counts(queue) == (4, 2)
+
+
+def test_queue_limit_of_same_queue():
+    """A dynamic queue limit: lane 1 to the same queue sees lane 0's shared cells even when
+    lane 0 was dropped by its own group limit."""
+    model = _model()
+    queue = 1
+    model.config.queue_alpha[queue] = 7  # limit equal to the free count
+    model.config.egress_pool = 20
+    model.config.group_alpha[0] = 0  # group 0 may hold free / 128, nothing here
+    lanes = Lanes(model)
+    events = lanes.run(lanes.packet(8 * 256, tc=1, src_port=0), lanes.packet(8 * 256, tc=1, src_port=1))
+    # Lane 1 sees 8 cells used and 8 queued: 8 + 8 > 20 - 8
+    assert events == ([Event.THRESHOLD], [Event.THRESHOLD]), events
+    events = lanes.run((), lanes.packet(8 * 256, tc=1, src_port=1))
+    assert events == ([], [Event.ADMIT]), events
+
+
+def test_headroom_counts_in_ingress_pool_for_lane_one():
+    model = _model()
+    model.config.lossless[0] = 1
+    model.config.headroom[0] = 20
+    model.config.ingress_pool = 10
+    model.config.group_alpha[0] = 0
+    lanes = Lanes(model)
+    events = lanes.run(lanes.packet(6 * 256, src_port=0, pri=0), lanes.packet(6 * 256, src_port=1, tc=1))
+    # Lane 0 goes to headroom, lane 1 still sees its six cells in the ingress pool
+    assert events == ([Event.ADMIT], [Event.THRESHOLD]), events
+    assert model.group_counts(0) == (0, 0, 6)
+
+
+def test_open_lane_zero_charge_is_left_to_the_ports():
+    """A lane-0 packet dropped for its length has no charge in the documents, so a lane-1
+    decision that it could change stays open."""
+    model = _model()
+    model.config.egress_pool = 10
+    lanes = Lanes(model)
+    bad = lanes.packet(0, src_port=0)
+    near = lanes.packet(6 * 256, src_port=1, tc=1)
+    events = lanes.run(bad, near)
+    assert events[0] == [Event.BAD_LEN] and events[1] == [Event.ADMIT], events
+    assert [packet.pending_drop for packet in model.packets.values()] == [Event.THRESHOLD]
+
+
+def test_wrong_lane():
+    model = _model()
+    lanes = Lanes(model)
+    wrong = lanes.packet(3 * 256, src_port=2)
+    events = lanes.run((), wrong)
+    assert events == ([], [WRONG_LANE]), events
+    assert model.wrong_lane_status and model.events[WRONG_LANE] == 1
+    assert not model.owner and model.occ.egress_used() == 0
+    model.clear_status(regs.INT_STATUS_MASK)
+    assert model.wrong_lane_status
+    model.clear_status(~0)
+    assert not model.wrong_lane_status
+
+
+def test_lanes_keep_their_own_packets():
+    """Beats of two packets interleave over the lanes without breaking either."""
+    model = _model()
+    lanes = Lanes(model)
+    events = lanes.run(lanes.packet(3 * 256, src_port=0), lanes.packet(2 * 256, src_port=3))
+    assert events == ([Event.ADMIT], [Event.ADMIT]), events
+    assert [len(queue) for queue in model.pending][:1] == [2]
+
+
+def test_append_order():
+    """Appends follow the last beat, lane 0 first in a cycle, whatever the decision order."""
+    model = _model()
+    lanes = Lanes(model)
+    long_packet = lanes.packet(3 * 256, src_port=1)
+    short = lanes.packet(256, src_port=0)
+    lanes.run(short[:0], long_packet[:1])
+    lanes.run(short, long_packet[1:2])
+    pair = (lanes.packet(256, src_port=0), long_packet[2:])
+    lanes.run(*pair)
+    order = [packet.serial for packet in model.pending[0]]
+    assert order == [short[0].cell, pair[0][0].cell, long_packet[0].cell], order
+    assert [packet.lane for packet in model.pending[0]] == [0, 0, 1]
+
+
+def test_one_lane_signature_unchanged():
+    model = RefModel(NUM_CELLS)
+    assert model.lanes == 1 and model.config.mode == Mode.M2X100G
+    model.config.port_enable = 0b11
+    model.config.ingress_pool = NUM_CELLS
+    cell = 5
+    model.on_alloc(cell)
+    # The one-lane build has no wrong lane: source port 1 on the only lane is admitted
+    assert model.on_beat(Beat(cell=cell, src_port=1)) == [Event.ADMIT]
+    assert model.pending[0][0].lane == 0
+
+
+def test_two_lane_draws():
+    """Outcomes drawn with lane 1 on the second value fit one offset; the same outcomes do
+    not fit a model in which both lanes take one value."""
+    sequence = lfsr_sequence()
+    rng = random.Random(5)
+    offset = 7
+    outcomes = []
+    for _ in range(200):
+        cycle = rng.randrange(100, 40_000)
+        for lane in (0, 1):
+            draw = sequence[two_lane_index(cycle, offset, 3, lane)]
+            outcomes.append((cycle, 3, lane, 32768, draw < 32768))
+    assert fit_two_lane_offsets(outcomes, sequence) == [offset]
+    same_value = [(cycle, port, 0, probability, happened)
+                  for cycle, port, lane, probability, happened in outcomes]
+    assert not fit_two_lane_offsets(same_value, sequence)
+    agree = sum(1 for index in range(0, len(outcomes), 2) if outcomes[index][4] == outcomes[index + 1][4])
+    assert 60 < agree < 140, agree
+
+
+TESTS = [test_modes_and_calendars, test_lane_one_counts_lane_zero_at_largest_charge,
+         test_admitted_lane_zero_counts_exactly, test_reserved_split_is_exact, test_queue_limit_of_same_queue,
+         test_headroom_counts_in_ingress_pool_for_lane_one, test_open_lane_zero_charge_is_left_to_the_ports,
+         test_wrong_lane, test_lanes_keep_their_own_packets, test_append_order, test_one_lane_signature_unchanged,
+         test_two_lane_draws]
+
+
+def run_all():
+    for test in TESTS:
+        test()
+    return len(TESTS)
+
+
+if __name__ == "__main__":
+    print(f"{run_all()} two-lane model checks passed")
