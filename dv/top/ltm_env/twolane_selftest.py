@@ -230,11 +230,70 @@ def test_two_lane_draws():
     assert 60 < agree < 140, agree
 
 
+def test_agents_on_a_stub_block():
+    """Lane drivers, half monitors and release lanes against the stand-in block: every good
+    packet leaves in append order on its half, and the wrong-lane one is dropped."""
+    from .stub_block import StubEnv
+    from .traffic import PacketFactory, on_lane
+
+    for mode in (MODE_4X100G, MODE_8X50G):
+        for release_lanes in ("spread", "random"):
+            env = StubEnv(mode, seed=3)
+            env.egress.release_lanes = release_lanes
+            env.egress.release_delay = (1, 6)
+            rng = random.Random(4)
+            factory = PacketFactory()
+            ports = 4 if mode == MODE_4X100G else 8
+            for _ in range(300):
+                env.ingress.send(factory.packet(rng.randint(1, 1200), port=rng.randrange(ports),
+                                                tc=rng.randrange(8), src_port=rng.randrange(8)))
+            env.ingress.send(on_lane(factory.packet(300, port=1, src_port=2), 1))
+            env.run(6_000)
+            assert env.ingress.idle() and env.model.idle() and env.egress.idle(), env.model.pending
+            assert env.model.events[WRONG_LANE] == 1 and env.block.dropped_wrong_lane == 1
+            assert env.model.events[Event.ADMIT] == 300
+            assert env.model.expected_free() == len(env.block.free) == env.num_cells - len(env.ingress.held)
+            assert all(stats.beats for stats in env.ingress.lane_stats)
+            assert all(env.egress.half_emitted) and all(env.egress.lane_releases)
+
+
+
+def test_stub_with_lane_order_swapped_is_caught():
+    """The same stand-in, but appending lane 1 before lane 0 in a cycle: two packets of one
+    queue with their last beats in one cycle leave in the wrong order, which the scoreboard
+    must report."""
+    from .scoreboard import ScoreboardError
+    from .stub_block import StubBlock, StubEnv
+    from .traffic import PacketFactory, delayed
+
+    class Swapped(StubBlock):
+        def commit(self):
+            valid = self.dut.enq_valid.stored
+            self.dut.enq_valid.stored = 0
+            super().commit()
+            self.dut.enq_valid.stored = valid
+            for lane in reversed(range(self.lanes)):
+                if (valid >> lane) & 1:
+                    self._beat(lane)
+
+    env = StubEnv(MODE_4X100G, seed=5)
+    env.block = Swapped(env.dut, env.cell_width, MODE_4X100G)
+    factory = PacketFactory()
+    for index in range(4):
+        env.ingress.send(delayed(factory.packet(64, port=0, src_port=0), 10 + index))
+        env.ingress.send(delayed(factory.packet(64, port=0, src_port=1), 10 + index))
+    try:
+        env.run(200)
+    except ScoreboardError:
+        return
+    raise AssertionError("lane 1 appended ahead of lane 0 in one cycle went unnoticed")
+
 TESTS = [test_modes_and_calendars, test_lane_one_counts_lane_zero_at_largest_charge,
          test_admitted_lane_zero_counts_exactly, test_reserved_split_is_exact, test_queue_limit_of_same_queue,
          test_headroom_counts_in_ingress_pool_for_lane_one, test_open_lane_zero_charge_is_left_to_the_ports,
          test_wrong_lane, test_lanes_keep_their_own_packets, test_append_order, test_one_lane_signature_unchanged,
-         test_two_lane_draws]
+         test_two_lane_draws, test_agents_on_a_stub_block,
+         test_stub_with_lane_order_swapped_is_caught]
 
 
 def run_all():
