@@ -276,7 +276,8 @@ class HalfEgressAgent(EgressAgent):
             slots = list(self.pairs.popleft())
         else:
             due = []
-            while self.releases and self.releases[0][0] <= cycle and len(due) < self.lanes:
+            room = 1 if isinstance(self.release_lanes, int) else self.lanes
+            while self.releases and self.releases[0][0] <= cycle and len(due) < room:
                 _, _, cell, tag = heapq.heappop(self.releases)
                 due.append((cell, tag))
             slots = self._place(due)

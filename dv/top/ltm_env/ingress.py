@@ -149,19 +149,25 @@ class LaneIngressAgent(IngressAgent):
     # No more pulls while this many plans wait
     PLAN_BACKLOG = 64
 
+    WIDTHS = dict(sop=1, eop=1, length=14, src_port=3, pri=3, tc=3, port_mask=8, ect=1, discard=1)
+
     def __init__(self, env, rng, lanes, cell_width):
         self.lanes = lanes
         self.cell_width = cell_width
-        super().__init__(env, rng)
         self.lane_plans = [deque() for _ in range(lanes)]
         self.currents = [None] * lanes
+        super().__init__(env, rng)
         self.lane_stats = [IngressStats() for _ in range(lanes)]
         # Probability that a lane offers nothing in a cycle, per lane
         self.lane_gap_prob = [0.0] * lanes
+        self.widths = dict(cell=cell_width, **self.WIDTHS)
+        # Last fields driven per lane; an idle lane keeps them
+        self.lane_fields = [dict.fromkeys(self.widths, 0) for _ in range(lanes)]
+        self.lane_beats = [None] * lanes
 
     @property
     def plans(self):
-        return [plan for plans in getattr(self, "lane_plans", ()) for plan in plans]
+        return [plan for plans in self.lane_plans for plan in plans]
 
     @plans.setter
     def plans(self, value):
@@ -170,7 +176,7 @@ class LaneIngressAgent(IngressAgent):
 
     @property
     def current(self):
-        busy = [entry for entry in getattr(self, "currents", ()) if entry is not None]
+        busy = [entry for entry in self.currents if entry is not None]
         return busy[0] if busy else None
 
     @current.setter
@@ -243,7 +249,7 @@ class LaneIngressAgent(IngressAgent):
         self._drive_beats()
         self.enq_valid.set(valid)
 
-    def _lane_values(self, lane, plan, cell):
+    def _lane_values(self, plan, cell):
         if plan.sop or not self.scramble:
             values = (plan.length, plan.src_port, plan.pri, plan.tc, plan.port_mask, plan.ect,
                       plan.discard)
@@ -255,15 +261,12 @@ class LaneIngressAgent(IngressAgent):
                          "discard"), (cell, plan.sop, plan.eop) + values))
 
     def _drive_beats(self):
-        # Packed per lane, lane 0 in the low bits; an idle lane keeps its last fields
-        widths = dict(cell=self.cell_width, sop=1, eop=1, length=14, src_port=3, pri=3, tc=3,
-                      port_mask=8, ect=1, discard=1)
-        if not hasattr(self, "lane_fields"):
-            self.lane_fields = [dict.fromkeys(widths, 0) for _ in range(self.lanes)]
+        # Lane 0 in the low bits
         for lane, entry in enumerate(self.currents):
-            if entry is not None and entry[0] is not self.lane_fields[lane].get("plan"):
-                self.lane_fields[lane] = dict(self._lane_values(lane, *entry), plan=entry[0])
-        for name, width in widths.items():
+            if entry is not None and entry[0] is not self.lane_beats[lane]:
+                self.lane_fields[lane] = self._lane_values(*entry)
+                self.lane_beats[lane] = entry[0]
+        for name, width in self.widths.items():
             packed = 0
             for lane in range(self.lanes):
                 packed |= (self.lane_fields[lane][name] & ((1 << width) - 1)) << (lane * width)

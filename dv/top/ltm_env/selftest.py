@@ -1,6 +1,7 @@
 """Checks of the reference model alone, without a simulator (pytest or run_all)."""
 from collections import deque
 
+from . import twolane_selftest
 from .dwrr import DwrrReference, share_errors, takes_part
 from .model import Beat, ModelError, Occupancy, RefModel
 from .params import Event, Mode, Tag
@@ -255,7 +256,7 @@ TESTS = [value for name, value in sorted(globals().items()) if name.startswith("
 def run_all():
     for test in TESTS:
         test()
-    return len(TESTS)
+    return len(TESTS) + twolane_selftest.run_all()
 
 
 if __name__ == "__main__":

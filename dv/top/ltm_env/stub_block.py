@@ -1,6 +1,7 @@
 """A stand-in for the two-lane top's ports, so the lane agents, the half monitors and the
 scoreboard can be exercised without a simulator. It admits every good packet, appends in
-the order of last beats (lane 0 first in a cycle) and serves each half's ports in turn."""
+the order of last beats (lane 0 first in a cycle) and serves each half's ports in turn.
+It has no thresholds, so traffic must stay well inside the pools."""
 import random
 from collections import deque
 

@@ -237,8 +237,8 @@ def test_agents_on_a_stub_block():
     from .traffic import PacketFactory, on_lane
 
     for mode in (MODE_4X100G, MODE_8X50G):
-        for release_lanes in ("spread", "random"):
-            env = StubEnv(mode, seed=3)
+        for release_lanes in ("spread", "random", 1):
+            env = StubEnv(mode, seed=3, cell_width=11)
             env.egress.release_lanes = release_lanes
             env.egress.release_delay = (1, 6)
             rng = random.Random(4)
@@ -254,7 +254,8 @@ def test_agents_on_a_stub_block():
             assert env.model.events[Event.ADMIT] == 300
             assert env.model.expected_free() == len(env.block.free) == env.num_cells - len(env.ingress.held)
             assert all(stats.beats for stats in env.ingress.lane_stats)
-            assert all(env.egress.half_emitted) and all(env.egress.lane_releases)
+            assert all(env.egress.half_emitted)
+            assert all(env.egress.lane_releases) or release_lanes == 1
 
 
 
