@@ -3,7 +3,7 @@ import heapq
 from collections import deque
 
 from .params import CELL_BYTES, LEN_W, NUM_PORTS, Tag, line_rate_bytes_per_cycle
-from .pins import Drive, read
+from .pins import Drive, read, read_lane
 
 # Preamble and inter-frame gap, charged to the last cell of a frame at line rate
 FRAME_OVERHEAD_BYTES = 20
@@ -322,9 +322,8 @@ class HalfEgressAgent(EgressAgent):
         valid = read(dut.egr_valid)
         if not valid:
             return
-        fields = dict(cell=read(dut.egr_cell), sop=read(dut.egr_sop), eop=read(dut.egr_eop),
-                      length=read(dut.egr_len), tc=read(dut.egr_tc), ce=read(dut.egr_ce),
-                      tag=read(dut.egr_tag))
+        handles = dict(cell=dut.egr_cell, sop=dut.egr_sop, eop=dut.egr_eop, length=dut.egr_len,
+                       tc=dut.egr_tc, ce=dut.egr_ce, tag=dut.egr_tag)
         widths = dict(cell=self.cell_width, sop=1, eop=1, length=LEN_W, tc=3, ce=1, tag=Tag.WIDTH)
         halves = 0
         for half in range(self.lanes):
@@ -335,9 +334,8 @@ class HalfEgressAgent(EgressAgent):
                 continue
             halves += 1
             port = ports[0]
-            cell, sop, eop, length, tc, ce, tag = (
-                (fields[name] >> (half * widths[name])) & ((1 << widths[name]) - 1)
-                for name in ("cell", "sop", "eop", "length", "tc", "ce", "tag"))
+            cell, sop, eop, length, tc, ce, tag = (read_lane(handles[name], half, widths[name])
+                                                   for name in ("cell", "sop", "eop", "length", "tc", "ce", "tag"))
             signature, index = self.env.scoreboard.on_emit(cycle, port, cell, sop, eop, length, tc, ce, tag)
             state = self.ports[port]
             cost = min(CELL_BYTES, length - index * CELL_BYTES) + (FRAME_OVERHEAD_BYTES if eop else 0)

@@ -2,7 +2,7 @@
 from collections import deque
 
 from .model import Beat, ModelError
-from .pins import Drive, read
+from .pins import Drive, read, read_lane
 
 
 class IngressAgent:
@@ -278,12 +278,11 @@ class LaneIngressAgent(IngressAgent):
         ready = self.alloc_ready.value
         if ready:
             valid = read(dut.alloc_valid)
-            cells = read(dut.alloc_cell)
             for lane in range(self.lanes):
                 if not (ready >> lane) & 1:
                     continue
                 if (valid >> lane) & 1:
-                    cell = (cells >> (lane * self.cell_width)) & ((1 << self.cell_width) - 1)
+                    cell = read_lane(dut.alloc_cell, lane, self.cell_width)
                     if cell in self.env.egress.releasing_cells():
                         raise ModelError(f"cycle {cycle}: cell {cell} offered on lane {lane} in the "
                                          "cycle of its release")

@@ -25,3 +25,16 @@ def read(handle, what=None):
     if not value.is_resolvable:
         raise SignalError(f"{what or handle._name} is unknown: {value}")
     return int(value)
+
+
+def read_lane(handle, lane, width, what=None):
+    """One element of a packed per-lane or per-half output; only its own bits must be known."""
+    value = handle.value
+    if value.is_resolvable:
+        return (int(value) >> (lane * width)) & ((1 << width) - 1)
+    bits = str(value)
+    total = len(bits)
+    element = bits[total - (lane + 1) * width:total - lane * width]
+    if any(bit not in "01" for bit in element):
+        raise SignalError(f"{what or handle._name}[{lane}] is unknown: {element}")
+    return int(element, 2)
