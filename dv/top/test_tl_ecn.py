@@ -9,7 +9,7 @@ from ltm_env.params import MODE_4X100G, queue_of
 from ltm_env.scoreboard import ScoreboardError
 from ltm_env.thresholds import hold_classes
 from ltm_env.traffic import PacketFactory, delayed
-from ltm_env.two_lane import bring_up, quiet
+from ltm_env.two_lane import bring_up, check_sums, quiet
 
 PORT = 3
 TC = 2
@@ -48,6 +48,12 @@ async def pair_draws(dut):
         env.ingress.send(lane0 + lane1)
     await env.wait_until(env.ingress.idle, 3 * PAIRS + 200, "pairs sent")
     packets = {packet.serial: packet for packet in env.model.packets.values()}
+
+    # Sums with the queue full and nothing moving
+    await env.wait_until(lambda: not env.egress.releases, 200, "releases returned")
+    await env.cycles(32)
+    await check_sums(env)
+
     hold_classes(env, [PORT], on=False)
     await quiet(env, admission, limit=60_000)
 

@@ -41,6 +41,9 @@ async def check_sums(env):
     """Pool use registers against the sums of the block's own queue and group counts, and
     the model's running counts against its packets."""
     apb = env.apb
+    alloc_enabled = env.ingress.alloc_enabled
+    env.ingress.alloc_enabled = False
+    await env.cycles(32)
     problems = recount_queues(env.model)
     queue_shared = 0
     for queue in range(NUM_QUEUES):
@@ -55,6 +58,7 @@ async def check_sums(env):
     if ingress_used != group_shared:
         problems.append(f"INGRESS_USED {ingress_used}, the groups' shared counts add up to {group_shared}")
     free = await apb.read_ok(regs.FREE_CELLS)
+    env.ingress.alloc_enabled = alloc_enabled
     if free != env.model.expected_free():
         problems.append(f"FREE_CELLS {free}, expected {env.model.expected_free()} (pointer conservation)")
     if problems:
