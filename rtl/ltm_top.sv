@@ -73,6 +73,8 @@ module ltm_top
   localparam int unsigned VIEWS = HALVES > 1 ? HALVES + 1 : 1;
   localparam int unsigned MERGED = VIEWS - 1;
 
+  typedef tag_t [LANES-1:0] lane_tags_t;
+
   ltm_link_if adm_link[LANES] ();
   ltm_link_if link[LANES] ();
   ltm_replica_if replica ();
@@ -108,8 +110,8 @@ module ltm_top
       .alloc_cell (alloc_cell),
       .rel_valid  (rel_valid),
       .rel_cell   (rel_cell),
-      // Sized by tag_t so that the type stays visible here for the bound checkers
-      .rel_tag    ((int'(LANES) * $bits(tag_t))'(rel_tag)),
+      // Cast to tag_t so that the type stays visible here for the bound checkers
+      .rel_tag    (lane_tags_t'(rel_tag)),
       .drop_rel   (drop_rel),
       .maint_rel  (maint_rel),
       .discharge  (discharge.pool),
@@ -134,17 +136,25 @@ module ltm_top
       .enq_port_mask(enq_port_mask),
       .enq_ect      (enq_ect),
       .enq_discard  (enq_discard),
+`ifdef LTM_TWO_LANE
+      .link         (adm_link),
+      .drop_rel     (drop_rel),
+      .chain        (chain),
+      .queue        (queue),
+      .qevent       (qevent),
+`else
       .link         (adm_link[0].src),
       .drop_rel     (drop_rel[0]),
       .chain        (chain[0].src),
-      .discharge    (discharge.adm),
       .queue        (queue[0].adm),
+      .qevent       (qevent[0].adm),
+`endif
+      .discharge    (discharge.adm),
       .port         (port[MERGED].adm),
       .thresh       (thresh.adm),
       .pfc          (pfc.adm),
       .age          (age[0].adm),
       .replica      (replica.adm),
-      .qevent       (qevent[0].adm),
       .wd           (wd.adm),
       .cfg          (cfg[MERGED].adm)
   );
@@ -173,10 +183,16 @@ module ltm_top
   end
 
   // A port is idle for replication while no lane holds a replica for it
+  logic [NUM_PORTS-1:0] lane_repl_idle[LANES];
+
+  for (genvar l = 0; l < LANES; l++) begin : g_repl_idle
+    assign lane_repl_idle[l] = repl_port[l].repl_idle;
+  end
+
   always_comb begin
     port[MERGED].repl_idle = '1;
     for (int unsigned l = 0; l < LANES; l++) begin
-      port[MERGED].repl_idle &= repl_port[l].repl_idle;
+      port[MERGED].repl_idle &= lane_repl_idle[l];
     end
   end
 
