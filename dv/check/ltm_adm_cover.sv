@@ -1,4 +1,8 @@
 // Cover points of admission: every row of the decision table, thresholds, ECN and ids
+// Bound in the one-lane build only, so the two-lane build leaves the module unused
+`ifdef LTM_TWO_LANE
+`pragma diagnostic ignore="-Wunused-def"
+`endif
 module ltm_adm_cover
   import ltm_pkg::*;
   import ltm_adm_pkg::*;

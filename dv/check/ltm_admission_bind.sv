@@ -1,4 +1,7 @@
 // Checkers bound into admission and its stages
+// The port checker takes one lane's handshakes and charges against counts that one lane
+// changes, so it is bound in the one-lane build only
+`ifndef LTM_TWO_LANE
 bind ltm_admission ltm_admission_check u_admission_check (
     .clk               (clk),
     .rst_n             (rst_n),
@@ -102,6 +105,7 @@ bind ltm_admission ltm_admission_check u_admission_check (
     .lane_event        (cfg.adm_event),
     .lane_failure_held (failure_held)
 );
+`endif
 
 bind ltm_adm_decide ltm_adm_decide_check u_decide_check (
     .clk          (clk),

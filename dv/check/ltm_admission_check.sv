@@ -1,5 +1,9 @@
 // Admission ports: enqueue, release and chain handshakes, link and append contents,
 // replica reservations, replica ids per group and per-queue counter events
+// Bound in the one-lane build only, so the two-lane build leaves the module unused
+`ifdef LTM_TWO_LANE
+`pragma diagnostic ignore="-Wunused-def"
+`endif
 module ltm_admission_check
   import ltm_pkg::*;
   import ltm_adm_pkg::*;

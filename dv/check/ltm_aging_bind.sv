@@ -1,4 +1,4 @@
-// Aging checker of half 0 on the top, where the popped descriptors are visible
+// Aging checkers on the top, where the popped descriptors are visible, one per half
 bind ltm_top ltm_aging_check u_aging_check (
     .clk       (clk),
     .rst_n     (rst_n),
@@ -19,3 +19,28 @@ bind ltm_top ltm_aging_check u_aging_check (
     .inflight  (egress[0].inflight),
     .age_event (cfg[0].age_event)
 );
+
+`ifdef LTM_TWO_LANE
+bind ltm_top ltm_aging_check #(
+    .HALF(1)
+) u_aging_check_1 (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .now       (age[1].now),
+    .age_tick  (sched_cfg.age_tick),
+    .age_limit (sched_cfg.age_limit),
+    .commit    (sched_cfg.commit),
+    .head_ts   (age[1].head_ts),
+    .head_ok   (age[1].head_ok),
+    .due       (age[1].due),
+    .pop_valid (queue[1].pop_valid),
+    .pop_queue (queue[1].pop_queue),
+    .done_valid(queue[1].done_valid),
+    .done_queue(queue[1].done_queue),
+    .done_ts   (queue[1].done_desc.timestamp),
+    .done_tier (queue[1].done_tier),
+    .empty     (queue[1].empty),
+    .inflight  (egress[1].inflight),
+    .age_event (cfg[1].age_event)
+);
+`endif

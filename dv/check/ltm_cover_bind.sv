@@ -1,4 +1,7 @@
 // Cover points of the test plan, bound beside the checkers
+// The cover points take one lane and one half with global queue numbers, so they are bound
+// in the one-lane build only
+`ifndef LTM_TWO_LANE
 bind ltm_top ltm_top_cover u_top_cover (
     .clk                (clk),
     .rst_n              (rst_n),
@@ -130,3 +133,4 @@ bind ltm_admission ltm_adm_cover u_adm_cover (
     .internal_group    ({discharge.tag[1].src_port, discharge.tag[1].pri}),
     .thresh_commit     (thresh.commit)
 );
+`endif

@@ -2,21 +2,18 @@
 module ltm_maint_wait_check
   import ltm_pkg::*;
 (
-    input logic                 clk,
-    input logic                 rst_n,
-    input logic                 init_done,
-    input logic [NUM_PORTS-1:0] egr_valid,
-    input logic [    LANES-1:0] rel_valid,
-    // Only the multicast bit of the tags is used
-    /* verilator lint_off UNUSEDSIGNAL */
-    input tag_t [   HALVES-1:0] egr_tag,
-    input tag_t [    LANES-1:0] rel_tag,
-    /* verilator lint_on UNUSEDSIGNAL */
-    input logic [   HALVES-1:0] maint_held,
-    input logic [   HALVES-1:0] grant_maint,
-    input logic [   HALVES-1:0] maint_blocked,
-    input logic [    LANES-1:0] egress_counted,
-    input logic                 mcast_hold
+    input logic                            clk,
+    input logic                            rst_n,
+    input logic                            init_done,
+    input logic [NUM_PORTS-1:0]            egr_valid,
+    input logic [    LANES-1:0]            rel_valid,
+    input logic [   HALVES-1:0][TAG_W-1:0] egr_tag,
+    input logic [    LANES-1:0][TAG_W-1:0] rel_tag,
+    input logic [   HALVES-1:0]            maint_held,
+    input logic [   HALVES-1:0]            grant_maint,
+    input logic [   HALVES-1:0]            maint_blocked,
+    input logic [    LANES-1:0]            egress_counted,
+    input logic                            mcast_hold
 );
   default clocking cb @(posedge clk);
   endclocking
@@ -43,18 +40,27 @@ module ltm_maint_wait_check
     sent_mcast = 0;
     for (int unsigned half = 0; half < HALVES; half++) begin
       logic sending;
+      // Only the multicast bit of the tags is used
+      /* verilator lint_off UNUSEDSIGNAL */
+      tag_t tag;
+      /* verilator lint_on UNUSEDSIGNAL */
       sending = 1'b0;
+      tag = tag_t'(egr_tag[half]);
       for (int unsigned port = 0; port < NUM_PORTS; port++) begin
         if (half_of_port(port_t'(port)) == half_t'(half) && egr_valid[port]) begin
           sending = 1'b1;
         end
       end
-      sent_mcast += int'(sending && egr_tag[half].mcast);
+      sent_mcast += int'(sending && tag.mcast);
     end
     returned_mcast = 0;
     counted_now = 0;
     for (int unsigned lane = 0; lane < LANES; lane++) begin
-      returned_mcast += int'(rel_valid[lane] && init_done && rel_tag[lane].mcast);
+      /* verilator lint_off UNUSEDSIGNAL */
+      tag_t tag;
+      /* verilator lint_on UNUSEDSIGNAL */
+      tag = tag_t'(rel_tag[lane]);
+      returned_mcast += int'(rel_valid[lane] && init_done && tag.mcast);
       counted_now += int'(egress_counted[lane]);
     end
     for (int unsigned half = 0; half < HALVES; half++) begin

@@ -1,5 +1,9 @@
 // Cover points of the test plan seen from the top: ports, unit interfaces and a few
 // unit signals that the checkers also watch
+// Bound in the one-lane build only, so the two-lane build leaves the module unused
+`ifdef LTM_TWO_LANE
+`pragma diagnostic ignore="-Wunused-def"
+`endif
 module ltm_top_cover
   import ltm_pkg::*;
 #(
