@@ -275,13 +275,15 @@ module ltm_cell_pool
     lane_t             source     [LANES];
     occ_t              held_count;
 
-    // Lane l fills from the offer after those taken by the lanes before it
+    // Lane l fills from the offer after those taken by the lanes before it. The offer
+    // registers fill during the sweep already, so that both streams offer a cell from the
+    // first cycle of init_done and the pool never reads as exhausted there.
     always_comb begin
       lane_t taken;
       taken = '0;
       for (int unsigned lane = 0; lane < LANES; lane++) begin
         source[lane] = taken;
-        need[lane]   = rst_n && init_done && (!held[lane] || alloc_ready[lane]);
+        need[lane]   = rst_n && (!held[lane] || (init_done && alloc_ready[lane]));
         fill[lane]   = need[lane] && offer_valid[taken];
         taken        = taken + lane_t'(fill[lane]);
       end
@@ -326,7 +328,7 @@ module ltm_cell_pool
       end
     end
 
-    assign alloc_valid = held & {LANES{rst_n}};
+    assign alloc_valid = held & {LANES{rst_n && init_done}};
     assign alloc_cell = held_cell;
     assign cfg.free_count = list_count + held_count;
     assign cfg.pool_empty = init_done && !(|held);

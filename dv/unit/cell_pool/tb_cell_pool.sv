@@ -578,12 +578,6 @@ module tb_cell_pool;
     end
     stale.delete();
 
-    // Two streams offer from their registers, one cycle after the sweep
-    if (LANES > 1) begin
-      next_alloc_ready = 1'b1;
-      cycle();
-    end
-
     // The first cycle with init_done allocates, and each port releases as
     // early as it can hold a cell
     if (manual.size() != 1) begin
