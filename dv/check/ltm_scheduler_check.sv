@@ -239,8 +239,10 @@ module ltm_scheduler_check
   // Append reports
   a_app_known :
   assert property (!$isunknown(app_valid));
-  a_app_queue_known :
-  assert property (app_valid != '0 |-> !$isunknown(app_queue));
+  for (genvar l = 0; l < LANES; l++) begin : g_app_lane
+    a_app_queue_known :
+    assert property (app_valid[l] |-> !$isunknown(app_queue[l]));
+  end
 
   // Registered flags against the packet counts
   for (genvar q = 0; q < HALF_QUEUES; q++) begin : g_queue
