@@ -535,7 +535,7 @@ module ltm_adm_counters
   end
 
   pool_cells_t charged_egress;
-  cells_t      charged_ingress;
+  leave_t      charged_ingress;
 
   always_comb begin
     charged_egress  = '0;
@@ -543,7 +543,7 @@ module ltm_adm_counters
     for (int unsigned k = 0; k < LANES; k++) begin
       if (charge_valid[k]) charged_egress = charged_egress + charge_egress[k];
       if (charge_valid[k] && !charge_headroom[k])
-        charged_ingress = charged_ingress + charge_over[k];
+        charged_ingress = charged_ingress + leave_t'(charge_over[k]);
     end
   end
 
