@@ -3,7 +3,7 @@ Ludza-TM interface
 
 Ludza-TM is seen from outside through flat ports on one clock. The ingress pipeline takes free cell addresses from it and enqueues packet descriptors into it, each egress port receives read addresses from it against credits, and every address comes back through the release port once the cell has been read or discarded. This document states what can be seen at the ports and registers, fully enough to verify the block from it.
 
-Widths depend on the build. The full build has 16,384 cells (14-bit pointers), the reduced build used for layout has 2,048 (11-bit pointers).
+Widths depend on the build. The full build has 16,384 cells (14-bit pointers), the reduced build used for layout has 2,048 (11-bit pointers). The two-lane build for a 400 Gb/s port group doubles the enqueue, allocation, release and read-address ports, and its differences are gathered in the section Two-lane build. Everything else holds for both builds.
 
 Clock and reset
 ---------------
@@ -524,6 +524,122 @@ Power-on and first cycles
 -------------------------
 
 In the first cycle after ``rst_n`` rises, a ``rel_valid``, an ``egr_credit`` pulse, an ``enq_valid`` beat or an APB access is handled as during the sweep: releases and credits are ignored and counted, no beat is accepted, and APB works.
+
+Two-lane build
+--------------
+
+The two-lane build serves a 400 Gb/s port group on the same clock: two packet enqueues and two packet dequeues per cycle. It is the same RTL built with the define ``LTM_TWO_LANE`` (``rtl/ltm_two_lane.f`` for 16,384 cells, ``rtl/ltm_two_lane_reduced.f`` for 2,048), and everything this document states for the one-lane build holds for it except what this section changes.
+
+Lanes and halves
+~~~~~~~~~~~~~~~~
+
+The ingress side has two enqueue lanes and the egress side two dequeue halves. Each per-lane port of the one-lane build becomes a packed array of two elements, element l belonging to lane l, and each read-address field becomes a packed array with one element per half.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Signals
+     - Two-lane form
+   * - ``alloc_valid``, ``alloc_ready``, ``alloc_cell``
+     - two allocation streams from one free pool. A cell from either stream may be enqueued on either lane. When one free cell is left, it is offered on stream 0.
+   * - ``enq_valid``, ``enq_ready``, ``enq_cell``, ``enq_sop``, ``enq_eop``, ``enq_len``, ``enq_src_port``, ``enq_pri``, ``enq_tc``, ``enq_port_mask``, ``enq_ect``, ``enq_discard``
+     - two enqueue lanes, each the one-lane beat interface
+   * - ``egr_valid``
+     - one bit per port as before, at most one port of each half per cycle
+   * - ``egr_cell``, ``egr_sop``, ``egr_eop``, ``egr_len``, ``egr_tc``, ``egr_ce``, ``egr_tag``
+     - one element per half, valid with the ``egr_valid`` bit of that half's port
+   * - ``rel_valid``, ``rel_cell``, ``rel_tag``
+     - two release lanes, each always accepted. Any address may come back on either lane.
+   * - ``egr_credit``, PFC, APB, ``irq``, ``init_done``
+     - unchanged
+
+Egress port p and its eight queues belong to half p mod 2. Ingress port p is bound to lane p mod 2, so each lane carries two 100G or four 50G ingress ports, and the packets of one ingress port keep their order.
+
+Breakout modes
+~~~~~~~~~~~~~~
+
+The breakout mode field keeps its codes, and the two-lane build runs them at twice the port speed. Code 1 is 4x100G (ports 0 to 3) and code 2 is 8x50G (ports 0 to 7). Code 0 is refused with ``pslverr``, and after reset the mode is 4x100G. Each half runs the one-lane sequence over its own ports: in 4x100G half 0 serves ports 0, 2, 0, 2 and half 1 ports 1, 3, 1, 3, and in 8x50G half 0 serves 0, 2, 4, 6 and half 1 serves 1, 3, 5, 7. So ``egr_valid`` has at most one bit of each half set, and at most two addresses leave per cycle.
+
+Allocation and release
+~~~~~~~~~~~~~~~~~~~~~~
+
+The two allocation streams are valid/ready handshakes from one free pool, and the two streams never offer the same address. An offered address stays on its stream until it is taken. Stream 1 gets a new address only while stream 0 holds one, so the last free address is offered on stream 0. ``alloc_valid`` may rise one cycle after ``init_done``, and an address released in cycle t can be offered again from t + 5, one cycle later than in the one-lane build.
+
+Each release lane takes one address per cycle, always, in any order, and an address may come back on either lane whatever half sent it. Both lanes may return the same multicast cell in one cycle, as two of its replicas. The two releases then count as lane 0's followed by lane 1's, so exactly one of them frees the cell when they bring its count to R. Releases on either lane before ``init_done`` are ignored, and the release-before-init counter counts the cycles that had one.
+
+Enqueue and decisions
+~~~~~~~~~~~~~~~~~~~~~
+
+Each lane is a complete one-lane beat interface, and every beat of a packet comes on one lane. Ingress port p must use lane p mod 2. A first beat whose ``enq_src_port`` belongs to the other lane is dropped with all the beats of its packet, its cells are freed uncharged, ``INT_STATUS.WRONG_LANE`` is set and ``CNT_WRONG_LANE`` counts it, and each port of its mask counts a stream drop in ``Q_DROP_STREAM``.
+
+Both ``enq_ready`` bits are always equal, because the two lanes of admission advance together once a beat is accepted. A beat offered on one lane is taken in a cycle in which ``enq_ready`` is high, whatever the other lane does. Both bits fall only
+
+* before ``init_done``,
+* while the drop hand-off of either lane is full (its frees held back by the maintenance walkers' share of the internal release ports), or
+* while the failed-packet hand-off of either lane waits for its maintenance walker, which includes lane 1's failed packet waiting behind lane 0's for the same half.
+
+Line-rate unicast, multicast within the replica id rules, and overload in which every arriving cell is dropped never lower ``enq_ready``.
+
+First beats are decided in the order they were accepted: by cycle, and in one cycle lane 0 before lane 1. Every rule of Admission thresholds, ECN marking, Multicast and Replica ids holds for each decision, with one difference for lane 1. The two packets of one cycle never share a priority group, because their ingress ports differ, so every group check (shared limit, headroom, XOFF, replica id limit and id headroom) is exact on both lanes. For the counts that both lanes share, lane 1's decision counts lane 0's packet of the same cycle at its largest charge, whether lane 0's packet is admitted or not:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Count seen by lane 1
+     - Lane 0's packet of the same cycle counted as
+   * - Shared count and dynamic limit of lane 1's queue
+     - all its cells as shared, when it has a replica on lane 1's queue
+   * - Egress pool use
+     - its cells, times the ports of its mask for a multicast packet
+   * - Ingress shared pool use
+     - its cells
+   * - Replica ids in use and free ids
+     - the ports of its mask, for a multicast packet
+
+Lane 1's reserved split is exact: it uses lane 0's reserved charge as decided. For example, with a queue 3 cells below its minimum and a 2-cell packet to it on each lane in one cycle, lane 0's packet takes 2 reserved cells and lane 1's takes 1 reserved and 1 shared. The charges that land in the counters are the exact ones, so every counter still equals its recomputed sum. Lane 1's rule can only drop, mark or send to headroom a packet that an exact count would have let through, near a limit. The arrival that lane 1 reports to the PFC generator also counts lane 0's packet at its largest charge in the ingress pool.
+
+In the two-lane build the egress pool check does not count the departures of the decision's own cycle, and the egress pool count (and ``EGRESS_USED``) takes the pops of a cycle off one cycle later than the one-lane build, so ``EGRESS_USED`` reads high by one cycle of departures. Both can only refuse a lossy packet near the end of the egress pool.
+
+Each of the eight ECN LFSRs steps twice per cycle. In a decision cycle lane 0's packet takes the LFSR's value of that cycle and lane 1's packet the next value of the sequence, so two packets decided in one cycle draw independently. The reset values are those of the one-lane build.
+
+Appends and queue order
+~~~~~~~~~~~~~~~~~~~~~~~
+
+A unicast packet is appended to its queue a fixed number of cycles after its last beat is accepted, and in one cycle lane 0's append comes before lane 1's. Each lane replicates its own multicast packets, one replica per cycle in that lane's cycles without a unicast append, lowest port first. The packets of a queue leave in append order, so two packets of one ingress port leave in the order they were enqueued, and two packets of different lanes whose last beats were accepted in the same cycle leave lane 0's first when they reach one queue. Two appends to one queue in a cycle, and two appends meeting a pop of a queue that holds one packet, are taken without a stall. ``Q_PACKETS`` counts both lanes' packets of the queue.
+
+Read address and credits
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+Each half makes one scheduling decision and emits at most one cell per cycle, over its own ports and queues. In 4x100G a port has a slot every second cycle and in 8x50G every fourth, and a queue is popped at most every second cycle. Credits, the pick limits (4 cells in 4x100G, 3 in 8x50G), pause, shapers, flush, port down, aging and the watchdog work per port exactly as in the one-lane mode with the same sequence (2x100G for 4x100G, 4x50G for 8x50G). A packet that fails after its decision is freed by the maintenance walker of a half that its links reached.
+
+The multicast hold stops multicast cells in both halves. Each waiting walker release is taken within 24 + M cycles, where M counts the multicast cells of both halves sent and not yet counted when the hold rose.
+
+Buffer partition
+~~~~~~~~~~~~~~~~
+
+The partition rule of Admission thresholds holds with the in-flight term of both lanes: A counts the addresses that the ingress side holds on both allocation streams, the constant 9 becomes 18 (the undecided and dropped cells of each lane), and F counts up to 24 failed packets (864 cells). The reset value of ``INGRESS_POOL`` is ``NUM_CELLS`` - 2 x (32 + 9 + 12 x 36), which is 15,438 cells in the full two-lane build and 1,102 in the reduced two-lane build. The headroom per cable length for 4x100G and 8x50G is in the specification.
+
+Requests that meet
+~~~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - Requests in one cycle
+     - Outcome
+   * - First beats on both lanes
+     - Decided in one cycle, lane 0 first, lane 1 by the rule above.
+   * - Appends of both lanes to one queue, with or without a pop of it
+     - All take effect in that cycle, lane 0's packet ahead of lane 1's.
+   * - Releases of one multicast cell on both lanes
+     - Both count, lane 0 first. Exactly one frees the cell when the count reaches R.
+   * - Releases on both lanes and two allocations
+     - All are taken. A released address is offered again from five cycles later.
+   * - A packet on the wrong lane beside a packet on the right one
+     - The wrong one is dropped, the other is decided normally.
 
 Registers
 ---------
