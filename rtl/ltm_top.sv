@@ -98,6 +98,7 @@ module ltm_top
   ltm_port_if repl_port[LANES] ();
 
   logic [NUM_PORTS-1:0] half_egr_valid[HALVES];
+  logic [NUM_PORTS-1:0] lane_repl_idle[LANES];
 
   // Cell pointer manager
   ltm_cell_pool u_cell_pool (
@@ -170,13 +171,15 @@ module ltm_top
         .take    (replica_take[l].repl),
         .port    (repl_port[l].repl)
     );
+
+    assign lane_repl_idle[l] = repl_port[l].repl_idle;
   end
 
   // A port is idle for replication while no lane holds a replica for it
   always_comb begin
     port[MERGED].repl_idle = '1;
     for (int unsigned l = 0; l < LANES; l++) begin
-      port[MERGED].repl_idle &= repl_port[l].repl_idle;
+      port[MERGED].repl_idle &= lane_repl_idle[l];
     end
   end
 
