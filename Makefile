@@ -70,6 +70,17 @@ synth:
 	@$(call synth_run,$(FULL_F),$(TOP),syn/ltm_top.sdc,$(SYNTH_DIR))
 	@$(call synth_summary,$(SYNTH_DIR))
 
+# The same for the full two-lane build
+SYNTH_TL_DIR := $(BUILD)/synth-two_lane
+
+.PHONY: synth-two_lane
+synth-two_lane:
+	rm -rf $(SYNTH_TL_DIR)
+	mkdir -p $(SYNTH_TL_DIR)
+	@echo "synth: $(TWO_LANE_F) at the slow corner, log in $(SYNTH_TL_DIR)/synth.log"
+	@$(call synth_run,$(TWO_LANE_F),$(TOP),syn/ltm_top.sdc,$(SYNTH_TL_DIR))
+	@$(call synth_summary,$(SYNTH_TL_DIR))
+
 # Layout of the reduced build under the stock flow, outside CI, in $(BUILD)/pnr. It fails
 # on an unrouted net, a router DRC violation, negative setup slack at the slow corner or
 # negative hold slack at the fast one.
