@@ -73,6 +73,8 @@ module ltm_top
   localparam int unsigned VIEWS = HALVES > 1 ? HALVES + 1 : 1;
   localparam int unsigned MERGED = VIEWS - 1;
 
+  typedef tag_t [LANES-1:0] lane_tags_t;
+
   ltm_link_if adm_link[LANES] ();
   ltm_link_if link[LANES] ();
   ltm_replica_if replica ();
@@ -109,8 +111,8 @@ module ltm_top
       .alloc_cell (alloc_cell),
       .rel_valid  (rel_valid),
       .rel_cell   (rel_cell),
-      // Sized by tag_t so that the type stays visible here for the bound checkers
-      .rel_tag    ((int'(LANES) * $bits(tag_t))'(rel_tag)),
+      // Cast to tag_t so that the type stays visible here for the bound checkers
+      .rel_tag    (lane_tags_t'(rel_tag)),
       .drop_rel   (drop_rel),
       .maint_rel  (maint_rel),
       .discharge  (discharge.pool),
@@ -135,17 +137,25 @@ module ltm_top
       .enq_port_mask(enq_port_mask),
       .enq_ect      (enq_ect),
       .enq_discard  (enq_discard),
+`ifdef LTM_TWO_LANE
+      .link         (adm_link),
+      .drop_rel     (drop_rel),
+      .chain        (chain),
+      .queue        (queue),
+      .qevent       (qevent),
+`else
       .link         (adm_link[0].src),
       .drop_rel     (drop_rel[0]),
       .chain        (chain[0].src),
-      .discharge    (discharge.adm),
       .queue        (queue[0].adm),
+      .qevent       (qevent[0].adm),
+`endif
+      .discharge    (discharge.adm),
       .port         (port[MERGED].adm),
       .thresh       (thresh.adm),
       .pfc          (pfc.adm),
       .age          (age[0].adm),
       .replica      (replica.adm),
-      .qevent       (qevent[0].adm),
       .wd           (wd.adm),
       .cfg          (cfg[MERGED].adm)
   );
