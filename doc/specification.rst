@@ -77,7 +77,10 @@ Units
      - timestamp tick, judges of queue heads, aged-queue flags
    * - Multicast replicator
      - ``ltm_mc_replicator``
-     - unicast pass-through, side FIFO of multicast packets, replica ids
+     - unicast pass-through, side FIFO of multicast packets, one instance per enqueue lane
+   * - Replica id list
+     - ``ltm_replica_ids``
+     - free lists of replica ids, count of ids open to admission
 
 The units talk through SystemVerilog interfaces (``rtl/ifc``), each with a modport per unit that uses it. ``ltm_top`` has flat ports and holds nothing but the instances and the interfaces.
 
@@ -92,7 +95,43 @@ The queue table is kept in flops. Per queue it holds the head and second descrip
 
 The free list is a circular FIFO of pointers in a single-port RAM, four pointers to a word, so one allocation and two frees per cycle need at most three word accesses in four cycles. A prefetch FIFO feeds the allocation port, and freed pointers go straight into it while it has room. After reset a counter hands out the never-used pointers first, so the RAM needs no initialisation.
 
+The two-lane build keeps the same free list with four frees and two allocations per cycle. Up to four freed pointers go straight into the prefetch FIFO, and the rest gather in the spill buffer until a whole word can be written. With two allocations in every cycle, at most two of the four frees have to pass through the RAM, so it needs at most one word access every two cycles and one port is still enough. A refill may start while the previous word is still on its way, which keeps two allocations per cycle fed from the RAM alone. Each allocation stream has an offer register, filled from the head of the prefetch FIFO with lane 0 first, because an offered pointer has to stay on its stream until it is taken. So when a single pointer is free and both streams are waiting, lane 0 gets it.
+
 Each cell has a 3-bit count of the replicas that have released it, in a two-port RAM. It is zero for every cell not owned by a multicast packet and is cleared by a sweep after reset.
+
+In the two-lane build the count of cell c is kept as two partial counts, one per egress release lane, and the count is their sum modulo 8. Count lane r carries the counted releases of egress lane r and adds one to its own partial count. When the sum shows that this is the R-th release, the cell is freed and lane r writes its partial count as minus the other one, so the sum is back to zero and the other lane's RAM needs no write. For example, with R = 8 and releases split five on lane 0 and three on lane 1, the last release on lane 1 finds 5 + 2 = 7 = R - 1 and writes 3, and 5 + 3 is zero modulo 8. Each lane reads both partial counts, so each partial count has a copy per reading lane, and the sweep clears all four copies.
+
+Queues in the two-lane build
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the two-lane build there is one queue link manager per dequeue half (``ltm_queue_link`` with parameter ``HALF``), and it holds only the 32 queues of its half, queue q being in half q[3]. It sees the admitted beats of both lanes, keeps the appends to its own queues and the cell link writes whose ``link_halves`` bit names its half, and serves its half's scheduler and dequeue engine. Every queue is two sub-queues, one per enqueue lane, and lane l appends only to sub-queue (q, l). A sub-queue is exactly a one-lane queue: head and second in flops, tail, count, and the rest in its lane's packet link RAM, with the same refill and link write rules.
+
+Order across the two sub-queues comes from append stamps. Each queue has a stamp counter of ``NODE_W`` + 1 bits (16 in the full build), and each append takes the queue's next stamp one cycle before it reaches the append register. When both lanes append to one queue in a cycle, lane 0 takes stamp s and lane 1 stamp s + 1. A stamp is older than another when their difference, taken modulo 2 to the power of the stamp width, has its top bit set. A queue never holds more than ``NUM_NODES`` packets, fewer than half the stamp range, so two heads of one queue never alias.
+
+A pop of queue q takes the sub-queue whose head in the table has the older stamp. If the table holds no packet of q, it takes the staged append of lane 0, or of lane 1 if lane 0 has none for q. For example, with packets A (lane 0, stamp 7) and B (lane 1, stamp 8) at the heads, a pop takes A, and a pop in the cycle where two appends to an empty queue are staged takes lane 0's. A staged append is always younger than the table's packets of its queue, so the compare needs only the head flops, and the older lane of every queue is formed in parallel before the pop selects it. The popped packet reports its sub-queue's lane on ``done_lane``, which the dequeue engine returns as ``rd_lane`` when it reads the cell links of that packet. Two appends to one queue, and two appends with a pop of a queue holding one packet, all go through in one cycle without a bubble. We checked these rules cycle by cycle in the pipeline model (see Queue link manager pipeline), which found the three counterexamples listed there.
+
+Each half has a packet link RAM and a cell link RAM per lane. Lane l writes only its own pair, and only the half's one pop and one walker read per cycle read them, so every copy keeps one read and one write per cycle. A unicast packet's cell links go to its queue's half, and a multicast packet's to every half that its kept ports reach. The packet link word of the two-lane build is the one-lane word with the stamp added (92 bits in the full build, 83 in the reduced one). The lane is not stored, since the sub-queue gives it. The one-lane build keeps its released RAM widths and has no stamps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Signal
+     - Interface
+     - Two-lane form
+   * - ``app_valid``, ``app_queue``
+     - ``ltm_queue_if``
+     - one per lane (``[LANES-1:0]``), appends to this half's queues reported in the cycle they reach the table
+   * - ``done_lane``
+     - ``ltm_queue_if``
+     - lane of the sub-queue the popped packet came from, with ``done_valid``
+   * - ``rd_lane``
+     - ``ltm_cell_link_if``
+     - lane whose cell link RAM holds ``rd_cell``, with ``rd_valid``
+   * - ``link``
+     - ``ltm_link_if``
+     - port array of ``LANES`` instances, one per admission lane
+
+A half drives the other half's queues as empty in ``empty``, its ports as empty in ``queues_empty``, their ``head_ok`` low and their ``head_ts`` zero, and reports zero in ``stat_q_packets`` for a queue of the other half. A queue's ``head_ts`` is the timestamp of the head the next pop would take, and ``stat_q_packets`` counts both sub-queues and both staged appends.
 
 RAMs
 ~~~~
@@ -141,7 +180,7 @@ RAMs
      - 3,072 of 3,072
      - 70 of 128
    * - Replica ids
-     - replicator
+     - replica id list
      - single port
      - 2,048 x 52
      - 256 x 40
@@ -172,6 +211,8 @@ RAMs
      - 5 ``fakeregfile_128x64``
      - 128 of 128
      - 288 of 320
+
+In the two-lane build the free list RAM is unchanged, and the release counts become four RAMs of ``NUM_CELLS`` x 3 (one per writing lane and reading lane), each with one read and one write per cycle.
 
 The reduced build thus holds 68 macros, 6 ``fakeram7_128x64`` and 62 ``fakeregfile_128x64``, and its entries fill 339,968 of their 557,056 bits (61%). Rows used counts the words of the stacked macros that hold entries, and bits used the bits of such a word over the macros side by side. A word of the release counts holds 16 entries and one of the cell link 4, so their bits used are those of the packed entries. The second counter row of each queue holds 240 of its 288 bits. The full build holds 48 ``fakeram7_128x64`` and 465 ``fakeregfile_128x64``.
 
@@ -208,6 +249,36 @@ A descriptor popped in cycle t can send its first cell in a slot of its port fro
 
 The egress side reads each cell and returns the address with its tag. A release in cycle t reaches the free list and the ingress discharge in t + 3, and the address can be allocated again from t + 4. Unicast releases pass a delay line as long as the release-count pipeline, so the free list never sees more than two frees in one cycle, one from each release port (DR-2). A charged release takes its cell off the ingress group's counters.
 
+The two-lane build has four release ports: egress lanes 0 and 1, and one internal port per lane, which takes that lane's admission drops and that half's maintenance walker. Each port frees at most one cell per cycle, so the free list sees up to four frees, and a lane that drops every arriving cell keeps one beat per cycle. The internal port i counts on count lane i, in cycles without a counted release on egress lane i. Two counted releases of one cell in one cycle act as lane 0, then lane 1, so lane 1 sees lane 0's new partial count and exactly one of them frees the cell. Updates in flight are forwarded from the write stage and from the write of the read's own cycle, on either lane. The address of a release in cycle t can be allocated again from t + 5, one cycle later than in the one-lane build, because of the offer registers.
+
+Dequeue halves
+~~~~~~~~~~~~~~
+
+The two-lane build makes two dequeue decisions per cycle by building the dequeue side twice. Egress port p belongs to half p mod 2, and so do its eight queues, which are the queues with bit 3 equal to the half. Each half has its own port calendar, scheduler, dequeue engine and aging unit, the same modules with ``HALF`` set to 0 or 1, and each makes one decision, at most one pop and at most one cell emission per cycle over its own ports. The one-lane build has one half that owns every port, and it is the released design cycle for cycle.
+
+A half runs the one-lane sequence with half as many ports as the mode has, so pick limits, pop spacing and credit handling are those of the one-lane modes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Mode (code)
+     - Half 0 slots
+     - Half 1 slots
+     - Sequence of each half
+     - Pick limit
+   * - 4x100G (1)
+     - 0, 2, 0, 2, ...
+     - 1, 3, 1, 3, ...
+     - 2x100G
+     - 4 cells
+   * - 8x50G (2)
+     - 0, 2, 4, 6, ...
+     - 1, 3, 5, 7, ...
+     - 4x50G
+     - 3 cells
+
+A queue is popped at most every second cycle, because its half's calendar never gives its port two slots in a row. The units keep global port and queue numbers on their interfaces but hold state only for their own ports and queues. In the other half's bits they drive zero, and one in the idle reports. The top ORs the two halves' ``egr_valid``, credit errors, drained flags, flush-done flags and aged-packet events, and takes the packet count of the selected statistics queue from the half that holds it, one cycle after the selection as in the one-lane build. Each half's dequeue engine has its own maintenance walker on its own internal release port. A counted release of either walker that waits too long raises the multicast hold in both halves.
+
 Scheduling
 ~~~~~~~~~~
 
@@ -221,7 +292,7 @@ Stage 1 forms one candidate vector per tier for the slot's port from registered 
 
 The token buckets hold bytes with 16 fraction bits. They are refilled round robin, one queue bucket per cycle with 64 x ``RATE`` and one port bucket per cycle with 8 x ``RATE``, each capped at ``BURST``, so the long-run rate is exact and a bucket trails an ideal one by less than one refill (2,083 bytes for a 100 Gb/s queue). Refills and charges share one adder per bucket array, and when both hit one bucket in a cycle the cap is applied before the charge. The refill of a bucket and the restart of the round periods happen one cycle after a commit.
 
-A pick is allowed only while the port's committed cells (descriptor FIFO, the walker's remaining cells and the picks in flight) are fewer than the pick-to-emission latency counted in the port's slots (DR-12). A pop comes two cycles after its slot, the popped descriptor one cycle later, and its first cell can leave two cycles after that, so the limit is 4 cells in 2x100G, 3 in 4x50G and 2 in 8x25G. That is just enough to keep a port busy with single-cell packets. After a pause arrives, the frame in progress and one more leave, or with frames smaller than the limit up to the limit in cells, since packets already committed to the port's FIFO cannot be held back without blocking the port's other classes behind them. ``rx_pause`` is registered once before the pick stage.
+A pick is allowed only while the port's committed cells (descriptor FIFO, the walker's remaining cells and the picks in flight) are fewer than the pick-to-emission latency counted in the port's slots (DR-12). A pop comes two cycles after its slot, the popped descriptor one cycle later, and its first cell can leave two cycles after that, so the limit is 4 cells in 2x100G, 3 in 4x50G and 2 in 8x25G (4 in 4x100G and 3 in 8x50G, see Dequeue halves). That is just enough to keep a port busy with single-cell packets. After a pause arrives, the frame in progress and one more leave, or with frames smaller than the limit up to the limit in cells, since packets already committed to the port's FIFO cannot be held back without blocking the port's other classes behind them. ``rx_pause`` is registered once before the pick stage.
 
 Accounting
 ~~~~~~~~~~
@@ -236,6 +307,8 @@ Priority flow control
 ~~~~~~~~~~~~~~~~~~~~~
 
 The PFC generator keeps one XOFF bit per priority group. Admission reports every admitted packet's group with its cell and replica id counts after the charge, and the generator scans one group per cycle, which admission answers from its counter registers. Both are registered, and the rule of the interface document is applied in the next cycle together with each port's pause vector, so an XOFF shows on ``pfc_xoff`` and ``pfc_send`` two cycles after the packet's decision, five after its first beat was accepted, and an XON by the scan within 65 cycles. The ``pfc_xoff`` register also holds the vector of the port's last frame, so a frame goes out whenever the vector changes, and a 24-bit counter per port, restarted by every frame, sends the refresh once it reaches ``PFC_REFRESH`` while the vector is not zero. A commit that changes a port's quanta or period also sends a frame while its vector is not zero, in the cycle the new quanta reach ``pfc_quanta``. We find the change by comparing the live values in the commit cycle with the quanta output register and a copy of the live period from the cycle before. The partner keeps the quanta of the last frame, so without this frame a longer period could outlast the old quanta.
+
+In the two-lane build admission reports one arrival per lane and cycle, each with its own group and counts, lane 0 first. The generator registers both and applies them in the same rule cycle as the scan, so an XOFF from either lane still shows two cycles after its decision. The two arrivals of one cycle never carry the same group, because their ingress ports differ, so they update different XOFF bits and their order does not matter. A scan of a group that either lane charged in the same cycle is stale and loses to that arrival, as in the one-lane build. For example, with group 19 (port 2) arriving on lane 0 in headroom and group 41 (port 5) arriving on lane 1 below its XON level in cycle t, both changes reach ``pfc_xoff`` at t + 2, and ports 2 and 5 each send a frame in that cycle. The scan still reads one group per cycle, so XON is seen within 65 cycles in both builds.
 
 .. include:: headroom.rst
 
@@ -256,6 +329,8 @@ We chose the hold over a second count lane. A second lane needs a second read po
 
 The bound is given in the interface document (Queue flush and port down). It adds up as follows. Every cycle in which the walker's release waits either has a counted egress release or gives the internal port to a drop, and drops can go ahead of the walker at most seven times (its one-in-eight share). Before the hold there are 16 counted egress releases in its way, and after it at most M, the multicast cells already sent and not yet through the release counts when the hold rose. With the grant cycle that makes 24 + M cycles.
 
+In the two-lane build each half's walker waits only for its own count lane, but either egress lane can carry the multicast cells of both halves. So a hold raised for either walker goes to both halves' dequeue engines, and the bound above holds for each walker with M counting the multicast cells of both halves.
+
 A reset clears the hold with the rest of the control state, and the egress side discards its addresses, so no multicast release is counted against a hold after reset. When the egress side and the walker release the same cell in one cycle, the egress release goes first and the walker's follows, and the release-count pipeline forwards the count between the two updates as for any two releases of one cell in consecutive cycles. Whichever is the R-th release frees the cell.
 
 Port down is a state (DR-7). While a port is disabled its queues are drained by maintenance pops, its descriptor FIFO and the rest of a half-sent packet go to the walker, new packets for it are dropped at admission and anything that reaches it later is freed too. Credits are left alone (DR-9): the egress side returns one credit for each entry it discards. The calendar reports the port drained once its queues, descriptor FIFO, walker, picks in flight and admitted packets in the enqueue path are all empty and its outstanding credits are zero. Until then the registers refuse to re-enable it or to change the breakout mode.
@@ -263,7 +338,9 @@ Port down is a state (DR-7). While a port is disabled its queues are drained by 
 Multicast replication
 ~~~~~~~~~~~~~~~~~~~~~
 
-The replicator sits between admission and the queue link manager. Unicast appends pass through in their cycle, and each multicast packet waits in a side FIFO of ``NUM_REPLICAS`` / 2 packets, from which one replica is appended, lowest port first, in every cycle without a unicast append, each under its own id from a second instance of the free-list module holding ``NUM_REPLICAS`` ids. The dequeue engine returns an id when its replica node is popped, by a pick or by maintenance. The release counts of the cell pool free each cell at its R-th release, and a flushed or aged replica releases its cells with the same tag through the maintenance walker, so the count still reaches R. The side FIFO sits in a two-port RAM behind a flop stage of three packets, the head and the two behind it. The stage always holds the next packet when the last replica of the head leaves, because a packet stays at the head for at least two cycles, so packets follow each other without a gap, and a packet that arrives into an empty FIFO bypasses the RAM and gives its first replica in the next cycle. A RAM entry keeps only what the replicas need (61 bits, the replica count is rebuilt from the mask), and the per-replica ECN marks sit in a second RAM at the same address, eight to a macro word, which keeps the main entry within one macro width. A replica's descriptor takes the mark of its own port. The FIFO cannot overflow while admission keeps to the id rules, as every packet in it holds at least two ids, so it has no guard of its own besides an assertion.
+The replicator sits between admission and the queue link manager. Unicast appends pass through in their cycle, and each multicast packet waits in a side FIFO of ``NUM_REPLICAS`` / 2 packets, from which one replica is appended, lowest port first, in every cycle without a unicast append, each under its own id from the replica id list (``ltm_replica_ids``). The dequeue engine returns an id to the list when its replica node is popped, by a pick or by maintenance. The release counts of the cell pool free each cell at its R-th release, and a flushed or aged replica releases its cells with the same tag through the maintenance walker, so the count still reaches R. The side FIFO sits in a two-port RAM behind a flop stage of three packets, the head and the two behind it. The stage always holds the next packet when the last replica of the head leaves, because a packet stays at the head for at least two cycles, so packets follow each other without a gap, and a packet that arrives into an empty FIFO bypasses the RAM and gives its first replica in the next cycle. A RAM entry keeps only what the replicas need (61 bits, the replica count is rebuilt from the mask), and the per-replica ECN marks sit in a second RAM at the same address, eight to a macro word, which keeps the main entry within one macro width. A replica's descriptor takes the mark of its own port. The FIFO cannot overflow while admission keeps to the id rules, as every packet in it holds at least two ids, so it has no guard of its own besides an assertion.
+
+In the one-lane build the id list is one instance of the free-list module holding all ``NUM_REPLICAS`` ids. It offers its head id to the replicator, which takes it in the cycle it appends a replica, and each popped id goes back into the list on one of its two push ports. The list also keeps the count of free ids that admission has not reserved, described with the reservations below.
 
 A replica id has a width of its own, ``REPLICA_W`` bits (type ``replica_t``), and the node width ``NODE_W`` is one bit more than the wider of ``CELL_W`` and ``REPLICA_W``. The replicator forms a replica's node id with ``replica_node()`` from the package, which sets the top node bit above the id, and the dequeue engine takes the id back from the low ``REPLICA_W`` bits of a popped node whose top bit is set. Replica node i is entry ``REPLICA_BASE`` + i of the packet link RAM, where ``REPLICA_BASE`` is 2 to the power ``NODE_W`` - 1, and the RAM has ``NUM_NODES`` = ``REPLICA_BASE`` + ``NUM_REPLICAS`` entries. In every build the cells are the wider, so the replica nodes follow the cells with no gap. A build with more ids than cells would leave unused entries between the last cell and the first replica node. Such a build (16 cells and 64 ids) has been elaborated but never simulated or proved.
 
@@ -299,19 +376,57 @@ A replica id has a width of its own, ``REPLICA_W`` bits (type ``replica_t``), an
      - 5
      - 24
 
-The replicator's count of ids open to admission is ``$clog2(NUM_REPLICAS + 1)`` bits wide and its signed change per cycle is 6 bits. At the proof size the change is the wider, so it is cut to the count width before the add. That is exact, because the count always stays between 0 and ``NUM_REPLICAS``.
+Admission reserves R ids in the cycle it admits a multicast packet with R kept replicas, and cancels them in one step if the packet fails before its append. The id list keeps the count of free ids that are neither reserved nor handed out, and registers it saturated at 8 as ``available``, so a reserve or cancel of cycle t shows from t + 1 and a decision needs no forwarding. An appended replica spends an id that was already reserved, so it leaves the count alone, and a returned id adds one. The count is ``$clog2(NUM_REPLICAS + 1)`` bits wide and its signed change per cycle is 6 bits, enough for two reserves, two cancels and two returns. At the proof size the change is the wider, so it is cut to the count width before the add. That is exact, because the count always stays between 0 and ``NUM_REPLICAS``.
+
+Two-lane build
+^^^^^^^^^^^^^^
+
+Each enqueue lane has its own replicator (``ltm_mc_replicator`` with ``LANE`` = 0 or 1) and its own side FIFO of ``NUM_REPLICAS`` / 2 packets. A replicator sees only the appends of its own lane and drives only its own lane's link interface, so its replicas go to its lane's sub-queues, in its lane's cycles without a unicast append, lowest port first as before. Nothing else about the replicator changes. The two side FIFOs together never hold more than ``NUM_REPLICAS`` / 2 packets, because they share one pool of ids and every packet holds at least two.
+
+The id list must hand out two ids and take back two per cycle, one per lane and one per dequeue half. The free-list module pops one entry per cycle, so we split the ids over two instances of it by the top id bit: list 0 holds ids 0 to ``NUM_REPLICAS`` / 2 - 1 and list 1 the rest. A returned id goes back to the list that owns it, and each list takes both halves' returns in one cycle on its two push ports, so a list never holds more than its own half of the ids. Each lane is offered an id as follows:
+
+* Both lists have an id ready. Lane 0 is offered list 0's head and lane 1 list 1's, so two takes in one cycle always get different ids.
+* Only one list has an id ready. It is offered to the lane whose replicator has a packet waiting. If both have one, it goes to the lane that holds the turn, and the turn passes to the other lane once the holder takes an id this way.
+* Neither list has an id ready. No lane is offered one.
+
+The waiting flag (``need`` on the take interface) comes from the side FIFO's registered count, so no path runs from one lane's take to the other lane's offer. For example, when lane 1 has used up list 1 while both lanes still have packets waiting, the two lanes take list 0's ids in turn. A lane that holds the turn but has a unicast append in that cycle keeps it, so the other lane waits for its next idle append cycle and never loses its place for good.
+
+Both lanes decide against the same registered ``available`` of their cycle, and the list accepts a reserve and a cancel from each lane in one cycle. Lane 0 may reserve R0 <= ``available``. Lane 1 counts lane 0's multicast packet of the same cycle at the largest number of ids it can reserve (C0), whatever lane 0 decides, and may reserve R1 only if C0 + R1 <= ``available``. So the two reserves of a cycle never exceed the count. Because ``available`` saturates at 8, a lane-1 multicast packet decided beside a lane-0 multicast packet can take at most 8 - C0 ids in that cycle, however many ids are free. A lane-1 packet of four replicas beside a lane-0 packet of eight ports is dropped for ids even with thousands free.
+
+Each free list of the two-lane build holds 1,024 words of four 12-bit ids in the full build and 128 words of four 9-bit ids in the reduced build. By the RAM wrapper's rule that is 8 ``fakeram7_128x64`` per list in the full build and one in the reduced build, the same number of macros as the one-lane list.
 
 Counters and watchdog
 ~~~~~~~~~~~~~~~~~~~~~
 
 Admission reports each decision one cycle after it, with its length, its kept ports, the kept ports whose packet or replica is marked, and one port mask per drop cause, so every port of the packet's mask counts the packet exactly once. The per-queue counters keep eleven 48-bit counts per queue in two rows of a 128 x 288-bit RAM tiled from five register-file macros, the first six counts in the queue's even row and the other five in its odd row. One row of 528 bits per queue would take nine macros and leave half of every macro empty. A packet removed by a maintenance pop is classed by the state its queue had when the scheduler sampled the drain request, two cycles before the pop: aged, port down (from the register block's own port enables and mode), storm, or a flush that is not counted. Each event is added to a small delta register of its queue, and a pass folds one row per cycle into the RAM by read-modify-write with forwarding of the row written the cycle before, while a counter read takes the pass's slot for the row of its counter and returns the fold's sum after three wait states (DR-5). A fold clears only the delta fields of its own row. The pass visits every row in 128 cycles, and reads, which come at most once in five cycles, can stretch that to 160, so the deltas are sized for 160 cycles of events. Compared with one row per queue, this costs one more bit in each of the two byte fields of every delta (128 flops) and a written flag per row instead of per queue (64 flops). Queue and group watermarks are flops beside admission's counters, updated from the counters' next values.
 
+The two-lane build reports a decision and a failure per lane and a removal per dequeue half, all in the same cycle, and the counters add them in that cycle, so a read sees both lanes' packets of a cycle together. A queue belongs to one half, so only that half can remove from it, and two decisions and two failures can reach one queue in a cycle (two ingress ports on different lanes sending to the same queue). The fold and the RAM are unchanged, one row per cycle, and the deltas grow by one bit per field. The widths follow from 160 cycles of the worst case, with lengths up to 16,383 bytes because a bad length is counted as dropped bytes too:
+
+=================================  ====================  ================  ================
+Delta field                        Events per cycle      One-lane width    Two-lane width
+=================================  ====================  ================  ================
+enqueued, marked, threshold and    1 per lane            8 bits (160)      9 bits (320)
+lossless packets
+stream, port-down and storm drops  2 per lane            9 bits (320)      10 bits (640)
+enqueued and marked bytes          16,383 per lane       22 bits           23 bits
+dropped bytes                      16,383 x (2 per lane  23 bits           24 bits
+                                   + 1)                  (7,863,840)       (13,106,400)
+=================================  ====================  ================  ================
+
+A port-down or storm drop takes at most one decision per lane plus one removal, and an aged packet one removal, so they fit the widths of the stream and packet fields. The checker on the counters adds every event to its own model of each delta and fails if any delta would pass its width, and the unit testbench drives every cause at full rate on one queue from both lanes at once while reads hold the pass, so the widest case is run on both builds. The extra bit costs 11 flops per queue (704 in all).
+
+Watermarks keep their rule with two charges per cycle. A watermark is compared with the counts at the end of each cycle, after both lanes' charges and the cycle's departures, so a count that only lasts between two charges of one cycle is not a watermark in either build.
+
+The watchdog takes each queue's pops and empty bit from the half that owns the queue, so each half's pops restart only the timers of its own queues, and both halves can restart one timer each in the same cycle.
+
+Admission raises ``EV_WRONG_LANE`` for a packet whose ingress port is bound to the other lane and drops it. The register block counts it in ``CNT_WRONG_LANE`` and sets the ``WRONG_LANE`` status bit, and admission reports it per queue as a stream drop. Event counters add the pulses of both lanes, so two drops of one kind in a cycle add two. The one-lane build has neither the bit nor the counter, so its map reads as before.
+
 The pause-storm watchdog keeps a 24-bit timer per port and lossless class that counts the cycles in which the class is paused, its queue holds a packet and nothing of it is popped. A queue whose timer reaches ``WD_TIMEOUT`` is in a storm: the dequeue engine drains it by maintenance pops like a flushed queue, admission drops its new packets before the threshold rules, and the storm ends once its pause has been clear for ``WD_RESTORE`` cycles.
 
 Aging
 ~~~~~
 
-``ltm_aging`` keeps the 16-bit timestamp, which advances every ``AGE_TICK`` cycles, and judges queue heads from the stamps that the queue link manager exports from its head flops. The head flops are never left waiting on the RAM, because a pop promotes the second descriptor and the next pop of the queue, two cycles later at the earliest, takes the refill straight into the head, so a queue's stamp is current whenever it holds a packet. The unit judges one queue per cycle in turn plus the queue whose pop has just returned, so a run of aged packets leaves at the scheduler's pace. A queue whose head is older than its class limit is marked due only while no pop of it is requested or in flight. It loses the mark at its next pop request or at a commit, and the scheduler pops it through the maintenance path with tier ``TIER_AGE`` only while no pop of the queue is in its pipeline, so a due mark that refers to a head already picked is never used (DR-3). Aging pops share the maintenance walker's work queue with flushes and wait for the same room. With a tick of at least 64 cycles and a limit of at most 32,767 ticks, an aged head is seen long before its 16-bit age wraps.
+``ltm_aging`` keeps the 16-bit timestamp, which advances every ``AGE_TICK`` cycles, and judges queue heads from the stamps that the queue link manager exports from its head flops. The head flops are never left waiting on the RAM, because a pop promotes the second descriptor and the next pop of the queue, two cycles later at the earliest, takes the refill straight into the head, so a queue's stamp is current whenever it holds a packet. The unit judges one queue per cycle in turn plus the queue whose pop has just returned, so a run of aged packets leaves at the scheduler's pace. A queue whose head is older than its class limit is marked due only while no pop of it is requested or in flight. It loses the mark at its next pop request or at a commit, and the scheduler pops it through the maintenance path with tier ``TIER_AGE`` only while no pop of the queue is in its pipeline, so a due mark that refers to a head already picked is never used (DR-3). Aging pops share the maintenance walker's work queue with flushes and wait for the same room. With a tick of at least 64 cycles and a limit of at most 32,767 ticks, an aged head is seen long before its 16-bit age wraps. In the two-lane build each half's aging unit judges only the 32 queues of its half, so every queue is still judged at least once per tick. Both halves count the same timestamp from the same reset and commits, and admission stamps descriptors with half 0's. Each half reports its removed aged packets on its own bit of the aged-packet event.
 
 Reset and initialisation
 ~~~~~~~~~~~~~~~~~~~~~~~~

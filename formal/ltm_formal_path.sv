@@ -55,12 +55,12 @@ module ltm_formal_path
     ahead_held <= ahead_cell;
   end
 
-  ltm_release_if drop_rel ();
-  ltm_release_if maint_rel ();
+  ltm_release_if drop_rel[LANES] ();
+  ltm_release_if maint_rel[HALVES] ();
   ltm_discharge_if discharge ();
   ltm_cfg_if cfg ();
-  ltm_link_if link ();
-  ltm_replica_if replica ();
+  ltm_link_if link[LANES] ();
+  ltm_id_return_if id_return ();
   ltm_queue_if queue ();
   ltm_cell_link_if cell_link ();
   ltm_chain_if chain ();
@@ -92,8 +92,8 @@ module ltm_formal_path
       .rel_valid  (return_valid),
       .rel_cell   (return_cell),
       .rel_tag    (rel_tag),
-      .drop_rel   (drop_rel.sink),
-      .maint_rel  (maint_rel.sink),
+      .drop_rel   (drop_rel),
+      .maint_rel  (maint_rel),
       .discharge  (discharge.pool),
       .cfg        (cfg.pool)
   );
@@ -101,7 +101,7 @@ module ltm_formal_path
   ltm_queue_link u_queue_link (
       .clk      (clk),
       .rst_n    (rst_n),
-      .link     (link.dst),
+      .link     (link),
       .queue    (queue.qlink),
       .cell_link(cell_link.qlink),
       .port     (port.qlink),
@@ -123,20 +123,20 @@ module ltm_formal_path
       .slot     (slot.deq),
       .queue    (queue.deq),
       .cell_link(cell_link.walker),
-      .maint_rel(maint_rel.src),
+      .maint_rel(maint_rel[0]),
       .chain    (chain.sink),
       .egress   (egress.deq),
       .port     (port.deq),
-      .replica  (replica.deq),
+      .ret      (id_return.deq),
       .wd       (wd.deq),
       .cfg      (cfg.deq)
   );
 
   // No drops, flushes, partial chains or maintenance pops
-  assign drop_rel.valid = 1'b0;
-  assign drop_rel.ptr = '0;
-  assign drop_rel.tag = '0;
-  assign drop_rel.charged = 1'b0;
+  assign drop_rel[0].valid = 1'b0;
+  assign drop_rel[0].ptr = '0;
+  assign drop_rel[0].tag = '0;
+  assign drop_rel[0].charged = 1'b0;
   assign chain.valid = 1'b0;
   assign chain.head = '0;
   assign chain.cells = '0;
@@ -177,17 +177,17 @@ module ltm_formal_path
   end
 
   always_comb begin
-    link.link_valid = beat_valid && open_valid;
-    link.link_cell = open_last;
-    link.link_next = alloc_cell;
-    link.app_valid = append;
-    link.app_queue = queue_of(beat_class);
-    link.app_node = {1'b0, beat_head};
-    link.app_mask = '0;
-    link.app_marks = '0;
-    link.app_desc = '0;
-    link.app_desc.head = beat_head;
-    link.app_desc.len = LEN_W'(beat_cells) << CELL_SHIFT;
+    link[0].link_valid = beat_valid && open_valid;
+    link[0].link_cell = open_last;
+    link[0].link_next = alloc_cell;
+    link[0].app_valid = append;
+    link[0].app_queue = queue_of(beat_class);
+    link[0].app_node = {1'b0, beat_head};
+    link[0].app_mask = '0;
+    link[0].app_marks = '0;
+    link[0].app_desc = '0;
+    link[0].app_desc.head = beat_head;
+    link[0].app_desc.len = LEN_W'(beat_cells) << CELL_SHIFT;
   end
 
   always_ff @(posedge clk) begin
@@ -319,7 +319,7 @@ module ltm_formal_path
         endcase
       end
       if (linked_in) begin
-        stage_queue[which] <= link.app_queue;
+        stage_queue[which] <= link[0].app_queue;
       end
     end
 
@@ -345,7 +345,7 @@ module ltm_formal_path
     if (!rst_n) begin
       ahead_waiting <= 1'b0;
     end else if (g_stage[0].linked_in) begin
-      ahead_waiting <= stage[1] == S_QUEUED && stage_queue[1] == link.app_queue
+      ahead_waiting <= stage[1] == S_QUEUED && stage_queue[1] == link[0].app_queue
           && !g_stage[1].linked_in && !g_stage[1].emitted;
     end else if (g_stage[1].emitted) begin
       ahead_waiting <= 1'b0;
@@ -373,7 +373,7 @@ module ltm_formal_path
     if (!rst_n || stage[0] == S_FREE && !g_stage[0].linked_in) begin
       behind <= 1'b0;
     end else if (g_stage[0].linked_in) begin
-      behind <= stage[1] == S_QUEUED && stage_queue[1] == link.app_queue && !g_stage[1].linked_in;
+      behind <= stage[1] == S_QUEUED && stage_queue[1] == link[0].app_queue && !g_stage[1].linked_in;
     end
   end
 
