@@ -5,7 +5,7 @@ from dataclasses import replace
 
 from . import regs
 from .hooks import CycleHooks, DirectApb
-from .model import ECN_DROP, ECN_MARK, LOSSLESS_DROP
+from .model import ECN_DROP, ECN_MARK, LOSSLESS_DROP, WRONG_LANE
 from .params import MAX_PKT_BYTES, NUM_CLASSES, NUM_GROUPS, NUM_PORTS, NUM_QUEUES, Event, queue_of
 from .regs import (CNT_WD_DROP, INT_STORM, QUEUE_COUNTER_NAMES, WD_MAX, WD_RESTORE, WD_STATUS_HI, WD_STATUS_LO,
                    WD_TIMEOUT, g_watermark, q_watermark, queue_counter)
@@ -44,11 +44,12 @@ CAUSE = {
     LOSSLESS_DROP: Q_DROP_LOSSLESS,
     Event.BAD_LEN: Q_DROP_STREAM,
     Event.DISCARD: Q_DROP_STREAM,
+    WRONG_LANE: Q_DROP_STREAM,
     Event.PORT_DOWN: Q_DROP_PORT_DOWN,
     WD_DROP: Q_DROP_STORM,
 }
 # Decisions made before ports in a storm leave the mask
-BEFORE_STORM = (Event.BAD_LEN, Event.EMPTY_MASK, Event.PORT_DOWN, Event.DISCARD)
+BEFORE_STORM = (Event.BAD_LEN, Event.EMPTY_MASK, Event.PORT_DOWN, Event.DISCARD, WRONG_LANE)
 
 
 class QueueCounters:
@@ -76,6 +77,8 @@ class QueueCounters:
         self.wd_drops = 0
         self.bad_lengths_up = 0
         self.bad_lengths_down = 0
+        self.wrong_lanes_up = 0
+        self.wrong_lanes_down = 0
         self.port_drained = 0
         self.storm_flushed = 0
         self.storm = set()
@@ -143,7 +146,7 @@ class QueueCounters:
     def _port_cause(self, port, queue, decision):
         if not self.model.config.port_up(port):
             return Q_DROP_PORT_DOWN
-        if decision in (Event.BAD_LEN, Event.DISCARD):
+        if decision in (Event.BAD_LEN, Event.DISCARD, WRONG_LANE):
             return Q_DROP_STREAM
         if queue in self.storm:
             return Q_DROP_STORM
@@ -175,6 +178,11 @@ class QueueCounters:
                     self.bad_lengths_up += 1
                 else:
                     self.bad_lengths_down += 1
+            if decision == WRONG_LANE:
+                if config.port_up(port):
+                    self.wrong_lanes_up += 1
+                else:
+                    self.wrong_lanes_down += 1
             self.drop(queue, self._port_cause(port, queue, decision), first.length)
 
     # Hooks into the model
@@ -188,12 +196,21 @@ class QueueCounters:
         resolve_mark = model.resolve_mark
         resolve_drop = model.resolve_drop
         port_down = model.port_down
+        lane_check = model.lane_check
 
-        def beating(beat, serial=None):
+        def beating(beat, serial=None, **lane_and_cycle):
             if beat.sop:
                 self.first = beat
                 beat = self._without_storm_ports(beat)
-            return on_beat(beat, serial)
+            return on_beat(beat, serial, **lane_and_cycle)
+
+        def lane_checking(beat):
+            decision = lane_check(beat)
+            if decision is not None:
+                first = self.first if self.first is not None else beat
+                self.first = None
+                self._decided(first, beat, decision)
+            return decision
 
         def deciding(beat):
             first = self.first if self.first is not None else beat
@@ -247,6 +264,7 @@ class QueueCounters:
             port_down(port)
 
         model.on_beat = beating
+        model.lane_check = lane_checking
         model.decide = deciding
         model._admit = admitting
         model._fail = failing
@@ -355,9 +373,10 @@ class QueueCounters:
             Q_MARK_PKTS: events[ECN_MARK],
             Q_DROP_THRESHOLD: events[Event.THRESHOLD] + events[ECN_DROP],
             Q_DROP_LOSSLESS: events[LOSSLESS_DROP],
-            Q_DROP_STREAM: (events[Event.DISCARD] + self.bad_lengths_up + events[Event.CELL_COUNT]
+            Q_DROP_STREAM: (events[Event.DISCARD] + self.bad_lengths_up + self.wrong_lanes_up + events[Event.CELL_COUNT]
                             + events[Event.SOP_INSIDE]),
-            Q_DROP_PORT_DOWN: events[Event.PORT_DOWN] + self.bad_lengths_down + self.port_drained,
+            Q_DROP_PORT_DOWN: (events[Event.PORT_DOWN] + self.bad_lengths_down + self.wrong_lanes_down
+                               + self.port_drained),
             Q_DROP_AGED: self.model.aged,
             Q_DROP_STORM: self.wd_drops + self.storm_flushed,
         }

@@ -219,6 +219,8 @@ class HalfEgressAgent(EgressAgent):
         super().__init__(env, rng)
         self.release_lanes = "spread"
         self.releasing_set = set()
+        # Cycle of each cell's latest release on either lane
+        self.release_cycles = {}
         self.pairs = deque()
         self.lane_releases = [0] * lanes
         self.half_emitted = [0] * lanes
@@ -230,6 +232,7 @@ class HalfEgressAgent(EgressAgent):
     def reset(self):
         super().reset()
         self.pairs.clear()
+        self.release_cycles.clear()
 
     def idle(self):
         return super().idle() and not self.pairs
@@ -284,6 +287,7 @@ class HalfEgressAgent(EgressAgent):
         for lane, release in enumerate(slots):
             if release is not None:
                 self.releasing_set.add(release[0])
+                self.release_cycles[release[0]] = cycle
                 self.lane_releases[lane] += 1
                 self.env.model.on_release(release[0], release[1])
         self._drive_releases(slots)

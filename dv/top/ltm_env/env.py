@@ -237,7 +237,7 @@ class LtmEnv:
 
     def expected_irq(self):
         expected = int(bool(self.model.status & self.int_enable))
-        if self.lanes > 1 and self.model.wrong_lane_status and self.int_enable >> regs.INT_STATUS_BITS:
+        if self.lanes > 1 and self.model.wrong_lane_status and self.int_enable & regs.INT_WRONG_LANE:
             expected = 1
         return expected
 

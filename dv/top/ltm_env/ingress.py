@@ -4,6 +4,10 @@ from collections import deque
 from .model import Beat, ModelError
 from .pins import Drive, read, read_lane
 
+# A released address is offered again no earlier than this many cycles after its release
+# in the two-lane build
+REOFFER_CYCLES = 5
+
 
 class IngressAgent:
     def __init__(self, env, rng):
@@ -286,6 +290,10 @@ class LaneIngressAgent(IngressAgent):
                     if cell in self.env.egress.releasing_cells():
                         raise ModelError(f"cycle {cycle}: cell {cell} offered on lane {lane} in the "
                                          "cycle of its release")
+                    released = self.env.egress.release_cycles.get(cell)
+                    if released is not None and cycle - released < REOFFER_CYCLES:
+                        raise ModelError(f"cycle {cycle}: cell {cell} taken on stream {lane} in cycle {cycle}, "
+                                         f"released in cycle {released}")
                     self.env.model.on_alloc(cell)
                     self.held.append(cell)
                     stats.allocs += 1
@@ -294,6 +302,8 @@ class LaneIngressAgent(IngressAgent):
                     stats.alloc_idle += 1
                     self.lane_stats[lane].alloc_idle += 1
         enq_ready = read(dut.enq_ready)
+        if enq_ready not in (0, (1 << self.lanes) - 1):
+            raise ModelError(f"cycle {cycle}: enq_ready 0b{enq_ready:02b}, its two bits differ")
         if enq_ready != (1 << self.lanes) - 1:
             stats.ready_low += 1
         for lane in range(self.lanes):

@@ -137,8 +137,8 @@ for _queue in range(NUM_QUEUES):
 class ShadowRegisters:
     """Shadow and live copies of every shadowed register, by address, with the write rules."""
 
-    def __init__(self, num_cells):
-        self.registers = {reg.addr: reg for reg in regs.register_list(num_cells) if reg.shadowed}
+    def __init__(self, num_cells, lanes=1):
+        self.registers = {reg.addr: reg for reg in regs.register_list(num_cells, lanes) if reg.shadowed}
         self.shadow = {addr: reg.reset for addr, reg in self.registers.items()}
         self.live = dict(self.shadow)
 
@@ -264,8 +264,15 @@ class LaneOverlay:
     egress: int = 0
     ingress: int = 0
     certain: bool = True
+    # Multicast lane-0 packet: extra shared cells per queue of its mask, and its replica ids
+    # beyond those charged, in the shared ids of all groups and in every id held
+    queues: dict = None
+    ids_used: int = 0
+    ids_held: int = 0
 
     def queue_extra(self, queue):
+        if self.queues is not None:
+            return self.queues.get(queue, 0)
         return self.queue_cells if queue == self.queue else 0
 
 
@@ -333,8 +340,8 @@ class RefModel:
     def reset(self):
         """State after a reset of the block; register values return to reset."""
         self.config = Config(mode=reset_mode(self.lanes), egress_pool=self.num_cells,
-                             ingress_pool=reset_ingress_pool(self.num_cells))
-        self.shadow = ShadowRegisters(self.num_cells)
+                             ingress_pool=reset_ingress_pool(self.num_cells, self.lanes))
+        self.shadow = ShadowRegisters(self.num_cells, self.lanes)
         self.verdict = None
         self.xoff = [{False} for _ in range(NUM_GROUPS)]
         self.peak_headroom = [0] * NUM_GROUPS
@@ -383,7 +390,7 @@ class RefModel:
 
     def clear_status(self, mask):
         self.status &= ~mask
-        if mask >> len(STATUS_BIT):
+        if mask & regs.INT_WRONG_LANE:
             self.wrong_lane_status = False
 
     def before_init(self, releases, credits):
@@ -740,9 +747,8 @@ class RefModel:
                     events.append(Event.SOP_INSIDE)
                     self._fail(self.open)
                 self.open = None
-            if self.lanes > 1 and self.lane != lane_of_port(beat.src_port):
-                decision = WRONG_LANE
-            else:
+            decision = self.lane_check(beat)
+            if decision is None:
                 decision = self.decide(beat)
             self.last_decision = decision
             events.append(decision)
@@ -762,6 +768,12 @@ class RefModel:
         for event in events:
             self._event(event)
         return events
+
+    def lane_check(self, beat):
+        """WRONG_LANE for a first beat on the lane its ingress port is not bound to."""
+        if self.lanes > 1 and self.lane != lane_of_port(beat.src_port):
+            return WRONG_LANE
+        return None
 
     def _packet_beat(self, beat):
         open_packet = self.open

@@ -3,8 +3,8 @@ from collections import Counter, deque
 from dataclasses import dataclass, field, replace
 
 from . import regs
-from .model import (ECN_DROP, ECN_MARK, ECN_ONE, LOSSLESS_DROP, ModelError, Packet, RefModel, ShadowRegisters,
-                    alpha_limit, ecn_probability)
+from .model import (ECN_DROP, ECN_MARK, ECN_ONE, LOSSLESS_DROP, LaneOverlay, ModelError, Packet, RefModel,
+                    ShadowRegisters, alpha_limit, ecn_probability)
 from .egress import FRAME_OVERHEAD_BYTES
 from .env import LtmEnv
 from .params import (MAX_PKT_BYTES, NUM_CLASSES, NUM_GROUPS, NUM_PORTS, Event, Tag, cells_of_len,
@@ -60,8 +60,8 @@ def return_ids(shared, headroom, count):
 class McastShadow(ShadowRegisters):
     """Shadow registers with the replica id settings, MC_ID_POOL and G_MC_IDS."""
 
-    def __init__(self, num_cells, num_replicas):
-        super().__init__(num_cells)
+    def __init__(self, num_cells, num_replicas, lanes=1):
+        super().__init__(num_cells, lanes)
         self.num_replicas = num_replicas
         for addr in [regs.MC_ID_POOL] + list(G_MC_IDS_ADDRS):
             self.shadow[addr] = num_replicas
@@ -94,6 +94,8 @@ class McastPacket:
     replicas: list = field(default_factory=list)
     serial: int = None
     eop_cycle: int = None
+    # Enqueue lane, whose replicator appends its replicas
+    lane: int = 0
     # Where its ids went, shared or headroom, and the ids still held
     id_charge: str = None
     ids_held: int = 0
@@ -246,21 +248,24 @@ class McastModel(RefModel):
     point that leaves one answer.
     """
 
-    def __init__(self, num_cells, clock=None):
+    def __init__(self, num_cells, clock=None, lanes=1):
         self.clock = clock or (lambda: 0)
         self.num_replicas = num_replicas(num_cells)
         # queue -> True when none of its replicas can have been popped unseen
         self.queue_frozen = lambda queue: False
-        super().__init__(num_cells)
+        super().__init__(num_cells, lanes)
 
     def reset(self):
         super().reset()
-        self.shadow = McastShadow(self.num_cells, self.num_replicas)
+        self.shadow = McastShadow(self.num_cells, self.num_replicas, self.lanes)
         self._apply_id_settings()
         self.mcast = {}
         self.mverdict = None
+        # The last multicast verdict, kept past its admission for lane 1 of the same cycle
+        self.lane_verdict = None
         self.start_cell = None
-        self.unicast_appends = set()
+        # Cycles with a unicast append, per enqueue lane
+        self.unicast_appends = [set() for _ in range(self.lanes)]
         self.decisions = []
         self.mcast_stats = Counter()
         self.id_shared = [0] * NUM_GROUPS
@@ -391,12 +396,18 @@ class McastModel(RefModel):
         headroom left. Each side of a range is taken together with the same side of the
         block-wide counts, which covers every state in between."""
         ranges, totals = self._id_bounds()
-        states = [IdState(self.id_shared[group], self.id_headroom[group], self.ids_used(), self.ids_held())]
+        # Lane 1 counts lane 0's multicast packet of its cycle at the ports of its mask
+        overlay = self.overlay
+        used, held = (overlay.ids_used, overlay.ids_held) if overlay is not None else (0, 0)
+        states = [IdState(self.id_shared[group], self.id_headroom[group], self.ids_used() + used,
+                          self.ids_held() + held)]
         if group in ranges:
             shared_low, shared_high, headroom_low, headroom_high = ranges[group]
-            states.append(IdState(shared_low, headroom_low, totals["used_low"], totals["held_low"]))
-            states.append(IdState(shared_high, headroom_high, totals["used_high"], totals["held_high"]))
-            states.append(IdState(shared_high, headroom_low, totals["used_high"], totals["held_low"]))
+            states.append(IdState(shared_low, headroom_low, totals["used_low"] + used, totals["held_low"] + held))
+            states.append(IdState(shared_high, headroom_high, totals["used_high"] + used,
+                                  totals["held_high"] + held))
+            states.append(IdState(shared_high, headroom_low, totals["used_high"] + used,
+                                  totals["held_low"] + held))
         return states
 
     def id_outcome(self, group, rcount, lossless, state):
@@ -443,17 +454,37 @@ class McastModel(RefModel):
     def _up_ports(self, mask):
         return [port for port in port_list(mask) if self.config.port_up(port)]
 
-    def on_beat(self, beat, serial=None):
+    def on_beat(self, beat, serial=None, lane=0, cycle=None):
         # A multicast packet with one port left is handled as a unicast packet to it
         if beat.sop and 0 < beat.length <= MAX_PKT_BYTES and self._multi_mask(beat):
             ports = self._up_ports(beat.port_mask)
             if len(ports) == 1:
                 beat = replace(beat, port_mask=1 << ports[0])
                 self.mcast_stats["one_port_left"] += 1
-        return super().on_beat(beat, serial)
+        if beat.sop:
+            self.lane_verdict = None
+        return super().on_beat(beat, serial, lane, cycle)
+
+    def _largest_charge(self, beat, decision):
+        """A multicast lane-0 packet counts its cells in the ingress pool, its cells in each
+        queue of its mask, its cells times its mask's ports in the egress pool and one id per
+        port of its mask. Ports that are down have left the mask by then."""
+        verdict = self.lane_verdict
+        if verdict is None or not (0 < beat.length <= MAX_PKT_BYTES) or not self._multi_mask(beat):
+            return super()._largest_charge(beat, decision)
+        cells = cells_of_len(beat.length)
+        ports = self._up_ports(beat.port_mask)
+        kept = set(verdict.queues) if decision == Event.ADMIT else set()
+        queues = {queue_of(port, beat.tc): 0 if queue_of(port, beat.tc) in kept else cells for port in ports}
+        ingress = cells if decision != Event.ADMIT or verdict.headroom else 0
+        charged = len(kept) if decision == Event.ADMIT and len(kept) >= 2 else 0
+        shared_ids = charged if verdict.id_charge == SHARED_IDS else 0
+        return LaneOverlay(queues=queues, egress=sum(queues.values()), ingress=ingress,
+                           ids_used=len(ports) - shared_ids, ids_held=len(ports) - charged)
 
     def decide(self, beat):
         self.mverdict = None
+        self.lane_verdict = None
         if beat.length == 0 or beat.length > MAX_PKT_BYTES or not self._multi_mask(beat):
             return super().decide(beat)
         ports = self._up_ports(beat.port_mask)
@@ -462,6 +493,7 @@ class McastModel(RefModel):
         if beat.discard:
             return Event.DISCARD
         self.mverdict = self.mcast_admission(beat, ports)
+        self.lane_verdict = self.mverdict
         return self.mverdict.decision
 
     def mcast_admission(self, beat, ports):
@@ -472,7 +504,8 @@ class McastModel(RefModel):
         group = group_of(beat.src_port, beat.pri)
         lossless = config.is_lossless(beat.src_port, beat.pri)
         verdict = McastVerdict(decision=Event.ADMIT, lossless=lossless)
-        egress_free, ingress_free = self.pool_free()
+        overlay = self.overlay
+        egress_free, ingress_free = self.pool_free(overlay)
         group_limit = alpha_limit(config.group_alpha[group], ingress_free)
         group_ok = ((group_limit is None or occ.group_shared[group] + cells <= group_limit)
                     and cells <= ingress_free)
@@ -489,8 +522,8 @@ class McastModel(RefModel):
             queue = queue_of(port, beat.tc)
             if not lossless:
                 queue_limit = alpha_limit(config.queue_alpha[queue], egress_free)
-                if (queue_limit is not None and occ.queue_shared[queue] + cells > queue_limit) \
-                        or cells > egress_free:
+                queue_seen = occ.queue_shared[queue] + (overlay.queue_extra(queue) if overlay else 0)
+                if (queue_limit is not None and queue_seen + cells > queue_limit) or cells > egress_free:
                     continue
             verdict.queues.append(queue)
         passed = bool(verdict.queues)
@@ -552,28 +585,36 @@ class McastModel(RefModel):
             entry.ecn_pending = (ECN_MARK, probability)
             entry.ce = None
 
-    def spare_cycles(self, first, last):
-        """Cycles from first to last without a unicast append."""
-        return sum(1 for cycle in range(first, last + 1) if cycle not in self.unicast_appends)
+    def spare_cycles(self, first, last, lane=0):
+        """Cycles from first to last without a unicast append of the lane."""
+        appends = self.unicast_appends[lane]
+        return sum(1 for cycle in range(first, last + 1) if cycle not in appends)
 
     def replication_end(self):
-        """Latest cycle by which every replica received so far is in its queue, one appended
-        per cycle without a unicast append, or None without multicast packets."""
-        end = None
-        for packet in sorted((packet for packet in self.mcast.values() if packet.eop_cycle is not None),
-                             key=lambda packet: packet.eop_cycle):
-            cycle = packet.eop_cycle + APPEND_LATENCY + REPLICATOR_SLACK
+        """Latest cycle by which every replica received so far is in its queue, or None
+        without multicast packets. Each lane's replicator appends its own packets' replicas,
+        one per cycle without a unicast append of that lane."""
+        ends = []
+        for lane in range(self.lanes):
+            appends = self.unicast_appends[lane]
+            end = None
+            for packet in sorted((packet for packet in self.mcast.values()
+                                  if packet.eop_cycle is not None and packet.lane == lane),
+                                 key=lambda packet: packet.eop_cycle):
+                cycle = packet.eop_cycle + APPEND_LATENCY + REPLICATOR_SLACK
+                if end is not None:
+                    cycle = max(cycle, end + 1)
+                left = packet.rcount
+                while True:
+                    if cycle not in appends:
+                        left -= 1
+                        if not left:
+                            break
+                    cycle += 1
+                end = cycle
             if end is not None:
-                cycle = max(cycle, end + 1)
-            left = packet.rcount
-            while True:
-                if cycle not in self.unicast_appends:
-                    left -= 1
-                    if not left:
-                        break
-                cycle += 1
-            end = cycle
-        return end
+                ends.append(end)
+        return max(ends) if ends else None
 
     # Admission of a multicast packet
 
@@ -666,7 +707,7 @@ class McastModel(RefModel):
             if packet is not None and beat.eop and open_packet.decision == Event.ADMIT \
                     and packet in self.pending[packet.queue]:
                 packet.eop_cycle = self.clock()
-                self.unicast_appends.add(packet.eop_cycle + APPEND_LATENCY)
+                self.unicast_appends[self.lane].add(packet.eop_cycle + APPEND_LATENCY)
             return events
         open_packet.beats += 1
         count = open_packet.beats
@@ -678,6 +719,7 @@ class McastModel(RefModel):
             return [Event.CELL_COUNT]
         if beat.eop:
             packet.eop_cycle = self.clock()
+            packet.lane = self.lane
             for replica in packet.replicas:
                 self.pending[replica.queue].append(replica)
                 self.unpopped_replicas[packet.group][replica.queue] += 1
@@ -799,7 +841,10 @@ class McastModel(RefModel):
             if entry is replica:
                 return True
             ended = getattr(entry, "eop_cycle", None)
-            if not isinstance(entry, Replica) and ended is not None and ended < replica.packet.eop_cycle:
+            if isinstance(entry, Replica) or ended is None:
+                continue
+            # In one cycle lane 0's unicast append comes before any replica of lane 1's packet
+            if (ended, entry.lane) < (replica.packet.eop_cycle, replica.packet.lane):
                 return False
         return True
 
@@ -820,17 +865,24 @@ class McastModel(RefModel):
             if isinstance(pending[0], Replica):
                 self.mcast_stats["unicast_ahead_of_replica"] += 1
         else:
+            # Each lane's replicator appends in its own order, so each lane has a replica head
             doubtful = []
-            for entry in [entry for entry in pending if isinstance(entry, Replica)]:
-                if entry.cells[0] == cell:
-                    chosen = entry
+            heads = [entry.cells[0] for entry in (unicast,) if entry is not None]
+            for lane in range(self.lanes):
+                lane_doubtful = []
+                replicas = [entry for entry in pending if isinstance(entry, Replica) and entry.packet.lane == lane]
+                heads += [entry.cells[0] for entry in replicas[:1]]
+                for entry in replicas:
+                    if entry.cells[0] == cell:
+                        chosen = entry
+                        break
+                    if not entry.packet.maybe_dropped:
+                        break
+                    lane_doubtful.append(entry.packet)
+                if chosen is not None:
+                    doubtful = lane_doubtful
                     break
-                if not entry.packet.maybe_dropped:
-                    break
-                doubtful.append(entry.packet)
             if chosen is None:
-                heads = [entry.cells[0] for entry in (unicast,) if entry is not None]
-                heads += [entry.cells[0] for entry in pending if isinstance(entry, Replica)][:1]
                 raise ModelError(f"port {port} starts a packet at cell {cell} in queue {queue}, "
                                  f"the heads allowed start at {heads}")
             if not self._eligible_replica(chosen):
@@ -1007,7 +1059,7 @@ class Multicast:
 
     def __init__(self, env):
         self.env = env
-        env.model = McastModel(env.num_cells, clock=lambda: env.cycle)
+        env.model = McastModel(env.num_cells, clock=lambda: env.cycle, lanes=env.lanes)
         self.model = env.model
         self.model.queue_frozen = self.queue_frozen
         self.pause_changed = {}
@@ -1028,8 +1080,8 @@ class Multicast:
                 env.model.start_cell = cell
             return on_emit(cycle, port, cell, sop, eop, length, tc, ce, tag)
 
-        def beating(cycle, plan, cell, events):
-            on_beat(cycle, plan, cell, events)
+        def beating(cycle, plan, cell, events, **lane):
+            on_beat(cycle, plan, cell, events, **lane)
             if plan.sop and bin(plan.port_mask).count("1") > 1:
                 for port in port_list(plan.port_mask):
                     scoreboard.touched_queues.add(queue_of(port, plan.tc))
@@ -1127,18 +1179,22 @@ class Multicast:
 
 
 def certain_queues(model):
-    """Queues whose packet order is settled: no unicast packet waits behind a replica."""
+    """Queues whose packet order is settled: no unicast packet waits behind a replica, and
+    the replicas come from one lane."""
     queues = []
     for queue, entries in enumerate(model.pending):
         replica_seen = False
         settled = True
+        replica_lanes = set()
         for entry in entries:
             if isinstance(entry, Replica):
                 replica_seen = True
+                replica_lanes.add(entry.packet.lane)
             elif replica_seen:
                 settled = False
                 break
-        if settled:
+        # Replicas of the two lanes' replicators may be appended in either order
+        if settled and len(replica_lanes) < 2:
             queues.append(queue)
     return queues
 

@@ -38,8 +38,8 @@ def ingress_pool_left(num_cells, headroom, in_flight, queue_minimums=0):
     return num_cells - queue_minimums - headroom - in_flight
 
 
-def reset_ingress_pool(num_cells):
+def reset_ingress_pool(num_cells, lanes=1):
     """INGRESS_POOL after reset: the partition with no minimums or headroom, failing packets
-    allowed and an ingress side holding RESET_INGRESS_HELD addresses."""
-    in_flight = RESET_INGRESS_HELD + UNDECIDED_AND_DROPPED + FAILED_PACKETS * MAX_PKT_CELLS
+    allowed and an ingress side holding RESET_INGRESS_HELD addresses on each lane."""
+    in_flight = lanes * (RESET_INGRESS_HELD + UNDECIDED_AND_DROPPED + FAILED_PACKETS * MAX_PKT_CELLS)
     return max(0, ingress_pool_left(num_cells, 0, in_flight))

@@ -44,6 +44,9 @@ STATS_STRIDE = 16
 
 INT_STATUS_BITS = 13
 INT_STATUS_MASK = (1 << INT_STATUS_BITS) - 1
+# Two-lane build only
+INT_WRONG_LANE = 1 << 13
+CNT_WRONG_LANE = 17
 INT_LOSSLESS_DROP = 1 << 11
 INT_STORM = 1 << 12
 
@@ -271,13 +274,13 @@ class Register:
     high: int = None
 
 
-def register_list(num_cells=FULL_NUM_CELLS):
+def register_list(num_cells=FULL_NUM_CELLS, lanes=1):
     """Every mapped register with its access type and reset value (None for a live value).
 
     high is the largest value a shadowed numeric register takes, None for a bit mask.
     """
     regs = [
-        Register("MODE", MODE, "RW", 0),
+        Register("MODE", MODE, "RW", 0 if lanes == 1 else 1),
         Register("PORT_ENABLE", PORT_ENABLE, "RW", 0),
         Register("PORT_DRAINED", PORT_DRAINED, "RO"),
         Register("DWRR_QUANTUM", DWRR_QUANTUM, "RW", MIN_QUANTUM),
@@ -291,6 +294,8 @@ def register_list(num_cells=FULL_NUM_CELLS):
     ]
     for index, name in enumerate(COUNTER_NAMES):
         regs.append(Register(name, counter(index), "RO", 0))
+    if lanes > 1:
+        regs.append(Register("CNT_WRONG_LANE", counter(CNT_WRONG_LANE), "RO", 0))
     for port in range(NUM_PORTS):
         regs.append(Register(f"CREDIT_DEPTH{port}", credit_depth(port), "RW", RESET_CREDIT_DEPTH))
     for queue in range(NUM_QUEUES):
@@ -312,7 +317,7 @@ def register_list(num_cells=FULL_NUM_CELLS):
     # Commit, pools and admission thresholds
     regs.append(Register("COMMIT", COMMIT, "WO", 0))
     shadow("EGRESS_POOL", EGRESS_POOL, num_cells, num_cells)
-    shadow("INGRESS_POOL", INGRESS_POOL, reset_ingress_pool(num_cells), num_cells)
+    shadow("INGRESS_POOL", INGRESS_POOL, reset_ingress_pool(num_cells, lanes), num_cells)
     regs.append(Register("EGRESS_USED", EGRESS_USED, "RO", 0))
     regs.append(Register("INGRESS_USED", INGRESS_USED, "RO", 0))
     for queue in range(NUM_QUEUES):

@@ -1,6 +1,6 @@
 """Checks of emitted cells against the model, and of the registers at quiet points."""
 from . import regs
-from .model import ModelError
+from .model import WRONG_LANE, ModelError
 from .params import NUM_GROUPS, NUM_PORTS, NUM_QUEUES, ports_of_mode
 
 # Cycles after a port is disabled in which a cell already on its way may still leave
@@ -178,12 +178,10 @@ class Scoreboard:
         if env.lanes == 1:
             compare("INT_STATUS", f"0x{int_status:03x}", f"0x{model.status:03x}")
         else:
-            # The documents name no bit for a wrong-lane drop, so any bit above the named
-            # ones stands for it
-            compare("INT_STATUS bits 0 to 12", f"0x{int_status & regs.INT_STATUS_MASK:03x}",
-                    f"0x{model.status:03x}")
-            compare("INT_STATUS above bit 12 (wrong-lane drop)", bool(int_status >> regs.INT_STATUS_BITS),
-                    model.wrong_lane_status)
+            expected = model.status | (regs.INT_WRONG_LANE if model.wrong_lane_status else 0)
+            compare("INT_STATUS", f"0x{int_status:04x}", f"0x{expected:04x}")
+            compare("CNT_WRONG_LANE", await apb.read_ok(regs.counter(regs.CNT_WRONG_LANE)),
+                    model.events[WRONG_LANE])
 
         drained = await apb.read_ok(regs.PORT_DRAINED)
         compare("PORT_DRAINED", f"0x{drained:02x}", f"0x{self.expected_drained():02x}")

@@ -3,7 +3,7 @@ import random
 
 from . import regs
 from .ecn_draws import fit_two_lane_offsets, lfsr_sequence, two_lane_index
-from .model import WRONG_LANE, Beat, RefModel
+from .model import LOSSLESS_DROP, WRONG_LANE, Beat, RefModel
 from .params import (MODE_4X100G, MODE_8X50G, Event, Mode, cells_of_len, line_rate_bytes_per_cycle,
                      mode_legal, reset_mode)
 from .sched_model import half_sequence, slot_period
@@ -289,12 +289,233 @@ def test_stub_with_lane_order_swapped_is_caught():
         return
     raise AssertionError("lane 1 appended ahead of lane 0 in one cycle went unnoticed")
 
+
+# Multicast on two lanes
+
+class McastLanes(Lanes):
+    """Lanes into the multicast model, whose clock follows the beats' cycle."""
+
+    def __init__(self, ports=0b1111):
+        from .multicast import McastModel
+        model = McastModel(NUM_CELLS, clock=lambda: self.cycle, lanes=2)
+        model.config.port_enable = ports
+        model.config.ingress_pool = NUM_CELLS
+        super().__init__(model)
+
+    def emit(self, port, tc, cells):
+        """Start and emit one packet of a queue; returns it with its tags."""
+        self.model.start_cell = cells[0]
+        packet = self.model.start_packet(port, tc)
+        tags = []
+        for index, cell in enumerate(cells):
+            self.model.emit_cell(port, cell)
+            tags.append(packet.tag(index))
+        return packet, tags
+
+
+def _cells(beats):
+    return [beat.cell for beat in beats]
+
+
+def test_lane_one_counts_lane_zero_replica_ids():
+    """A lane-0 multicast packet dropped by its group check still holds one id per port of
+    its mask for lane 1 of its cycle."""
+    lanes = McastLanes()
+    model = lanes.model
+    model.config.mc_id_pool = 5
+    model.config.group_alpha[0] = 0
+    dropped = lanes.packet(256, port_mask=0b1111, src_port=0, pri=0)
+    pair = lanes.packet(256, port_mask=0b0011, src_port=1, pri=0, tc=1)
+    events = lanes.run(dropped, pair)
+    assert events == ([Event.THRESHOLD], [Event.MCAST]), events
+    assert model.ids_used() == 0
+    events = lanes.run((), lanes.packet(256, port_mask=0b0011, src_port=1, pri=0, tc=1))
+    assert events == ([], [Event.ADMIT]), events
+    assert model.ids_used() == 2
+
+
+def test_lane_one_counts_lane_zero_ids_beyond_its_charge():
+    """An admitted lane-0 packet that kept two of its four ports counts four ids for lane 1."""
+    lanes = McastLanes()
+    model = lanes.model
+    model.config.mc_id_pool = 5
+    model.config.egress_pool = 2
+    model.config.lossless[1] = 1
+    kept_two = lanes.packet(256, port_mask=0b1111, src_port=0, pri=0)
+    lossless = lanes.packet(256, port_mask=0b1100, src_port=1, pri=0, tc=1)
+    events = lanes.run(kept_two, lossless)
+    # Lane 0 keeps ports 0 and 1 in the egress pool; lane 1 sees 2 + 2 + 2 ids > 5
+    assert events == ([Event.ADMIT], [LOSSLESS_DROP]), events
+    assert [packet.queues for packet in model.mcast.values()] == [[0, 8]] and model.ids_used() == 2
+    events = lanes.run((), lanes.packet(256, port_mask=0b1100, src_port=1, pri=0, tc=1))
+    assert events == ([], [Event.ADMIT]), events
+    assert model.ids_used() == 4
+
+
+def test_lane_one_counts_lane_zero_egress_times_ports():
+    lanes = McastLanes()
+    model = lanes.model
+    model.config.egress_pool = 15
+    model.config.group_alpha[0] = 0
+    dropped = lanes.packet(3 * 256, port_mask=0b1111, src_port=0, pri=0)
+    unicast = lanes.packet(4 * 256, port_mask=0b0010, src_port=1, tc=2)
+    events = lanes.run(dropped[:1], unicast[:1])
+    # 3 cells x 4 ports + 4 > 15
+    assert events == ([Event.THRESHOLD], [Event.THRESHOLD]), events
+    lanes.run(dropped[1:], unicast[1:])
+    events = lanes.run((), lanes.packet(4 * 256, port_mask=0b0010, src_port=1, tc=2))
+    assert events == ([], [Event.ADMIT]), events
+
+
+def test_lane_one_queue_limit_beside_lane_zero_multicast():
+    """Lane 1's queue sees lane 0's cells when lane 0's mask reaches that queue."""
+    lanes = McastLanes()
+    model = lanes.model
+    queue = 1 * 8 + 0
+    model.config.queue_alpha[queue] = 0
+    model.config.egress_pool = 256
+    model.config.group_alpha[0] = 0
+    dropped = lanes.packet(256, port_mask=0b0011, src_port=0, pri=0)
+    unicast = lanes.packet(256, port_mask=0b0010, src_port=1)
+    # Limit (256 - 2 - 1) / 128 = 1 cell: lane 0's replica on queue 8 leaves no room
+    events = lanes.run(dropped, unicast)
+    assert events == ([Event.THRESHOLD], [Event.THRESHOLD]), events
+    events = lanes.run((), lanes.packet(256, port_mask=0b0010, src_port=1))
+    assert events == ([], [Event.ADMIT]), events
+
+
+def test_replicators_per_lane():
+    """Each lane's replicas keep their own order, and either lane's may lead the other."""
+    from .model import ModelError
+
+    lanes = McastLanes()
+    model = lanes.model
+    first = lanes.packet(256, port_mask=0b0011, src_port=0)
+    lanes.run(first)
+    other = lanes.packet(256, port_mask=0b0011, src_port=1)
+    lanes.run((), other)
+    later = lanes.packet(256, port_mask=0b0011, src_port=2)
+    lanes.run(later)
+    assert [packet.lane for packet in model.mcast.values()] == [0, 1, 0]
+    # Lane 0's later packet ahead of its earlier one is wrong
+    model.start_cell = later[0].cell
+    try:
+        model.start_packet(0, 0)
+    except ModelError:
+        pass
+    else:
+        raise AssertionError("lane 0's replicas out of their order not caught")
+    model.in_progress[0] = None
+    # Lane 1's packet ahead of lane 0's older one is allowed
+    for port in (0, 1):
+        for beats in (other, first, later):
+            replica, _ = lanes.emit(port, 0, _cells(beats))
+            assert replica.cells == _cells(beats)
+    assert model.replication_end() is not None
+
+
+def test_spare_cycles_per_lane():
+    lanes = McastLanes()
+    model = lanes.model
+    lanes.run(lanes.packet(256, port_mask=0b0001, src_port=0), lanes.packet(256, port_mask=0b0010, src_port=1))
+    lanes.run(lanes.packet(256, port_mask=0b0001, src_port=0))
+    first = 4
+    assert model.spare_cycles(first, first + 1, lane=0) == 0
+    assert model.spare_cycles(first, first + 1, lane=1) == 1
+
+
+def test_same_cycle_unicast_and_replica():
+    """Last beats in one cycle: lane 0's unicast append leads lane 1's replicas, while lane 0's
+    replica may lead or follow lane 1's unicast packet."""
+    from .model import ModelError
+
+    lanes = McastLanes()
+    model = lanes.model
+    unicast = lanes.packet(256, port_mask=0b0001, src_port=0)
+    mcast = lanes.packet(256, port_mask=0b0011, src_port=1)
+    lanes.run(unicast, mcast)
+    model.start_cell = mcast[0].cell
+    try:
+        model.start_packet(0, 0)
+    except ModelError:
+        pass
+    else:
+        raise AssertionError("lane 1's replica ahead of lane 0's unicast packet of its cycle not caught")
+    model.in_progress[0] = None
+
+    lanes = McastLanes()
+    model = lanes.model
+    mcast = lanes.packet(256, port_mask=0b0011, src_port=0)
+    unicast = lanes.packet(256, port_mask=0b0001, src_port=1)
+    lanes.run(mcast, unicast)
+    for beats in (mcast, unicast):
+        packet, _ = lanes.emit(0, 0, _cells(beats))
+        assert packet.cells == _cells(beats)
+
+
+def test_same_cell_released_on_both_lanes():
+    """Two replicas of one cell back in one cycle: lane 0's release counts first and lane 1's
+    frees the cell."""
+    lanes = McastLanes()
+    model = lanes.model
+    beats = lanes.packet(2 * 256, port_mask=0b0011, src_port=0)
+    lanes.run(beats)
+    cells = _cells(beats)
+    tags = [lanes.emit(port, 0, cells)[1] for port in (0, 1)]
+    free = model.expected_free()
+    model.on_release(cells[0], tags[0][0].pack())
+    assert model.expected_free() == free and model.owner[cells[0]][0] == "packet"
+    model.on_release(cells[0], tags[1][0].pack())
+    assert model.expected_free() == free + 1 and cells[0] not in model.owner
+    for index in (0, 1):
+        model.on_release(cells[1], tags[index][1].pack())
+    assert not model.mcast and cells[1] not in model.owner
+
+
+def test_two_lane_reset_values():
+    from .partition import reset_ingress_pool
+    from .regs import register_list
+
+    assert reset_ingress_pool(16_384, 2) == 15_438 and reset_ingress_pool(2_048, 2) == 1_102
+    assert reset_ingress_pool(16_384) == 16_384 - 473
+    two_lane = {reg.name: reg for reg in register_list(16_384, 2)}
+    one_lane = {reg.name: reg for reg in register_list(16_384)}
+    assert two_lane["MODE"].reset == 1 and one_lane["MODE"].reset == 0
+    assert two_lane["INGRESS_POOL"].reset == 15_438
+    assert "CNT_WRONG_LANE" in two_lane and "CNT_WRONG_LANE" not in one_lane
+    model = RefModel(2_048, lanes=2)
+    assert model.config.ingress_pool == 1_102 and model.config.mode == MODE_4X100G
+
+
+def test_wrong_lane_counts_stream_drops():
+    """A wrong-lane multicast packet counts one stream drop on each port of its mask that is
+    up, and a port-down drop on the others."""
+    from types import SimpleNamespace
+
+    from .counters import Q_DROP_PORT_DOWN, Q_DROP_STREAM, QueueCounters
+
+    lanes = McastLanes(ports=0b0111)
+    counters = QueueCounters(SimpleNamespace(model=lanes.model, cycle=0))
+    events = lanes.run((), lanes.packet(600, port_mask=0b1110, tc=5, src_port=4))
+    assert events == ([], [WRONG_LANE]), events
+    assert [counters.counts[port * 8 + 5][Q_DROP_STREAM] for port in range(4)] == [0, 1, 1, 0]
+    assert counters.counts[3 * 8 + 5][Q_DROP_PORT_DOWN] == 1
+    events = lanes.run(lanes.packet(600, port_mask=0b0001, src_port=1))
+    assert events == ([WRONG_LANE], []), events
+    assert counters.counts[0][Q_DROP_STREAM] == 1 and lanes.model.events[WRONG_LANE] == 2
+    assert counters.cross_check() == [], counters.cross_check()
+
+
 TESTS = [test_modes_and_calendars, test_lane_one_counts_lane_zero_at_largest_charge,
          test_admitted_lane_zero_counts_exactly, test_reserved_split_is_exact, test_queue_limit_of_same_queue,
          test_headroom_counts_in_ingress_pool_for_lane_one, test_open_lane_zero_charge_is_left_to_the_ports,
          test_wrong_lane, test_lanes_keep_their_own_packets, test_append_order, test_one_lane_signature_unchanged,
          test_two_lane_draws, test_agents_on_a_stub_block,
-         test_stub_with_lane_order_swapped_is_caught]
+         test_stub_with_lane_order_swapped_is_caught, test_lane_one_counts_lane_zero_replica_ids,
+         test_lane_one_counts_lane_zero_ids_beyond_its_charge, test_lane_one_counts_lane_zero_egress_times_ports,
+         test_lane_one_queue_limit_beside_lane_zero_multicast, test_replicators_per_lane, test_spare_cycles_per_lane,
+         test_same_cycle_unicast_and_replica, test_same_cell_released_on_both_lanes, test_two_lane_reset_values,
+         test_wrong_lane_counts_stream_drops]
 
 
 def run_all():
