@@ -1,7 +1,8 @@
 """A stand-in for the two-lane top's ports, so the lane agents, the half monitors and the
 scoreboard can be exercised without a simulator. It admits every good packet, appends in
-the order of last beats (lane 0 first in a cycle) and serves each half's ports in turn.
-It has no thresholds, so traffic must stay well inside the pools."""
+the order of last beats (lane 0 first in a cycle), replicates a multicast packet into all
+its queues at once and serves each half's ports in turn. It has no thresholds, so traffic
+must stay well inside the pools."""
 import random
 from collections import deque
 
@@ -70,6 +71,8 @@ class StubBlock:
         self.outstanding = [0] * NUM_PORTS
         self.credit_depth = credit_depth
         self.dropped_wrong_lane = 0
+        # Releases still to come per multicast cell
+        self.releases_left = {}
 
     def present(self, cycle):
         """Outputs of the cycle, from the state at its start."""
@@ -100,8 +103,10 @@ class StubBlock:
             packet, index = entry
             cell = packet["cells"][index]
             last = index == len(packet["cells"]) - 1
+            replicas = packet.get("replicas", 1)
+            tag = Tag(mcast=int(replicas > 1), rcount_m1=replicas - 1, src_port=packet["src_port"], pri=packet["pri"])
             values = dict(cell=cell, sop=int(index == 0), eop=int(last), len=packet["length"],
-                          tc=packet["tc"], ce=0, tag=Tag(src_port=packet["src_port"], pri=packet["pri"]).pack())
+                          tc=packet["tc"], ce=0, tag=tag.pack())
             widths = dict(cell=self.cell_width, sop=1, eop=1, len=LEN_W, tc=3, ce=1, tag=Tag.WIDTH)
             egr["valid"] |= 1 << port
             for name, width in widths.items():
@@ -127,7 +132,7 @@ class StubBlock:
                 self.outstanding[port] -= 1
         for lane in range(self.lanes):
             if (dut.rel_valid.stored >> lane) & 1:
-                self.free.append(field(dut.rel_cell, lane, self.cell_width))
+                self._release(field(dut.rel_cell, lane, self.cell_width))
         for lane in range(self.lanes):
             if (dut.enq_valid.stored >> lane) & 1:
                 self._beat(lane)
@@ -139,41 +144,59 @@ class StubBlock:
             src_port = field(dut.enq_src_port, lane, 3)
             self.opens[lane] = dict(cells=[], length=field(dut.enq_len, lane, LEN_W), src_port=src_port,
                                     pri=field(dut.enq_pri, lane, 3), tc=field(dut.enq_tc, lane, 3),
-                                    port=field(dut.enq_port_mask, lane, NUM_PORTS).bit_length() - 1,
+                                    mask=field(dut.enq_port_mask, lane, NUM_PORTS),
                                     drop=src_port % self.lanes != lane)
             self.dropped_wrong_lane += int(self.opens[lane]["drop"])
         packet = self.opens[lane]
         packet["cells"].append(cell)
         if field(dut.enq_eop, lane, 1):
             self.opens[lane] = None
-            if packet["drop"] or len(packet["cells"]) != cells_of_len(packet["length"]):
+            ports = [port for port in range(self.ports) if (packet["mask"] >> port) & 1]
+            if packet["drop"] or not ports or len(packet["cells"]) != cells_of_len(packet["length"]):
                 self.free.extend(packet["cells"])
-            else:
-                self.queues.setdefault((packet["port"], packet["tc"]), deque()).append(packet)
+                return
+            if len(ports) > 1:
+                packet["replicas"] = len(ports)
+                for cell in packet["cells"]:
+                    self.releases_left[cell] = len(ports)
+            for port in ports:
+                self.queues.setdefault((port, packet["tc"]), deque()).append(packet)
+
+    def _release(self, cell):
+        left = self.releases_left.get(cell)
+        if left is not None and left > 1:
+            self.releases_left[cell] = left - 1
+            return
+        self.releases_left.pop(cell, None)
+        self.free.append(cell)
 
 
 class StubEnv:
     """The parts of the environment the agents and the scoreboard use."""
 
-    def __init__(self, mode, seed=1, cell_width=8):
+    def __init__(self, mode, seed=1, cell_width=8, multicast=False):
         self.lanes = 2
         self.cell_width = cell_width
         self.num_cells = 1 << cell_width
+        self.cycle = 0
         self.dut = StubDut(cell_width)
         self.model = RefModel(self.num_cells, self.lanes)
-        self.model.config.mode = mode
-        self.model.config.port_enable = (1 << ports_of_mode(mode)) - 1
-        self.model.config.ingress_pool = self.num_cells
         self.sram = PacketSram()
         self.link = LinkPartner(self)
         self.ingress = LaneIngressAgent(self, random.Random(seed), self.lanes, cell_width)
         self.egress = HalfEgressAgent(self, random.Random(seed + 1), self.lanes, cell_width)
         self.egress.set_line_rate(mode, self.lanes)
         self.scoreboard = Scoreboard(self)
+        if multicast:
+            from .multicast import Multicast
+
+            self.multicast = Multicast(self)
+        self.model.config.mode = mode
+        self.model.config.port_enable = (1 << ports_of_mode(mode)) - 1
+        self.model.config.ingress_pool = self.num_cells
         self.block = StubBlock(self.dut, cell_width, mode)
         self.init_done = True
         self.port_down_cycle = {}
-        self.cycle = 0
 
     def step(self):
         self.block.present(self.cycle)

@@ -506,6 +506,85 @@ def test_wrong_lane_counts_stream_drops():
     assert counters.cross_check() == [], counters.cross_check()
 
 
+
+def _multicast_on_stub(mode, seed, cell_width=11, block=None, packets=160):
+    """Multicast across both halves with unicast between, on both lanes, released on both
+    lanes after a fixed delay so that the replicas of one cell often come back together."""
+    from .stub_block import StubEnv
+    from .traffic import PacketFactory
+
+    env = StubEnv(mode, seed=seed, cell_width=cell_width, multicast=True)
+    if block is not None:
+        env.block = block(env.dut, cell_width, mode)
+    env.model.config.egress_pool = 1 << 14
+    env.ingress.lane_gap_prob = [0.6, 0.6]
+    env.egress.release_delay = (6, 6)
+    ports = 4 if mode == MODE_4X100G else 8
+    masks = [mask & ((1 << ports) - 1) for mask in (0x03, 0x0C, 0x05, 0x0A, 0xFF, 0x81, 0x3C, 0x06)]
+    masks = [mask for mask in masks if mask]
+    rng = random.Random(seed)
+    factory = PacketFactory()
+    for index in range(packets):
+        if rng.random() < 0.6:
+            plans = factory.packet(rng.randint(1, 2000), port_mask=masks[index % len(masks)], tc=rng.randrange(8),
+                                   src_port=rng.randrange(8), pri=rng.randrange(8))
+        else:
+            plans = factory.packet(rng.randint(1, 2000), port=rng.randrange(ports), tc=rng.randrange(8),
+                                   src_port=rng.randrange(8), pri=rng.randrange(8))
+        env.ingress.send(plans)
+    pairs = 0
+    for _ in range(12_000):
+        env.step()
+        dut = env.dut
+        mask = (1 << cell_width) - 1
+        if dut.rel_valid.stored == 0b11 and dut.rel_cell.stored & mask == dut.rel_cell.stored >> cell_width:
+            pairs += 1
+    return env, pairs
+
+
+def test_multicast_on_a_stub_block():
+    """Every replica leaves on its own half, each lane's replicas in their order, and every
+    cell is freed once, at its last release, also when two come back in one cycle."""
+    for mode in (MODE_4X100G, MODE_8X50G):
+        env, pairs = _multicast_on_stub(mode, seed=21)
+        model = env.model
+        assert env.ingress.idle() and model.idle() and env.egress.idle(), model.pending
+        assert not model.mcast and model.mcast_stats["admitted"] > 50, model.mcast_stats
+        assert model.expected_free() == len(env.block.free) == env.num_cells - len(env.ingress.held)
+        assert all(env.egress.half_emitted) and all(env.egress.lane_releases)
+        assert pairs > 20, pairs
+
+
+def test_stub_freeing_at_first_release_is_caught():
+    """The stand-in freeing a multicast cell at its first release hands it out again while
+    other replicas still hold it, which the model must report."""
+    from .model import ModelError
+    from .stub_block import StubBlock
+
+    class Early(StubBlock):
+        def __init__(self, *args, **kwargs):
+            super().__init__(*args, **kwargs)
+            self.freed_early = set()
+
+        def _release(self, cell):
+            if cell not in self.releases_left:
+                self.free.append(cell)
+            elif cell not in self.freed_early:
+                # Offered again soon, before the other replicas are back
+                self.freed_early.add(cell)
+                self.free.insert(min(12, len(self.free)), cell)
+            else:
+                self.releases_left[cell] -= 1
+                if self.releases_left[cell] == 1:
+                    del self.releases_left[cell]
+                    self.freed_early.discard(cell)
+
+    try:
+        _multicast_on_stub(MODE_8X50G, seed=22, cell_width=8, block=Early, packets=80)
+    except ModelError:
+        return
+    raise AssertionError("a multicast cell freed at its first release went unnoticed")
+
 TESTS = [test_modes_and_calendars, test_lane_one_counts_lane_zero_at_largest_charge,
          test_admitted_lane_zero_counts_exactly, test_reserved_split_is_exact, test_queue_limit_of_same_queue,
          test_headroom_counts_in_ingress_pool_for_lane_one, test_open_lane_zero_charge_is_left_to_the_ports,
@@ -515,7 +594,8 @@ TESTS = [test_modes_and_calendars, test_lane_one_counts_lane_zero_at_largest_cha
          test_lane_one_counts_lane_zero_ids_beyond_its_charge, test_lane_one_counts_lane_zero_egress_times_ports,
          test_lane_one_queue_limit_beside_lane_zero_multicast, test_replicators_per_lane, test_spare_cycles_per_lane,
          test_same_cycle_unicast_and_replica, test_same_cell_released_on_both_lanes, test_two_lane_reset_values,
-         test_wrong_lane_counts_stream_drops]
+         test_wrong_lane_counts_stream_drops, test_multicast_on_a_stub_block,
+         test_stub_freeing_at_first_release_is_caught]
 
 
 def run_all():
