@@ -167,7 +167,7 @@ async def last_port_down_mid_replication(dut):
     factory = PacketFactory()
     env.egress.set_mode("fast")
     env.egress.release_delay = (1, 16)
-    saturating = Saturating(factory, range(3))
+    saturating = Saturating(factory, range(3), lanes=env.lanes)
     env.ingress.stats.clear()
     env.ingress.source = saturating
     await env.cycles(200)
@@ -177,7 +177,7 @@ async def last_port_down_mid_replication(dut):
     packet = sorted(model.mcast.values(), key=lambda item: item.pid)[0]
     await env.cycles(16)
     await env.set_port_enable(0x07)
-    spare = model.spare_cycles(packet.eop_cycle + APPEND_LATENCY, env.cycle + APB_MARGIN)
+    spare = model.spare_cycles(packet.eop_cycle + APPEND_LATENCY, env.cycle + APB_MARGIN, lane=packet.lane)
     checked = False
     if spare < packet.rcount:
         drained = await env.apb.read_ok(regs.PORT_DRAINED)

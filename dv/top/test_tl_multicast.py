@@ -93,7 +93,7 @@ async def last_port_down_mid_replication(dut):
     factory = PacketFactory()
     env.egress.set_mode("fast")
     env.egress.release_delay = (1, 16)
-    saturating = Saturating(factory, range(7))
+    saturating = Saturating(factory, range(7), lanes=env.lanes)
     env.ingress.stats.clear()
     env.ingress.source = saturating
     await env.cycles(200)
@@ -106,7 +106,7 @@ async def last_port_down_mid_replication(dut):
     checked = 0
     for wait in (0, 300):
         await env.cycles(wait)
-        spare = model.spare_cycles(packet.eop_cycle + APPEND_LATENCY, env.cycle + APB_MARGIN)
+        spare = model.spare_cycles(packet.eop_cycle + APPEND_LATENCY, env.cycle + APB_MARGIN, lane=packet.lane)
         if spare >= packet.rcount:
             continue
         drained = await env.apb.read_ok(regs.PORT_DRAINED)

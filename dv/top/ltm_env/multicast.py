@@ -492,7 +492,10 @@ class McastModel(RefModel):
             return Event.PORT_DOWN
         if beat.discard:
             return Event.DISCARD
-        self.mverdict = self.mcast_admission(beat, ports)
+        if self.overlay is not None and not self.overlay.certain:
+            self.mverdict = self._bounded_mcast_admission(beat, ports)
+        else:
+            self.mverdict = self.mcast_admission(beat, ports)
         self.lane_verdict = self.mverdict
         return self.mverdict.decision
 
@@ -536,6 +539,29 @@ class McastModel(RefModel):
         elif len(verdict.queues) >= 2:
             self.id_decision(group, len(verdict.queues), lossless, verdict)
         return verdict
+
+    def _bounded_mcast_admission(self, beat, ports):
+        """Lane 1 beside a lane-0 packet whose charge the documents leave open: decided
+        without it and with its upper bound. A packet admitted by one and dropped by the
+        other is left to the ports, like a packet short of ids."""
+        overlay = self.overlay
+        try:
+            self.overlay = None
+            low = self.mcast_admission(beat, ports)
+            self.overlay = replace(overlay, certain=True)
+            high = self.mcast_admission(beat, ports)
+        finally:
+            self.overlay = overlay
+        if (low.decision, low.queues, low.headroom) == (high.decision, high.queues, high.headroom):
+            return high
+        if (low.decision == Event.ADMIT and high.decision != Event.ADMIT and not low.maybe_dropped
+                and len(low.queues) >= 2):
+            low.maybe_dropped = True
+            low.drop_kind = high.decision
+            self.mcast_stats["lane_one_open"] += 1
+            return low
+        raise ModelError(f"lane 1 multicast packet: outcome {low.decision} to {low.queues} or {high.decision} to "
+                         f"{high.queues}, beside an open lane-0 charge")
 
     def _replica_ecn(self, beat, lossless, verdict):
         """Each kept replica on its own queue's ramp: an ECN-capable one may be marked, and a
@@ -1384,12 +1410,16 @@ def check_no_ready_low(env, what):
 
 class Saturating:
     """Back-to-back single-cell unicast packets, one per call, so that every cycle carries a
-    unicast append and the replicator finds no spare cycle. Plans put in front go first."""
+    unicast append and the replicator finds no spare cycle. Plans put in front go first.
 
-    def __init__(self, factory, ports, tc=0):
+    With two lanes the source ports take turns between even and odd, so each lane gets half
+    the packets. Otherwise one lane's backlog stops the pulls while the other lane runs dry."""
+
+    def __init__(self, factory, ports, tc=0, lanes=1):
         self.factory = factory
         self.ports = list(ports)
         self.tc = tc
+        self.lanes = lanes
         self.count = 0
         self.front = deque()
         self.running = True
@@ -1403,8 +1433,9 @@ class Saturating:
         if not self.running:
             raise StopIteration
         port = self.ports[self.count % len(self.ports)]
+        src_port = port if self.lanes == 1 else port - port % self.lanes + self.count % self.lanes
         self.count += 1
-        return self.factory.packet(64, port=port, tc=self.tc, src_port=port, pri=0)
+        return self.factory.packet(64, port=port, tc=self.tc, src_port=src_port, pri=0)
 
 
 async def start_multicast(dut, seed, mode, max_cycles=150_000):

@@ -16,17 +16,18 @@ RESET_INGRESS_HELD = 32
 
 
 def ingress_held(ingress):
-    """Addresses the ingress agent can hold: its pointer store and the beat it offers."""
-    return ingress.max_hold + 1
+    """Addresses the ingress agent can hold: its pointer store and the beat each lane offers."""
+    return ingress.max_hold + getattr(ingress, "lanes", 1)
 
 
 def in_flight_cells(ingress, errors=False, reserved_ports=0, mode=0, egress_held=0):
     """The term A + 9 + F + T. F only for a stream with failing packets, and T only with
     queue minimums: reserved_ports enabled ports, egress_held cells the egress side can
-    hold between egr_valid and the release."""
-    cells = ingress_held(ingress) + UNDECIDED_AND_DROPPED
+    hold between egr_valid and the release. The two-lane build doubles the 9 and F."""
+    lanes = getattr(ingress, "lanes", 1)
+    cells = ingress_held(ingress) + lanes * UNDECIDED_AND_DROPPED
     if errors:
-        cells += FAILED_PACKETS * MAX_PKT_CELLS
+        cells += lanes * FAILED_PACKETS * MAX_PKT_CELLS
     if reserved_ports:
         cells += (reserved_ports * PICKED_NOT_EMITTED[int(mode)] + egress_held + RELEASES_NOT_COUNTED
                   + MAINTENANCE_PACKETS * MAX_PKT_CELLS)

@@ -585,6 +585,20 @@ def test_stub_freeing_at_first_release_is_caught():
         return
     raise AssertionError("a multicast cell freed at its first release went unnoticed")
 
+
+def test_lane_one_multicast_beside_open_lane_zero_charge():
+    """Lane 0's bad length leaves its charge open, so a lane-1 multicast packet that only
+    its upper bound would drop is admitted in doubt and settled by the ports."""
+    lanes = McastLanes()
+    model = lanes.model
+    model.config.egress_pool = 6
+    events = lanes.run(lanes.packet(0, src_port=0), lanes.packet(3 * 256, port_mask=0b0011, src_port=1))
+    assert events == ([Event.BAD_LEN], [Event.ADMIT]), events
+    (packet,) = model.mcast.values()
+    assert packet.maybe_dropped and packet.drop_kind == Event.THRESHOLD
+    lanes.emit(0, 0, packet.cells)
+    assert not packet.maybe_dropped and model.events[Event.ADMIT] == 1
+
 TESTS = [test_modes_and_calendars, test_lane_one_counts_lane_zero_at_largest_charge,
          test_admitted_lane_zero_counts_exactly, test_reserved_split_is_exact, test_queue_limit_of_same_queue,
          test_headroom_counts_in_ingress_pool_for_lane_one, test_open_lane_zero_charge_is_left_to_the_ports,
@@ -595,7 +609,7 @@ TESTS = [test_modes_and_calendars, test_lane_one_counts_lane_zero_at_largest_cha
          test_lane_one_queue_limit_beside_lane_zero_multicast, test_replicators_per_lane, test_spare_cycles_per_lane,
          test_same_cycle_unicast_and_replica, test_same_cell_released_on_both_lanes, test_two_lane_reset_values,
          test_wrong_lane_counts_stream_drops, test_multicast_on_a_stub_block,
-         test_stub_freeing_at_first_release_is_caught]
+         test_stub_freeing_at_first_release_is_caught, test_lane_one_multicast_beside_open_lane_zero_charge]
 
 
 def run_all():
