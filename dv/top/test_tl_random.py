@@ -30,7 +30,7 @@ def random_packets(rng, ports, count, factory):
 def gated(env, source):
     """Holds packets back while the ingress pool is within two jumbo packets of full, where
     the model's release timing cannot follow the block."""
-    limit = reset_ingress_pool(env.num_cells) - 2 * MAX_PKT_CELLS
+    limit = reset_ingress_pool(env.num_cells, env.lanes) - 2 * MAX_PKT_CELLS
     occ = env.model.occ
     for plans in source:
         while occ.ingress_used() + len(plans) > limit:

@@ -8,6 +8,7 @@ from ltm_env.env import LtmEnv
 from ltm_env.hooks import CycleHooks, start_hold_monitor
 from ltm_env.model import STATUS_BIT
 from ltm_env.params import MAX_PKT_BYTES, MODE_4X100G, MODE_8X50G, Mode, ports_of_mode
+from ltm_env.partition import reset_ingress_pool
 from ltm_env.pins import read
 from ltm_env.scoreboard import ScoreboardError
 from ltm_env.traffic import PacketFactory
@@ -151,3 +152,29 @@ async def reset_in_mid_traffic(dut):
         await quiet(env, admission, limit=100_000)
     env.log.info("after the reset: %d beats on lane 0 and %d on lane 1, %d and %d cells on the halves",
                  env.ingress.lane_stats[0].beats, env.ingress.lane_stats[1].beats, *env.egress.half_emitted)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def register_resets(dut):
+    """Every register of the two-lane map at its reset value after init_done: MODE 4x100G,
+    the two-lane INGRESS_POOL and CNT_WRONG_LANE among them."""
+    env = LtmEnv(dut, seed=162)
+    if env.lanes != 2:
+        raise ScoreboardError(f"the top has {env.lanes} enqueue lane(s); this test needs the two-lane build")
+    await env.start_and_init()
+    problems = []
+    pool = reset_ingress_pool(env.num_cells, env.lanes)
+    registers = {reg.name: reg for reg in regs.register_list(env.num_cells, env.lanes)}
+    if registers["INGRESS_POOL"].reset != pool or registers["MODE"].reset != int(MODE_4X100G):
+        problems.append("register map: INGRESS_POOL or MODE reset is not the two-lane one")
+    for reg in registers.values():
+        if reg.reset is None or reg.access == "WO":
+            continue
+        data, error = await env.apb.read(reg.addr)
+        if error:
+            problems.append(f"{reg.name} read answered with pslverr")
+        elif data != reg.reset:
+            problems.append(f"{reg.name} after reset reads 0x{data:x}, expected 0x{reg.reset:x}")
+    if problems:
+        raise ScoreboardError("two-lane register values:\n  " + "\n  ".join(problems))
+    env.log.info("%d registers at their reset values, INGRESS_POOL %d", len(registers), pool)

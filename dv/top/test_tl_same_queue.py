@@ -139,9 +139,9 @@ async def wrong_lane(dut):
         await env.cycles(8)
         status = await env.apb.read_ok(regs.INT_STATUS)
         irq = read(env.dut.irq)
-        if not status >> regs.INT_STATUS_BITS or not irq:
-            raise ScoreboardError(f"source port {source} on lane {lane}: INT_STATUS 0x{status:x} has no bit "
-                                  f"above {regs.INT_STATUS_BITS - 1}, irq {irq}")
+        if not status & regs.INT_WRONG_LANE or not irq:
+            raise ScoreboardError(f"source port {source} on lane {lane}: INT_STATUS 0x{status:x} without "
+                                  f"WRONG_LANE (bit 13), irq {irq}")
         await quiet(env, admission)
         await env.apb.write_ok(regs.INT_STATUS, enable)
         env.model.clear_status(enable)

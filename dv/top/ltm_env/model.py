@@ -459,7 +459,12 @@ class RefModel:
     # Admission thresholds and ECN
 
     def pool_free(self, overlay=None):
-        """Free counts of the egress and the ingress shared pool, never below zero."""
+        """Free counts of the egress and the ingress shared pool, never below zero.
+
+        The two-lane block leaves the decision cycle's pops out of its egress free count and
+        takes pops off EGRESS_USED one cycle late. The model learns of a pop only when the
+        packet's first cell leaves, later than either, so it needs no rule of its own for
+        them, and tests keep lossy traffic near the egress pool to held queues."""
         config = self.config
         egress_extra, ingress_extra = (0, 0) if overlay is None else (overlay.egress, overlay.ingress)
         return (max(0, config.egress_pool - self.occ.egress_used() - egress_extra),
