@@ -280,8 +280,15 @@ class LaneIngressAgent(IngressAgent):
         dut = self.dut
         stats = self.stats
         ready = self.alloc_ready.value
+        valid = read(dut.alloc_valid)
+        for lane in range(self.lanes):
+            if (valid >> lane) & 1:
+                cell = read_lane(dut.alloc_cell, lane, self.cell_width)
+                released = self.env.egress.release_cycles.get(cell)
+                if released is not None and cycle - released < REOFFER_CYCLES:
+                    raise ModelError(f"cycle {cycle}: cell {cell} offered on stream {lane}, released in cycle "
+                                     f"{released}")
         if ready:
-            valid = read(dut.alloc_valid)
             for lane in range(self.lanes):
                 if not (ready >> lane) & 1:
                     continue
@@ -290,10 +297,6 @@ class LaneIngressAgent(IngressAgent):
                     if cell in self.env.egress.releasing_cells():
                         raise ModelError(f"cycle {cycle}: cell {cell} offered on lane {lane} in the "
                                          "cycle of its release")
-                    released = self.env.egress.release_cycles.get(cell)
-                    if released is not None and cycle - released < REOFFER_CYCLES:
-                        raise ModelError(f"cycle {cycle}: cell {cell} taken on stream {lane} in cycle {cycle}, "
-                                         f"released in cycle {released}")
                     self.env.model.on_alloc(cell)
                     self.held.append(cell)
                     stats.allocs += 1

@@ -599,6 +599,31 @@ def test_lane_one_multicast_beside_open_lane_zero_charge():
     lanes.emit(0, 0, packet.cells)
     assert not packet.maybe_dropped and model.events[Event.ADMIT] == 1
 
+
+def test_stub_reoffering_early_is_caught():
+    """The stand-in offering a released address again in the next cycle breaks t + 5."""
+    from .model import ModelError
+    from .stub_block import StubBlock, StubEnv
+    from .traffic import PacketFactory
+
+    class Eager(StubBlock):
+        def _release(self, cell):
+            self.free.appendleft(cell)
+
+    env = StubEnv(MODE_4X100G, seed=6, cell_width=8)
+    env.block = Eager(env.dut, env.cell_width, MODE_4X100G)
+    env.egress.release_delay = (1, 1)
+    env.ingress.max_hold = 2
+    factory = PacketFactory()
+    for index in range(40):
+        env.ingress.send(factory.packet(64, port=index % 4, src_port=index % 8))
+    try:
+        env.run(400)
+    except ModelError as error:
+        assert "offered on stream" in str(error), error
+        return
+    raise AssertionError("an address offered one cycle after its release went unnoticed")
+
 TESTS = [test_modes_and_calendars, test_lane_one_counts_lane_zero_at_largest_charge,
          test_admitted_lane_zero_counts_exactly, test_reserved_split_is_exact, test_queue_limit_of_same_queue,
          test_headroom_counts_in_ingress_pool_for_lane_one, test_open_lane_zero_charge_is_left_to_the_ports,
@@ -609,7 +634,8 @@ TESTS = [test_modes_and_calendars, test_lane_one_counts_lane_zero_at_largest_cha
          test_lane_one_queue_limit_beside_lane_zero_multicast, test_replicators_per_lane, test_spare_cycles_per_lane,
          test_same_cycle_unicast_and_replica, test_same_cell_released_on_both_lanes, test_two_lane_reset_values,
          test_wrong_lane_counts_stream_drops, test_multicast_on_a_stub_block,
-         test_stub_freeing_at_first_release_is_caught, test_lane_one_multicast_beside_open_lane_zero_charge]
+         test_stub_freeing_at_first_release_is_caught, test_lane_one_multicast_beside_open_lane_zero_charge,
+         test_stub_reoffering_early_is_caught]
 
 
 def run_all():
