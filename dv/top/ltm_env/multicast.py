@@ -360,10 +360,9 @@ class McastModel(RefModel):
         for _, group, shared, headroom in self.recent_returns:
             late_shared[group] += shared
             late_headroom[group] += headroom
-        # The packet still arriving has no replica in a queue yet, and may have been dropped
-        arriving = self.open.packet if self.open is not None else None
-        if not (isinstance(arriving, McastPacket) and arriving.maybe_dropped):
-            arriving = None
+        # A packet still arriving has no replica in a queue yet, and may have been dropped
+        arriving = [entry.packet for entry in self.open_packets()
+                    if isinstance(entry.packet, McastPacket) and entry.packet.maybe_dropped]
         ranges = {}
         totals = dict(used_low=0, used_high=0, held_low=0, held_high=0)
         for group in range(NUM_GROUPS):
@@ -371,7 +370,7 @@ class McastModel(RefModel):
             late = late_shared[group] + late_headroom[group]
             if not (shared or headroom or late):
                 continue
-            unseen = arriving.ids_held if arriving is not None and arriving.group == group else 0
+            unseen = sum(packet.ids_held for packet in arriving if packet.group == group)
             if self.unpopped_replicas[group]:
                 unseen += sum(count for queue, count in self.unpopped_replicas[group].items()
                               if count and not self.queue_frozen(queue))
@@ -816,10 +815,11 @@ class McastModel(RefModel):
         self.mcast_stats["admitted"] -= 1
         self._unadmit(packet)
         self._uncharge_ids(packet)
-        if self.open is not None and self.open.packet is packet:
-            # The rest of its beats were dropped beats
-            self.open.decision = Event.MCAST
-            self.open.packet = None
+        for entry in self.open_packets():
+            if entry.packet is packet:
+                # The rest of its beats were dropped beats
+                entry.decision = Event.MCAST
+                entry.packet = None
         self._xoff_changed()
 
     def unresolved(self):
@@ -1065,13 +1065,13 @@ class McastModel(RefModel):
     # Expected observations
 
     def port_receiving(self, port):
-        open_packet = self.open
-        if open_packet is None or open_packet.packet is None:
-            return False
-        packet = open_packet.packet
-        if isinstance(packet, McastPacket):
-            return port in packet.ports
-        return packet.port == port
+        for entry in self.open_packets():
+            packet = entry.packet
+            if packet is None:
+                continue
+            if port in (packet.ports if isinstance(packet, McastPacket) else [packet.port]):
+                return True
+        return False
 
     def replicas_waiting(self):
         return sum(1 for queue in self.pending for entry in queue if isinstance(entry, Replica))
