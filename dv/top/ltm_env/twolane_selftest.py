@@ -624,6 +624,19 @@ def test_stub_reoffering_early_is_caught():
         return
     raise AssertionError("an address offered one cycle after its release went unnoticed")
 
+
+def test_port_receiving_on_either_lane():
+    lanes = McastLanes()
+    model = lanes.model
+    first = lanes.packet(3 * 256, port_mask=0b0110, src_port=1)
+    lanes.run((), first[:1])
+    assert [model.port_receiving(port) for port in range(4)] == [False, True, True, False]
+    other = lanes.packet(2 * 256, port_mask=0b1000, src_port=0)
+    lanes.run(other[:1], first[1:2])
+    assert model.port_receiving(3) and model.port_receiving(1)
+    lanes.run(other[1:], first[2:])
+    assert not any(model.port_receiving(port) for port in range(4))
+
 TESTS = [test_modes_and_calendars, test_lane_one_counts_lane_zero_at_largest_charge,
          test_admitted_lane_zero_counts_exactly, test_reserved_split_is_exact, test_queue_limit_of_same_queue,
          test_headroom_counts_in_ingress_pool_for_lane_one, test_open_lane_zero_charge_is_left_to_the_ports,
@@ -635,7 +648,7 @@ TESTS = [test_modes_and_calendars, test_lane_one_counts_lane_zero_at_largest_cha
          test_same_cycle_unicast_and_replica, test_same_cell_released_on_both_lanes, test_two_lane_reset_values,
          test_wrong_lane_counts_stream_drops, test_multicast_on_a_stub_block,
          test_stub_freeing_at_first_release_is_caught, test_lane_one_multicast_beside_open_lane_zero_charge,
-         test_stub_reoffering_early_is_caught]
+         test_stub_reoffering_early_is_caught, test_port_receiving_on_either_lane]
 
 
 def run_all():
