@@ -647,11 +647,19 @@ class RefModel:
         """Evaluation in the decision cycle. The limit may be taken before or after the
         packet's own shared charge, so both are allowed."""
         outcomes = set()
-        for free in (ingress_free_before, self.pool_free()[1]):
+        for free in self._arrival_frees(ingress_free_before):
             forced = self.xoff_rule(group, self.group_limit(group, free))
             outcomes |= self.xoff[group] if forced is None else {forced}
         self.xoff[group] = outcomes
         self._xoff_changed(skip=group)
+
+    def _arrival_frees(self, ingress_free_before):
+        """Ingress free counts an arrival's evaluation may take. Lane 1's arrival also counts
+        lane 0's packet of its cycle at its largest charge."""
+        frees = {ingress_free_before, self.pool_free()[1]}
+        if self.overlay is not None and self.overlay.ingress:
+            frees |= {max(0, free - self.overlay.ingress) for free in frees}
+        return sorted(frees)
 
     def settle_xoff(self):
         """After the scan has visited every group with no change (72 cycles), a forced

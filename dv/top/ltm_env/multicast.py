@@ -1047,7 +1047,7 @@ class McastModel(RefModel):
 
     def _xoff_admitted(self, group, ingress_free_before):
         outcomes = set()
-        for free in (ingress_free_before, self.pool_free()[1]):
+        for free in self._arrival_frees(ingress_free_before):
             for forced in self.xoff_rules(group, self.group_limit(group, free)):
                 outcomes |= self.xoff[group] if forced is None else {forced}
         self.xoff[group] = outcomes

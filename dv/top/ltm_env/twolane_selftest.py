@@ -637,6 +637,31 @@ def test_port_receiving_on_either_lane():
     lanes.run(other[1:], first[2:])
     assert not any(model.port_receiving(port) for port in range(4))
 
+
+def test_lane_one_arrival_counts_lane_zero_for_xoff():
+    """Lane 1's arrival at the PFC generator sees lane 0's packet at its largest charge in
+    the ingress pool, so XOFF may follow from either count."""
+    from .params import group_of
+
+    model = _model()
+    model.config.ingress_pool = 24
+    model.config.group_alpha[0] = 0
+    group = group_of(1, 0)
+    model.config.group_alpha[group] = 7
+    model.config.lossless[1] = 1
+    lanes = Lanes(model)
+    events = lanes.run(lanes.packet(12 * 256, src_port=0), lanes.packet(8 * 256, src_port=1, tc=1))
+    assert events == ([Event.THRESHOLD], [Event.ADMIT]), events
+    assert model.group_counts(group) == (0, 8, 0) and model.xoff[group] == {False, True}, model.xoff[group]
+
+    model = _model()
+    model.config.ingress_pool = 24
+    model.config.group_alpha[group] = 7
+    model.config.lossless[1] = 1
+    lanes = Lanes(model)
+    lanes.run((), lanes.packet(8 * 256, src_port=1, tc=1))
+    assert model.xoff[group] == {False}, model.xoff[group]
+
 TESTS = [test_modes_and_calendars, test_lane_one_counts_lane_zero_at_largest_charge,
          test_admitted_lane_zero_counts_exactly, test_reserved_split_is_exact, test_queue_limit_of_same_queue,
          test_headroom_counts_in_ingress_pool_for_lane_one, test_open_lane_zero_charge_is_left_to_the_ports,
@@ -648,7 +673,8 @@ TESTS = [test_modes_and_calendars, test_lane_one_counts_lane_zero_at_largest_cha
          test_same_cycle_unicast_and_replica, test_same_cell_released_on_both_lanes, test_two_lane_reset_values,
          test_wrong_lane_counts_stream_drops, test_multicast_on_a_stub_block,
          test_stub_freeing_at_first_release_is_caught, test_lane_one_multicast_beside_open_lane_zero_charge,
-         test_stub_reoffering_early_is_caught, test_port_receiving_on_either_lane]
+         test_stub_reoffering_early_is_caught, test_port_receiving_on_either_lane,
+         test_lane_one_arrival_counts_lane_zero_for_xoff]
 
 
 def run_all():
