@@ -4,6 +4,10 @@ from collections import deque
 from .model import Beat, ModelError
 from .pins import Drive, read, read_lane
 
+# A released address is offered again no earlier than this many cycles after its release
+# in the two-lane build
+REOFFER_CYCLES = 5
+
 
 class IngressAgent:
     def __init__(self, env, rng):
@@ -276,8 +280,15 @@ class LaneIngressAgent(IngressAgent):
         dut = self.dut
         stats = self.stats
         ready = self.alloc_ready.value
+        valid = read(dut.alloc_valid)
+        for lane in range(self.lanes):
+            if (valid >> lane) & 1:
+                cell = read_lane(dut.alloc_cell, lane, self.cell_width)
+                released = self.env.egress.release_cycles.get(cell)
+                if released is not None and cycle - released < REOFFER_CYCLES:
+                    raise ModelError(f"cycle {cycle}: cell {cell} offered on stream {lane}, released in cycle "
+                                     f"{released}")
         if ready:
-            valid = read(dut.alloc_valid)
             for lane in range(self.lanes):
                 if not (ready >> lane) & 1:
                     continue
@@ -294,6 +305,8 @@ class LaneIngressAgent(IngressAgent):
                     stats.alloc_idle += 1
                     self.lane_stats[lane].alloc_idle += 1
         enq_ready = read(dut.enq_ready)
+        if enq_ready not in (0, (1 << self.lanes) - 1):
+            raise ModelError(f"cycle {cycle}: enq_ready 0b{enq_ready:02b}, its two bits differ")
         if enq_ready != (1 << self.lanes) - 1:
             stats.ready_low += 1
         for lane in range(self.lanes):

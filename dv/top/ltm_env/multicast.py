@@ -3,8 +3,8 @@ from collections import Counter, deque
 from dataclasses import dataclass, field, replace
 
 from . import regs
-from .model import (ECN_DROP, ECN_MARK, ECN_ONE, LOSSLESS_DROP, ModelError, Packet, RefModel, ShadowRegisters,
-                    alpha_limit, ecn_probability)
+from .model import (ECN_DROP, ECN_MARK, ECN_ONE, LOSSLESS_DROP, LaneOverlay, ModelError, Packet, RefModel,
+                    ShadowRegisters, alpha_limit, ecn_probability)
 from .egress import FRAME_OVERHEAD_BYTES
 from .env import LtmEnv
 from .params import (MAX_PKT_BYTES, NUM_CLASSES, NUM_GROUPS, NUM_PORTS, Event, Tag, cells_of_len,
@@ -60,8 +60,8 @@ def return_ids(shared, headroom, count):
 class McastShadow(ShadowRegisters):
     """Shadow registers with the replica id settings, MC_ID_POOL and G_MC_IDS."""
 
-    def __init__(self, num_cells, num_replicas):
-        super().__init__(num_cells)
+    def __init__(self, num_cells, num_replicas, lanes=1):
+        super().__init__(num_cells, lanes)
         self.num_replicas = num_replicas
         for addr in [regs.MC_ID_POOL] + list(G_MC_IDS_ADDRS):
             self.shadow[addr] = num_replicas
@@ -94,6 +94,8 @@ class McastPacket:
     replicas: list = field(default_factory=list)
     serial: int = None
     eop_cycle: int = None
+    # Enqueue lane, whose replicator appends its replicas
+    lane: int = 0
     # Where its ids went, shared or headroom, and the ids still held
     id_charge: str = None
     ids_held: int = 0
@@ -246,21 +248,24 @@ class McastModel(RefModel):
     point that leaves one answer.
     """
 
-    def __init__(self, num_cells, clock=None):
+    def __init__(self, num_cells, clock=None, lanes=1):
         self.clock = clock or (lambda: 0)
         self.num_replicas = num_replicas(num_cells)
         # queue -> True when none of its replicas can have been popped unseen
         self.queue_frozen = lambda queue: False
-        super().__init__(num_cells)
+        super().__init__(num_cells, lanes)
 
     def reset(self):
         super().reset()
-        self.shadow = McastShadow(self.num_cells, self.num_replicas)
+        self.shadow = McastShadow(self.num_cells, self.num_replicas, self.lanes)
         self._apply_id_settings()
         self.mcast = {}
         self.mverdict = None
+        # The last multicast verdict, kept past its admission for lane 1 of the same cycle
+        self.lane_verdict = None
         self.start_cell = None
-        self.unicast_appends = set()
+        # Cycles with a unicast append, per enqueue lane
+        self.unicast_appends = [set() for _ in range(self.lanes)]
         self.decisions = []
         self.mcast_stats = Counter()
         self.id_shared = [0] * NUM_GROUPS
@@ -355,10 +360,9 @@ class McastModel(RefModel):
         for _, group, shared, headroom in self.recent_returns:
             late_shared[group] += shared
             late_headroom[group] += headroom
-        # The packet still arriving has no replica in a queue yet, and may have been dropped
-        arriving = self.open.packet if self.open is not None else None
-        if not (isinstance(arriving, McastPacket) and arriving.maybe_dropped):
-            arriving = None
+        # A packet still arriving has no replica in a queue yet, and may have been dropped
+        arriving = [entry.packet for entry in self.open_packets()
+                    if isinstance(entry.packet, McastPacket) and entry.packet.maybe_dropped]
         ranges = {}
         totals = dict(used_low=0, used_high=0, held_low=0, held_high=0)
         for group in range(NUM_GROUPS):
@@ -366,7 +370,7 @@ class McastModel(RefModel):
             late = late_shared[group] + late_headroom[group]
             if not (shared or headroom or late):
                 continue
-            unseen = arriving.ids_held if arriving is not None and arriving.group == group else 0
+            unseen = sum(packet.ids_held for packet in arriving if packet.group == group)
             if self.unpopped_replicas[group]:
                 unseen += sum(count for queue, count in self.unpopped_replicas[group].items()
                               if count and not self.queue_frozen(queue))
@@ -391,12 +395,18 @@ class McastModel(RefModel):
         headroom left. Each side of a range is taken together with the same side of the
         block-wide counts, which covers every state in between."""
         ranges, totals = self._id_bounds()
-        states = [IdState(self.id_shared[group], self.id_headroom[group], self.ids_used(), self.ids_held())]
+        # Lane 1 counts lane 0's multicast packet of its cycle at the ports of its mask
+        overlay = self.overlay
+        used, held = (overlay.ids_used, overlay.ids_held) if overlay is not None else (0, 0)
+        states = [IdState(self.id_shared[group], self.id_headroom[group], self.ids_used() + used,
+                          self.ids_held() + held)]
         if group in ranges:
             shared_low, shared_high, headroom_low, headroom_high = ranges[group]
-            states.append(IdState(shared_low, headroom_low, totals["used_low"], totals["held_low"]))
-            states.append(IdState(shared_high, headroom_high, totals["used_high"], totals["held_high"]))
-            states.append(IdState(shared_high, headroom_low, totals["used_high"], totals["held_low"]))
+            states.append(IdState(shared_low, headroom_low, totals["used_low"] + used, totals["held_low"] + held))
+            states.append(IdState(shared_high, headroom_high, totals["used_high"] + used,
+                                  totals["held_high"] + held))
+            states.append(IdState(shared_high, headroom_low, totals["used_high"] + used,
+                                  totals["held_low"] + held))
         return states
 
     def id_outcome(self, group, rcount, lossless, state):
@@ -443,17 +453,37 @@ class McastModel(RefModel):
     def _up_ports(self, mask):
         return [port for port in port_list(mask) if self.config.port_up(port)]
 
-    def on_beat(self, beat, serial=None):
+    def on_beat(self, beat, serial=None, lane=0, cycle=None):
         # A multicast packet with one port left is handled as a unicast packet to it
         if beat.sop and 0 < beat.length <= MAX_PKT_BYTES and self._multi_mask(beat):
             ports = self._up_ports(beat.port_mask)
             if len(ports) == 1:
                 beat = replace(beat, port_mask=1 << ports[0])
                 self.mcast_stats["one_port_left"] += 1
-        return super().on_beat(beat, serial)
+        if beat.sop:
+            self.lane_verdict = None
+        return super().on_beat(beat, serial, lane, cycle)
+
+    def _largest_charge(self, beat, decision):
+        """A multicast lane-0 packet counts its cells in the ingress pool, its cells in each
+        queue of its mask, its cells times its mask's ports in the egress pool and one id per
+        port of its mask. Ports that are down have left the mask by then."""
+        verdict = self.lane_verdict
+        if verdict is None or not (0 < beat.length <= MAX_PKT_BYTES) or not self._multi_mask(beat):
+            return super()._largest_charge(beat, decision)
+        cells = cells_of_len(beat.length)
+        ports = self._up_ports(beat.port_mask)
+        kept = set(verdict.queues) if decision == Event.ADMIT else set()
+        queues = {queue_of(port, beat.tc): 0 if queue_of(port, beat.tc) in kept else cells for port in ports}
+        ingress = cells if decision != Event.ADMIT or verdict.headroom else 0
+        charged = len(kept) if decision == Event.ADMIT and len(kept) >= 2 else 0
+        shared_ids = charged if verdict.id_charge == SHARED_IDS else 0
+        return LaneOverlay(queues=queues, egress=sum(queues.values()), ingress=ingress,
+                           ids_used=len(ports) - shared_ids, ids_held=len(ports) - charged)
 
     def decide(self, beat):
         self.mverdict = None
+        self.lane_verdict = None
         if beat.length == 0 or beat.length > MAX_PKT_BYTES or not self._multi_mask(beat):
             return super().decide(beat)
         ports = self._up_ports(beat.port_mask)
@@ -461,7 +491,11 @@ class McastModel(RefModel):
             return Event.PORT_DOWN
         if beat.discard:
             return Event.DISCARD
-        self.mverdict = self.mcast_admission(beat, ports)
+        if self.overlay is not None and not self.overlay.certain:
+            self.mverdict = self._bounded_mcast_admission(beat, ports)
+        else:
+            self.mverdict = self.mcast_admission(beat, ports)
+        self.lane_verdict = self.mverdict
         return self.mverdict.decision
 
     def mcast_admission(self, beat, ports):
@@ -472,7 +506,8 @@ class McastModel(RefModel):
         group = group_of(beat.src_port, beat.pri)
         lossless = config.is_lossless(beat.src_port, beat.pri)
         verdict = McastVerdict(decision=Event.ADMIT, lossless=lossless)
-        egress_free, ingress_free = self.pool_free()
+        overlay = self.overlay
+        egress_free, ingress_free = self.pool_free(overlay)
         group_limit = alpha_limit(config.group_alpha[group], ingress_free)
         group_ok = ((group_limit is None or occ.group_shared[group] + cells <= group_limit)
                     and cells <= ingress_free)
@@ -489,8 +524,8 @@ class McastModel(RefModel):
             queue = queue_of(port, beat.tc)
             if not lossless:
                 queue_limit = alpha_limit(config.queue_alpha[queue], egress_free)
-                if (queue_limit is not None and occ.queue_shared[queue] + cells > queue_limit) \
-                        or cells > egress_free:
+                queue_seen = occ.queue_shared[queue] + (overlay.queue_extra(queue) if overlay else 0)
+                if (queue_limit is not None and queue_seen + cells > queue_limit) or cells > egress_free:
                     continue
             verdict.queues.append(queue)
         passed = bool(verdict.queues)
@@ -503,6 +538,29 @@ class McastModel(RefModel):
         elif len(verdict.queues) >= 2:
             self.id_decision(group, len(verdict.queues), lossless, verdict)
         return verdict
+
+    def _bounded_mcast_admission(self, beat, ports):
+        """Lane 1 beside a lane-0 packet whose charge the documents leave open: decided
+        without it and with its upper bound. A packet admitted by one and dropped by the
+        other is left to the ports, like a packet short of ids."""
+        overlay = self.overlay
+        try:
+            self.overlay = None
+            low = self.mcast_admission(beat, ports)
+            self.overlay = replace(overlay, certain=True)
+            high = self.mcast_admission(beat, ports)
+        finally:
+            self.overlay = overlay
+        if (low.decision, low.queues, low.headroom) == (high.decision, high.queues, high.headroom):
+            return high
+        if (low.decision == Event.ADMIT and high.decision != Event.ADMIT and not low.maybe_dropped
+                and len(low.queues) >= 2):
+            low.maybe_dropped = True
+            low.drop_kind = high.decision
+            self.mcast_stats["lane_one_open"] += 1
+            return low
+        raise ModelError(f"lane 1 multicast packet: outcome {low.decision} to {low.queues} or {high.decision} to "
+                         f"{high.queues}, beside an open lane-0 charge")
 
     def _replica_ecn(self, beat, lossless, verdict):
         """Each kept replica on its own queue's ramp: an ECN-capable one may be marked, and a
@@ -552,28 +610,36 @@ class McastModel(RefModel):
             entry.ecn_pending = (ECN_MARK, probability)
             entry.ce = None
 
-    def spare_cycles(self, first, last):
-        """Cycles from first to last without a unicast append."""
-        return sum(1 for cycle in range(first, last + 1) if cycle not in self.unicast_appends)
+    def spare_cycles(self, first, last, lane=0):
+        """Cycles from first to last without a unicast append of the lane."""
+        appends = self.unicast_appends[lane]
+        return sum(1 for cycle in range(first, last + 1) if cycle not in appends)
 
     def replication_end(self):
-        """Latest cycle by which every replica received so far is in its queue, one appended
-        per cycle without a unicast append, or None without multicast packets."""
-        end = None
-        for packet in sorted((packet for packet in self.mcast.values() if packet.eop_cycle is not None),
-                             key=lambda packet: packet.eop_cycle):
-            cycle = packet.eop_cycle + APPEND_LATENCY + REPLICATOR_SLACK
+        """Latest cycle by which every replica received so far is in its queue, or None
+        without multicast packets. Each lane's replicator appends its own packets' replicas,
+        one per cycle without a unicast append of that lane."""
+        ends = []
+        for lane in range(self.lanes):
+            appends = self.unicast_appends[lane]
+            end = None
+            for packet in sorted((packet for packet in self.mcast.values()
+                                  if packet.eop_cycle is not None and packet.lane == lane),
+                                 key=lambda packet: packet.eop_cycle):
+                cycle = packet.eop_cycle + APPEND_LATENCY + REPLICATOR_SLACK
+                if end is not None:
+                    cycle = max(cycle, end + 1)
+                left = packet.rcount
+                while True:
+                    if cycle not in appends:
+                        left -= 1
+                        if not left:
+                            break
+                    cycle += 1
+                end = cycle
             if end is not None:
-                cycle = max(cycle, end + 1)
-            left = packet.rcount
-            while True:
-                if cycle not in self.unicast_appends:
-                    left -= 1
-                    if not left:
-                        break
-                cycle += 1
-            end = cycle
-        return end
+                ends.append(end)
+        return max(ends) if ends else None
 
     # Admission of a multicast packet
 
@@ -666,7 +732,7 @@ class McastModel(RefModel):
             if packet is not None and beat.eop and open_packet.decision == Event.ADMIT \
                     and packet in self.pending[packet.queue]:
                 packet.eop_cycle = self.clock()
-                self.unicast_appends.add(packet.eop_cycle + APPEND_LATENCY)
+                self.unicast_appends[self.lane].add(packet.eop_cycle + APPEND_LATENCY)
             return events
         open_packet.beats += 1
         count = open_packet.beats
@@ -678,6 +744,7 @@ class McastModel(RefModel):
             return [Event.CELL_COUNT]
         if beat.eop:
             packet.eop_cycle = self.clock()
+            packet.lane = self.lane
             for replica in packet.replicas:
                 self.pending[replica.queue].append(replica)
                 self.unpopped_replicas[packet.group][replica.queue] += 1
@@ -748,10 +815,11 @@ class McastModel(RefModel):
         self.mcast_stats["admitted"] -= 1
         self._unadmit(packet)
         self._uncharge_ids(packet)
-        if self.open is not None and self.open.packet is packet:
-            # The rest of its beats were dropped beats
-            self.open.decision = Event.MCAST
-            self.open.packet = None
+        for entry in self.open_packets():
+            if entry.packet is packet:
+                # The rest of its beats were dropped beats
+                entry.decision = Event.MCAST
+                entry.packet = None
         self._xoff_changed()
 
     def unresolved(self):
@@ -799,7 +867,10 @@ class McastModel(RefModel):
             if entry is replica:
                 return True
             ended = getattr(entry, "eop_cycle", None)
-            if not isinstance(entry, Replica) and ended is not None and ended < replica.packet.eop_cycle:
+            if isinstance(entry, Replica) or ended is None:
+                continue
+            # In one cycle lane 0's unicast append comes before any replica of lane 1's packet
+            if (ended, entry.lane) < (replica.packet.eop_cycle, replica.packet.lane):
                 return False
         return True
 
@@ -820,17 +891,24 @@ class McastModel(RefModel):
             if isinstance(pending[0], Replica):
                 self.mcast_stats["unicast_ahead_of_replica"] += 1
         else:
+            # Each lane's replicator appends in its own order, so each lane has a replica head
             doubtful = []
-            for entry in [entry for entry in pending if isinstance(entry, Replica)]:
-                if entry.cells[0] == cell:
-                    chosen = entry
+            heads = [entry.cells[0] for entry in (unicast,) if entry is not None]
+            for lane in range(self.lanes):
+                lane_doubtful = []
+                replicas = [entry for entry in pending if isinstance(entry, Replica) and entry.packet.lane == lane]
+                heads += [entry.cells[0] for entry in replicas[:1]]
+                for entry in replicas:
+                    if entry.cells[0] == cell:
+                        chosen = entry
+                        break
+                    if not entry.packet.maybe_dropped:
+                        break
+                    lane_doubtful.append(entry.packet)
+                if chosen is not None:
+                    doubtful = lane_doubtful
                     break
-                if not entry.packet.maybe_dropped:
-                    break
-                doubtful.append(entry.packet)
             if chosen is None:
-                heads = [entry.cells[0] for entry in (unicast,) if entry is not None]
-                heads += [entry.cells[0] for entry in pending if isinstance(entry, Replica)][:1]
                 raise ModelError(f"port {port} starts a packet at cell {cell} in queue {queue}, "
                                  f"the heads allowed start at {heads}")
             if not self._eligible_replica(chosen):
@@ -969,7 +1047,7 @@ class McastModel(RefModel):
 
     def _xoff_admitted(self, group, ingress_free_before):
         outcomes = set()
-        for free in (ingress_free_before, self.pool_free()[1]):
+        for free in self._arrival_frees(ingress_free_before):
             for forced in self.xoff_rules(group, self.group_limit(group, free)):
                 outcomes |= self.xoff[group] if forced is None else {forced}
         self.xoff[group] = outcomes
@@ -987,13 +1065,13 @@ class McastModel(RefModel):
     # Expected observations
 
     def port_receiving(self, port):
-        open_packet = self.open
-        if open_packet is None or open_packet.packet is None:
-            return False
-        packet = open_packet.packet
-        if isinstance(packet, McastPacket):
-            return port in packet.ports
-        return packet.port == port
+        for entry in self.open_packets():
+            packet = entry.packet
+            if packet is None:
+                continue
+            if port in (packet.ports if isinstance(packet, McastPacket) else [packet.port]):
+                return True
+        return False
 
     def replicas_waiting(self):
         return sum(1 for queue in self.pending for entry in queue if isinstance(entry, Replica))
@@ -1007,7 +1085,7 @@ class Multicast:
 
     def __init__(self, env):
         self.env = env
-        env.model = McastModel(env.num_cells, clock=lambda: env.cycle)
+        env.model = McastModel(env.num_cells, clock=lambda: env.cycle, lanes=env.lanes)
         self.model = env.model
         self.model.queue_frozen = self.queue_frozen
         self.pause_changed = {}
@@ -1028,8 +1106,8 @@ class Multicast:
                 env.model.start_cell = cell
             return on_emit(cycle, port, cell, sop, eop, length, tc, ce, tag)
 
-        def beating(cycle, plan, cell, events):
-            on_beat(cycle, plan, cell, events)
+        def beating(cycle, plan, cell, events, **lane):
+            on_beat(cycle, plan, cell, events, **lane)
             if plan.sop and bin(plan.port_mask).count("1") > 1:
                 for port in port_list(plan.port_mask):
                     scoreboard.touched_queues.add(queue_of(port, plan.tc))
@@ -1127,18 +1205,22 @@ class Multicast:
 
 
 def certain_queues(model):
-    """Queues whose packet order is settled: no unicast packet waits behind a replica."""
+    """Queues whose packet order is settled: no unicast packet waits behind a replica, and
+    the replicas come from one lane."""
     queues = []
     for queue, entries in enumerate(model.pending):
         replica_seen = False
         settled = True
+        replica_lanes = set()
         for entry in entries:
             if isinstance(entry, Replica):
                 replica_seen = True
+                replica_lanes.add(entry.packet.lane)
             elif replica_seen:
                 settled = False
                 break
-        if settled:
+        # Replicas of the two lanes' replicators may be appended in either order
+        if settled and len(replica_lanes) < 2:
             queues.append(queue)
     return queues
 
@@ -1328,12 +1410,16 @@ def check_no_ready_low(env, what):
 
 class Saturating:
     """Back-to-back single-cell unicast packets, one per call, so that every cycle carries a
-    unicast append and the replicator finds no spare cycle. Plans put in front go first."""
+    unicast append and the replicator finds no spare cycle. Plans put in front go first.
 
-    def __init__(self, factory, ports, tc=0):
+    With two lanes the source ports take turns between even and odd, so each lane gets half
+    the packets. Otherwise one lane's backlog stops the pulls while the other lane runs dry."""
+
+    def __init__(self, factory, ports, tc=0, lanes=1):
         self.factory = factory
         self.ports = list(ports)
         self.tc = tc
+        self.lanes = lanes
         self.count = 0
         self.front = deque()
         self.running = True
@@ -1347,8 +1433,9 @@ class Saturating:
         if not self.running:
             raise StopIteration
         port = self.ports[self.count % len(self.ports)]
+        src_port = port if self.lanes == 1 else port - port % self.lanes + self.count % self.lanes
         self.count += 1
-        return self.factory.packet(64, port=port, tc=self.tc, src_port=port, pri=0)
+        return self.factory.packet(64, port=port, tc=self.tc, src_port=src_port, pri=0)
 
 
 async def start_multicast(dut, seed, mode, max_cycles=150_000):
