@@ -43,7 +43,7 @@ BUILD_F.full             = $(FULL_F)
 BUILD_F.reduced          = $(REDUCED_F)
 BUILD_F.two_lane         = $(TWO_LANE_F)
 BUILD_F.two_lane_reduced = $(TWO_LANE_REDUCED_F)
-CI_BUILDS := full reduced
+CI_BUILDS := $(BUILDS)
 
 # Lint: each shipped build with both front ends
 lint: $(addprefix lint-,$(CI_BUILDS))
@@ -163,7 +163,7 @@ unit-reduced-%:
 	  && echo pass > $(RESULTS)/unit-reduced.$*.status || echo fail > $(RESULTS)/unit-reduced.$*.status
 
 # The unit testbenches that have two-lane cases, on the full two-lane build
-TL_UNITS :=
+TL_UNITS := admission cell_pool queue_link mc_replicator port_calendar scheduler csr pfc_gen watchdog
 unit-tl: $(addprefix unit-tl-,$(TL_UNITS))
 unit-tl-%:
 	mkdir -p $(RESULTS) $(BUILD)/unit
@@ -289,19 +289,21 @@ include dv/mutants/mutants.mk
 include formal/formal.mk
 
 TESTS  := $(addprefix unit.,$(UNITS)) $(addprefix unit-reduced.,$(UNITS)) \
-  $(addprefix top.,$(TOP_TESTS)) $(addprefix top-vl.,$(TOP_TESTS))
+  $(addprefix top.,$(TOP_TESTS)) $(addprefix top-vl.,$(TOP_TESTS)) \
+  $(addprefix unit-tl.,$(TL_UNITS)) $(addprefix top-tl.,$(TL_TESTS))
 CHECKS := $(addprefix lint.verilator.,$(CI_BUILDS)) $(addprefix lint.slang.,$(CI_BUILDS)) \
   $(addprefix elab.,$(CI_BUILDS)) $(TESTS) coverage $(addprefix mutant.,$(MUTANT_IDS)) $(FORMAL_CHECKS)
 
 test:
-	rm -rf $(RESULTS)/unit.* $(RESULTS)/unit-reduced.* $(RESULTS)/top.* $(RESULTS)/top-vl.*
-	-$(MAKE) -k unit unit-reduced top-tests top-verilator
+	rm -rf $(RESULTS)/unit.* $(RESULTS)/unit-reduced.* $(RESULTS)/top.* $(RESULTS)/top-vl.* \
+	  $(RESULTS)/unit-tl.* $(RESULTS)/top-tl.*
+	-$(MAKE) -k unit unit-reduced top-tests top-verilator unit-tl top-tl
 	python3 dv/summary.py $(RESULTS) doc/known_issues.rst $(TESTS)
 
 # Everything CI runs, one summary line at the end
 check:
 	rm -rf $(RESULTS)
-	-$(MAKE) -k lint elab unit unit-reduced top-tests top-verilator coverage mutants formal
+	-$(MAKE) -k lint elab unit unit-reduced top-tests top-verilator unit-tl top-tl coverage mutants formal
 	python3 dv/summary.py $(RESULTS) doc/known_issues.rst $(CHECKS)
 
 model:
