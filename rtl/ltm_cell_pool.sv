@@ -36,7 +36,7 @@ module ltm_cell_pool
   localparam int unsigned HOLD_W = $clog2(HOLD_AFTER + 1);
 
   logic                  init_done;
-  logic                  rel_early;
+  logic [LANE_COUNT_W-1:0] rel_early;
 
   // Egress releases, registered at the port
   logic  [    LANES-1:0] egress_valid;
@@ -98,10 +98,10 @@ module ltm_cell_pool
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       egress_valid <= '0;
-      rel_early    <= 1'b0;
+      rel_early    <= '0;
     end else begin
       egress_valid <= rel_valid & {LANES{init_done}};
-      rel_early    <= |rel_valid && !init_done;
+      rel_early    <= init_done ? '0 : LANE_COUNT_W'(unsigned'($countones(rel_valid)));
     end
   end
 

@@ -9,7 +9,7 @@ module ltm_csr_events
     input  logic                               clk,
     input  logic                               rst_n,
     input  logic [    LANES-1:0][ADM_EV_W-1:0] adm_event,
-    input  logic                               rel_early,
+    input  logic [ LANE_COUNT_W-1:0]            rel_early,
     input  logic [NUM_PORTS-1:0]               credit_early,
     input  logic [NUM_PORTS-1:0]               credit_over,
     input  logic [   HALVES-1:0]               age_event,
@@ -67,7 +67,7 @@ module ltm_csr_events
 
   // Event inputs, registered once at the unit boundary
   logic [    LANES-1:0][ADM_EV_W-1:0] adm_event_q;
-  logic                               rel_early_q;
+  logic [ LANE_COUNT_W-1:0]            rel_early_q;
   logic [NUM_PORTS-1:0]               credit_early_q;
   logic                               credit_over_q;
   logic [   HALVES-1:0]               age_event_q;
@@ -77,7 +77,7 @@ module ltm_csr_events
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       adm_event_q    <= '0;
-      rel_early_q    <= 1'b0;
+      rel_early_q    <= '0;
       credit_early_q <= '0;
       credit_over_q  <= 1'b0;
       age_event_q    <= '0;
@@ -196,7 +196,7 @@ module ltm_csr_events
     set_bits[INT_PORT_DOWN]      = any_lane(adm_event_q, EVENT_W'(EV_PORT_DOWN));
     set_bits[INT_MCAST]          = any_lane(adm_event_q, EVENT_W'(EV_MCAST));
     set_bits[INT_CREDIT_OVER]    = credit_over_q;
-    set_bits[INT_REL_EARLY]      = rel_early_q;
+    set_bits[INT_REL_EARLY]      = |rel_early_q;
     set_bits[INT_CREDIT_EARLY]   = |credit_early_q;
     set_bits[INT_LOSSLESS_DROP]  = any_lane(adm_event_q, EVENT_W'(EV_LOSSLESS));
     set_bits[INT_STORM]          = storm_event_q;

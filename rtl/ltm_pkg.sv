@@ -38,6 +38,7 @@ package ltm_pkg;
 `endif
   localparam int unsigned HALVES = LANES;
   localparam int unsigned LANE_W = 1;
+  localparam int unsigned LANE_COUNT_W = $clog2(LANES + 1);
 
   // Ports, classes, queues and priority groups
   localparam int unsigned NUM_PORTS = 8;

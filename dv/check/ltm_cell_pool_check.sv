@@ -11,7 +11,7 @@ module ltm_cell_pool_check
     input cell_t [    LANES-1:0] alloc_cell,
     input logic  [    LANES-1:0] rel_valid,
     input logic                  init_done,
-    input logic                  rel_early,
+    input logic  [LANE_COUNT_W-1:0] rel_early,
     input logic                  pool_empty,
     input occ_t                  free_count,
     input logic  [    LANES-1:0] drop_valid,
@@ -110,9 +110,10 @@ module ltm_cell_pool_check
   a_init_held :
   assert property (disable iff (!rst_n) init_done |=> init_done);
   a_early_counted :
-  assert property (disable iff (!rst_n) rel_valid != '0 && !init_done |=> rel_early);
+  assert property (disable iff (!rst_n) !init_done |=>
+      rel_early == LANE_COUNT_W'(unsigned'($countones($past(rel_valid)))));
   a_early_only :
-  assert property (disable iff (!rst_n) rel_early |-> $past(rel_valid) != '0 && !$past(init_done));
+  assert property (disable iff (!rst_n) rel_early != '0 |-> $past(rel_valid) != '0 && !$past(init_done));
 
   // Status
   a_free_count_range :

@@ -23,7 +23,8 @@ interface ltm_cfg_if;
   logic                                     init_done;
   occ_t                                     free_count;
   logic                                     pool_empty;
-  logic                                     rel_early;
+  // Releases ignored before init_done in the cycle
+  logic [              LANE_COUNT_W-1:0]    rel_early;
 
   // Calendar status
   logic      [ NUM_PORTS-1:0]               drained;
