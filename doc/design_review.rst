@@ -178,3 +178,38 @@ The landed RTL, documents and known-issues list were read against the requiremen
      - medium
      - After the walker's counted release has lost 16 cycles to counted egress releases, the cell pool raises a multicast hold, and the dequeue engine sends no multicast cell until the release is taken. It is taken within 24 + M cycles, M being the multicast cells sent and not yet counted when the hold rose (interface, Queue flush and port down). A second count lane was not taken, because the count RAM's macros have one read port. Six cases were then worked through the mechanism by hand: a flush meeting a multicast stream, the egress side and the walker releasing one cell in the same cycle, reset in mid-hold, aging beside another port's stream, a failed packet while the hold is up and a port going down in mid-hold. ``top.test_maint_release`` runs them against an egress side holding a backlog of about 580 multicast returns, plus a hold that begins inside a multicast packet while unicast ports keep sending and a port taken down while the hold has stopped its replica halfway, and every hold, ``FLUSH_DONE``, aged removal and ``PORT_DRAINED`` kept to the stated bounds. None needed an RTL change. They led the interface to state that ``FLUSH_DONE`` follows the last release of the flushed cells and not their free, and that the waits of ``enq_ready`` for a failed packet and of aging grow with the hold.
      - ``formal.maint.wait`` (unbounded), ``formal.pool.maint_share``, ``ltm_maint_wait_check`` in every top-level test, ``top.test_maint_release``
+
+Review of the two-lane plan
+---------------------------
+
+The plan of the two-lane build was reviewed once before its RTL, by reading it against the requirements, the one-lane plan and the one-lane specification. The review found no fault in two appends to one queue with a pop of the one-packet queue, in stamp aliasing, the pop-time merge, the partial release counts, the RAM port budget of the link and count copies, the per-half calendars, pop spacing, pick limit and maintenance share, the side FIFO's capacity with one id pool, the hold with two walkers, or flush and port down in one half while the other lane appends.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 38 8 28 20
+
+   * - Id
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - TL-1
+     - Lane 0's one-cell packet fails the open packet of its lane while the failed-packet hand-off is full, so it waits inside admission. Lane 1's packet of the same flow, already decided, ends a cycle later and is appended first, and the flow is reordered.
+     - high
+     - Once a beat is accepted both lanes of admission advance together. A stall of either lane holds both and lowers both ``enq_ready``, so appends keep their fixed latency and lane order. The interface lists every such stall. Ingress ports are bound to lanes, so a flow stays on one lane.
+     - ``unit-tl.admission`` (stall cases), the lane lockstep assertions of ``ltm_admission_check``, ``top-tl.test_tl_same_queue``
+   * - TL-2
+     - Two exact decisions per cycle form a dependency loop that no extra stage removes, and a lossy multicast packet on lane 0 has nine possible egress charges, each multiplying lane 1's compares on the path that was already the tightest in the block.
+     - high
+     - Ingress port p uses lane p mod 2, so the pair of one cycle never shares a priority group and the group checks stay exact. For the shared counts lane 1 counts lane 0's packet at its largest charge, with the reserved split exact by a select that is registered as the beats enter the second stage. The deciding stage was timed alone at the slow corner before the rest of the two-lane RTL (+181.4 ps for admission alone after the changes described in the specification, Admission in the two-lane build, ``make -f syn/adm_timing.mk ADM_BUILD_F=rtl/ltm_two_lane.f``).
+     - ``unit-tl.admission`` (shared-count and reserved-split cases), ``make -f syn/adm_timing.mk``, ``make synth-two_lane``
+   * - TL-3
+     - In 4x100G at line rate, an ingress side that fills lane 0 every cycle leaves it no idle append cycle, so a multicast packet in its side FIFO is never appended and later multicast is dropped for lack of ids.
+     - high
+     - Lane binding caps each lane at the one-lane rate, which leaves about 22% idle append cycles on each lane at line rate.
+     - ``top-tl.test_tl_throughput``, ``top-tl.test_tl_multicast``
+   * - TL-4
+     - Two unicast packets to one port decided in one cycle take the same LFSR value, so both are marked or neither, and at probability 0.5 they always agree.
+     - medium
+     - Each LFSR steps twice per cycle, and lane 1 takes the second value.
+     - ``unit-tl.admission`` (ECN case), ``top-tl.test_tl_ecn``

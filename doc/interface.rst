@@ -564,9 +564,9 @@ The breakout mode field keeps its codes, and the two-lane build runs them at twi
 Allocation and release
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The two allocation streams are valid/ready handshakes from one free pool, and the two streams never offer the same address. An offered address stays on its stream until it is taken. Stream 1 gets a new address only while stream 0 holds one, so the last free address is offered on stream 0. ``alloc_valid`` may rise one cycle after ``init_done``, and an address released in cycle t can be offered again from t + 5, one cycle later than in the one-lane build.
+The two allocation streams are valid/ready handshakes from one free pool, and the two streams never offer the same address. An offered address stays on its stream until it is taken. Stream 1 gets a new address only while stream 0 holds one, so the last free address is offered on stream 0. Both streams may offer from the cycle ``init_done`` rises, as in the one-lane build, and an address released in cycle t can be offered again from t + 5, one cycle later than in the one-lane build.
 
-Each release lane takes one address per cycle, always, in any order, and an address may come back on either lane whatever half sent it. Both lanes may return the same multicast cell in one cycle, as two of its replicas. The two releases then count as lane 0's followed by lane 1's, so exactly one of them frees the cell when they bring its count to R. Releases on either lane before ``init_done`` are ignored, and the release-before-init counter counts the cycles that had one.
+Each release lane takes one address per cycle, always, in any order, and an address may come back on either lane whatever half sent it. Both lanes may return the same multicast cell in one cycle, as two of its replicas. The two releases then count as lane 0's followed by lane 1's, so exactly one of them frees the cell when they bring its count to R. Releases on either lane before ``init_done`` are ignored, and the release-before-init counter counts every one of them, two in a cycle in which both lanes carry one.
 
 Enqueue and decisions
 ~~~~~~~~~~~~~~~~~~~~~

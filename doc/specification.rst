@@ -82,7 +82,7 @@ Units
      - ``ltm_replica_ids``
      - free lists of replica ids, count of ids open to admission
 
-The units talk through SystemVerilog interfaces (``rtl/ifc``), each with a modport per unit that uses it. ``ltm_top`` has flat ports and holds nothing but the instances and the interfaces.
+The units talk through SystemVerilog interfaces (``rtl/ifc``), each with a modport per unit that uses it. ``ltm_top`` has flat ports and holds the instances and the interfaces. In the two-lane build it also joins the two halves' status for the register block (an OR of their per-port and per-queue flags, and the packet count of the selected statistics queue taken from its half through one register bit, because that count is read one cycle after the selection).
 
 Data structures
 ~~~~~~~~~~~~~~~
