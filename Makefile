@@ -28,7 +28,7 @@ VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) dv/lint_waiver
 SLANG_LINT := slang --top $(TOP) -Weverything -Werror -Wno-unused-package-parameter \
   -Wno-unused-package-subroutine
 
-.PHONY: all check lint test elab model venv clean unit unit-reduced top-tests coverage
+.PHONY: all check lint test elab model venv clean unit unit-reduced top-tests coverage unit-tl top-tl
 all: check
 
 venv: $(VENV)/.done

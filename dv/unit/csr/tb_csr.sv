@@ -122,8 +122,9 @@ module tb_csr;
   localparam int unsigned Q_COUNTERS_END = 32'h5000;
   localparam int unsigned Q_SLOT = 128;
   localparam int unsigned CELLS = NUM_CELLS;
-  // Partition term at reset: 32 held addresses, 9 cells and twelve failed packets of 36 cells
-  localparam int unsigned RESET_POOL = CELLS - (32 + 9 + 12 * 36);
+  // Partition term at reset, per lane: 32 held addresses, 9 cells and twelve failed packets of
+  // 36 cells
+  localparam int unsigned RESET_POOL = CELLS - LANES * (32 + 9 + 12 * 36);
   localparam int unsigned IDS = NUM_REPLICAS;
   localparam int unsigned ID_FIELD_MASK = 32'h3fff;
   localparam int unsigned HEADROOM_SHIFT = 16;
