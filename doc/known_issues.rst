@@ -9,7 +9,7 @@ Failing tests
 Checks not in CI yet
 --------------------
 
-- ``make pnr`` passes on the current RTL in one whole-block run (no router violation, slow corner setup +138.1 ps, fast corner hold +15.4 ps), and on an earlier RTL in one other run with the same settings. No other placement seed has been tried. The router needed the pin-edge settings of the layout notes (Layout of the reduced build, Pin edge of the macros) to close, so a change of macro count, channel width or core size should be taken through a full run before it is trusted.
+- ``make pnr``, ``make eqcheck``, ``make gls`` and ``make gls-reset`` were last run on the RTL of release 1.0. The RTL has since gained the ``LANES`` generate blocks of the two-lane build, which leave the one-lane build cycle for cycle as released in every simulation run (the unit testbenches print the released run statistics, and every released test passes), but the layout, its equivalence proof and the gate-level checks have not been repeated on it. ``make pnr`` passed on the release RTL in one whole-block run (no router violation, slow corner setup +138.1 ps, fast corner hold +15.4 ps), and on an earlier RTL in one other run with the same settings. No other placement seed has been tried. The router needed the pin-edge settings of the layout notes (Layout of the reduced build, Pin edge of the macros) to close, so a change of macro count, channel width or core size should be taken through a full run before it is trusted.
 - The equivalence proof of the routed netlist (``make eqcheck``, about 5 minutes) takes the reference's unknown values (a RAM read meeting a write of the same entry) as don't-care and compares the 68 macros at their pins only, because the macros have no logic view. It lets the reference start in whatever state matches, so the start state is left to the reset check of ``make gls-reset``.
 - The gate-level top-level test (``make gls``) runs the netlist in two-state simulation from a random start state, because four-state simulation with cocotb runs about one cycle a second on 400,000 cells. The four-state check from unknown values is the reset testbench of ``make gls-reset``.
 - The fast corner's extra unconditional XOR and XNOR arcs are skipped by the timer. The conditional arcs of those cells are still timed for hold.
@@ -19,8 +19,19 @@ Checks not in CI yet
 - ``.ci/run`` took 43 minutes on 8 cores on a clean clone with an empty HOME (356 passed, 0 failed, 20 skipped), while a layout, its equivalence proof and the gate-level test shared the machine, over the half hour aimed at. The last run without other work, before the sixteen proofs and two more test modules of this release, took 23 minutes. The long pole is the Verilator model's build with coverage and the longest top-level modules.
 - The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1 make top-test_sched_share`` (about 19 minutes of simulation), not in CI. CI reports it as skipped.
 
+- Proofs, mutants, line and branch coverage and the layout of the two-lane build are later work. Its RTL is checked in CI by lint and the synthesis front end on both two-lane builds, the two-lane cases of the unit testbenches and the two-lane top-level modules, with every bound checker that fits the two-lane hierarchy on. In the two-lane build the admission port checker and the cover points of the top and of admission are not bound yet, because they take one lane and index the queues of one half.
+- The two-lane unit cases and top-level modules run on the full two-lane build and on the simulator only. The reduced two-lane build is only linted and read by the synthesis front end in CI, and its unit cases were run once by hand (cell pool, queue link, replicator, port calendar, scheduler, register block, PFC generator and watchdog, all passing).
+- The mutant rows M02, M03, M05 to M10 left the table because the two-lane work rewrote their lines, and no replacement rows have been drawn yet. The next draw should cover the two-lane code, which the one-lane tests cannot reach.
+
 Weaknesses
 ----------
+
+- Two-lane build: lane 1's multicast packet can take at most 8 - C0 replica ids beside a lane-0 multicast packet of C0 ports, because the count of free unreserved ids that admission sees saturates at 8. With ids to spare a lane-1 packet can still be dropped for ids; the replicator's unit testbench saw such drops.
+- Two-lane build: the egress pool count takes pops off one cycle late and its check leaves out the cycle's own departures, so ``EGRESS_USED`` reads high by one cycle of pops and a lossy packet near the end of the egress pool can be refused where an exact count would take it.
+- Two-lane build: two failed packets of one cycle bound for the same half's walker stall both lanes for a cycle (lane 1 waits behind lane 0).
+- Two-lane build: a released address is offered again from t + 5, one cycle later than in the one-lane build.
+- Two-lane build: the ownership model runs at 2 cells with one maintenance walker, no multicast hold, and the rest of the block paused while a counted release is in the pipeline; the queue link model runs at 1 queue and 6 nodes with one descriptor value. Larger sizes did not finish within five minutes.
+- Two-lane build: the top-level model leaves a lane-1 decision open where lane 0's packet of the same cycle was dropped before the threshold rules, and settles it from what the ports show later, because the interface does not define lane 0's largest charge for such a packet beyond its cells.
 
 - The top-level model takes a release off the ingress view at once, while a decision sees it five cycles later (interface, Admission thresholds), so a lossy decision within about two cells of the ingress pool's edge can differ from the block. The random traffic test stays a jumbo packet away from the edge.
 - The reset ``INGRESS_POOL`` keeps the buffer partition only for an ingress side that holds at most 32 addresses. One that holds more must lower the pool before it sends traffic.
