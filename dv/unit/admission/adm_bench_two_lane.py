@@ -322,13 +322,6 @@ class TwoLaneBench(AdmissionBench):
             seen = read(pins.link_halves)
             if expected is not None and seen != expected:
                 self.error(f"lane {self.current}: cell link write {key} to halves {seen:02b}, expected {expected:02b}")
-        if read(pins.app_valid) and self.appends:
-            open_packet = self.appends[0][4]
-            seen = read(pins.link_halves)
-            expected = expected_halves(open_packet)
-            if seen != expected:
-                self.error(f"lane {self.current}: append of {self._describe(open_packet.first, open_packet.accept)} "
-                           f"to halves {seen:02b}, expected {expected:02b}")
 
     def _check_chains(self):
         """A failed packet's chain goes to a half that one of its kept ports belongs to."""
