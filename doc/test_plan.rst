@@ -125,6 +125,57 @@ Top-level tests
 
 The cases of the cell ownership model that the built design can show are tests of their own in ``test_ownership_cases``: a second failure while the walker is busy with a partial chain (``enq_ready`` holds the beat), and cells returned the cycle after they leave with only a few cells in circulation, which needs every link read before the cell is freed. The pipeline model's three counterexamples are directed cases of ``unit.queue_link``.
 
+Two-lane build
+--------------
+
+The two-lane build runs its own checks. Lint and the synthesis front end cover the full and the reduced two-lane build (``make lint``, ``make elab``). The unit testbenches of the cell pool, the queue link manager, the replicator, the port calendar, the scheduler, the register block, the PFC generator and the watchdog, and admission's cocotb testbench, have two-lane cases that run on the full two-lane build with ``make unit-tl-<name>``. The two-lane top-level modules ``dv/top/test_tl_*.py`` run on the full two-lane build with ``make top-tl-<module>``, on the simulator only. The environment reads the build from the top's port widths, drives each ingress port's packets on lane p mod 2 (or on the wrong lane on purpose), watches each half's read addresses and returns addresses on both release lanes. Its model decides first beats in acceptance order with lane 1's rule and appends in last-beat order.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Unit cases
+     - What they check
+   * - ``unit-tl.cell_pool``
+     - The ownership model's four counterexamples, both egress lanes releasing one cell in one cycle for R = 2 to 8, forwarding back to back, the last free cell going to stream 0, the multicast hold in both halves, and overload with every cell dropped, where both streams allocate and both internal ports free a cell in every cycle.
+   * - ``unit-tl.queue_link``
+     - The pipeline model's counterexamples, appends of both lanes meeting pops of queues holding zero or one packet, both lanes appending to one queue every cycle while it is popped every second cycle, cell links written into one half or both, a stamp wrap after 65,600 appends to one queue, and random traffic.
+   * - ``unit-tl.mc_replicator``
+     - Both lanes replicating at once, two returns and two reserves in one cycle, a lane-1 packet dropped because of lane 0's charge, one ready id shared by two waiting lanes, and every id handed out with no returns and then refilled.
+   * - ``unit-tl.port_calendar``, ``unit-tl.scheduler``
+     - Both halves in 4x100G and 8x50G, with the two-port and four-port sequences over each half's own ports.
+   * - ``unit-tl.csr``, ``unit-tl.pfc_gen``, ``unit-tl.watchdog``
+     - Mode codes, the wrong-lane status, counter and interrupt, two decisions per cycle into one queue's counters, two arrivals per cycle into the PFC generator, and pops from both halves.
+   * - ``unit-tl.admission``
+     - Fourteen cases against the testbench's own model: decisions in acceptance order with lane 1's rule for the shared counts and the exact reserved split, wrong-lane drops, stalls holding both lanes, two ECN draws per cycle, two pops and four releases per cycle, replica ids per lane, PFC arrivals per lane, and five random profiles.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Module
+     - What it checks
+   * - ``test_tl_throughput``
+     - 20,000 cycles of back-to-back single-cell packets on both lanes in 4x100G and 8x50G: each lane takes one beat and each half emits one cell per cycle, ``enq_ready`` never low.
+   * - ``test_tl_same_queue``
+     - Two appends per cycle to one queue while its port drains at line rate, appends meeting pops of the one-packet queue, two lanes into one queue every cycle with queue order equal to append order, and a packet on the wrong lane (dropped, ``WRONG_LANE`` status and counter).
+   * - ``test_tl_ecn``
+     - Two packets of one cycle to one port draw ECN independently, each outcome checked against the model's LFSR values (TL-4).
+   * - ``test_tl_random``
+     - Random traffic over both lanes in both modes with backpressure, pointer conservation and the pool counters against their recomputed sums.
+   * - ``test_tl_reset``
+     - Reset of the block alone in mid-traffic and an access on every port in the first cycle after it, and the reset value of every register of the two-lane build.
+   * - ``test_tl_multicast``
+     - Multicast across both halves, a packet whose last port goes down mid-replication, and one cell returned on both release lanes in one cycle.
+   * - ``test_tl_maintenance``
+     - Flush, port down, aging and the watchdog in one half while both lanes append, and the multicast hold with both walkers.
+   * - ``test_tl_corners``
+     - The five corner cases of the requirements in the two-lane build.
+   * - ``test_tl_incast``
+     - 7:1 incast into one lossless class in 8x50G at 1 m, 100 m and every whole kilometre whose headroom fits the buffer, with no lossless drop.
+   * - ``test_tl_fairness``
+     - Guarantee plus weighted share of the excess within 2% over 50 rounds, one loaded port in each half, in 4x100G and 8x50G.
+
 Planned tests
 -------------
 
