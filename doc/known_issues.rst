@@ -27,6 +27,7 @@ Weaknesses
 ----------
 
 - Two-lane build: lane 1's multicast packet can take at most 8 - C0 replica ids beside a lane-0 multicast packet of C0 ports, because the count of free unreserved ids that admission sees saturates at 8. With ids to spare a lane-1 packet can still be dropped for ids; the replicator's unit testbench saw such drops.
+- Two-lane build: the full two-lane build meets 384 MHz in synthesis with 83 ps (``make synth-two_lane``, 699,173 cells), but the layout estimate of the same run misses by 10 ps, on the path from admission's second stage into the group watermarks, which compare the counts after both lanes' charges in the decision cycle. Registering the count before the watermark compare would take it off; it has not been done yet.
 - Two-lane build: the egress pool count takes pops off one cycle late and its check leaves out the cycle's own departures, so ``EGRESS_USED`` reads high by one cycle of pops and a lossy packet near the end of the egress pool can be refused where an exact count would take it.
 - Two-lane build: two failed packets of one cycle bound for the same half's walker stall both lanes for a cycle (lane 1 waits behind lane 0).
 - Two-lane build: a released address is offered again from t + 5, one cycle later than in the one-lane build.
@@ -35,7 +36,7 @@ Weaknesses
 
 - The top-level model takes a release off the ingress view at once, while a decision sees it five cycles later (interface, Admission thresholds), so a lossy decision within about two cells of the ingress pool's edge can differ from the block. The random traffic test stays a jumbo packet away from the edge.
 - The reset ``INGRESS_POOL`` keeps the buffer partition only for an ingress side that holds at most 32 addresses. One that holds more must lower the pool before it sends traffic.
-- The synthesized full build meets 384 MHz with 149 ps, and the layout estimate of the same run leaves 74 ps (2.8% of the period), on the ECN probability path into admission's second stage (``make synth``). Synthesis repeats exactly for the same RTL, but the estimate of one path moves a lot with changes elsewhere. The unicast free check into the second stage came out between 18 and 90 ps over four runs whose RTL differed only in the replica id counts, so none of the second stage's paths has a wide margin for layout.
+- The synthesized full build meets 384 MHz with 197 ps, and the layout estimate of the same run leaves 83 ps (3.2% of the period), on the decision record into admission's second stage (``make synth``). Synthesis repeats exactly for the same RTL, but the estimate of one path moves a lot with changes elsewhere. The unicast free check into the second stage came out between 18 and 90 ps over four runs whose RTL differed only in the replica id counts, so none of the second stage's paths has a wide margin for layout.
 - The 48-bit counter wrap and a latched high half that is not zero are tested only in the register block's unit testbench, which presets a counter row through the RAM model.
 - While ``WD_TIMEOUT`` is 0 a watchdog timer holds its count, so raising the timeout from 0 under a long pause fires a storm after the new timeout, measured from the commit.
 - The dynamic limits use the pool use after a decision's own-cycle charge but before its own-cycle departures, so a limit can be lower than exact by the alpha-scaled cells that leave in that cycle. It can only drop a packet that an exact limit would admit. The interface document states it.
