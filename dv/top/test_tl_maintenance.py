@@ -162,7 +162,7 @@ async def aging_in_one_half(dut):
     freed_early.queues.add(aged_queue)
     await poll(env, lambda: env.apb.read_ok(regs.queue_stats(aged_queue)[0]), lambda packets: packets == 0, 20_000,
                f"queue {aged_queue} aged out")
-    free_queue(env.model, aged_queue)
+    env.model.aged += free_queue(env.model, aged_queue)
     freed_early.queues.discard(aged_queue)
     aged = await env.apb.read_ok(regs.counter(regs.CNT_AGED)) - aged_before
     hold_classes(env, [port], on=False, classes=[tc])
