@@ -16,6 +16,9 @@ ROUNDS = 50
 WARMUP_CYCLES = 4_000
 CAP_CELLS = 160
 LENGTHS = (64, 9216)
+# A two-lane port has 2 / PORTS slots per cycle, and every flow alone offers that much, so
+# each loaded port sees twice its rate and none of its queues runs dry
+OFFERED_SLOTS = 2
 
 # Breakout codes keep their values: 1 is 4x100G and 2 is 8x50G in the two-lane build. Each
 # half runs the one-lane calendar of two 100G or four 50G ports over its own ports, so the
@@ -75,7 +78,7 @@ async def run_share(dut, mode, seed):
     flows = {}
     for port, setup in setups.items():
         for index, tc in enumerate(setup):
-            flows[(port, tc)] = source.add(port, tc, rate=1 / PORTS[mode], cap=CAP_CELLS, lengths=LENGTHS,
+            flows[(port, tc)] = source.add(port, tc, rate=OFFERED_SLOTS / PORTS[mode], cap=CAP_CELLS, lengths=LENGTHS,
                                            src_port=(2 * tc + index) % 8, pri=tc)
     env.ingress.source = source
     await env.cycles(WARMUP_CYCLES)
