@@ -7,7 +7,7 @@ from ltm_env.egress import FRAME_OVERHEAD_BYTES
 from ltm_env.env import LtmEnv
 from ltm_env.hooks import CycleHooks, DirectApb
 from ltm_env.maintenance import FreedEarly, free_queue, poll, wait_drained
-from ltm_env.model import LOSSLESS_DROP
+from ltm_env.model import LOSSLESS_DROP, STATUS_BIT
 from ltm_env.multicast import APPEND_LATENCY, Saturating, start_multicast
 from ltm_env.params import MAX_PKT_BYTES, Event, Mode, cells_of_len, group_of, queue_of
 from ltm_env.pfc import CLOCK_HZ, PfcMonitor
@@ -28,6 +28,8 @@ APB_MARGIN = 8
 # Pause storm: irq within WD_TIMEOUT plus this many cycles of the queue holding a paused packet
 WD_LATENCY = 16
 RATE_KEPT = 0.98
+# Pointer exhaustion: STATUS must show POOL_EMPTY within this many cycles of polling
+POOL_EMPTY_LIMIT = 2_000
 LOSSY_LOAD = 0.9
 
 
@@ -100,9 +102,13 @@ async def pointer_exhaustion_with_headroom(dut):
             env.ingress.send(factory.packet(MAX_PKT_BYTES, port=0, tc=3, src_port=src_port, pri=pri))
     await env.wait_until(lambda: env.ingress.stats.alloc_idle > 200, 60_000, "pointer exhaustion")
     env.model.set_status("POOL_EXHAUSTED")
-    status = await env.apb.read_ok(regs.STATUS)
-    if not status & regs.STATUS_POOL_EMPTY:
-        raise ScoreboardError(f"STATUS 0x{status:x} while alloc_valid stays low")
+    # Cells freed by drops are offered again for a cycle or two, and POOL_EMPTY is a level,
+    # so a single read can miss it. We poll it and check the sticky bit as well.
+    await poll(env, lambda: env.apb.read_ok(regs.STATUS), lambda status: status & regs.STATUS_POOL_EMPTY,
+               POOL_EMPTY_LIMIT, "STATUS POOL_EMPTY while alloc_valid stays low", gap=1)
+    sticky = await env.apb.read_ok(regs.INT_STATUS)
+    if not sticky >> STATUS_BIT["POOL_EXHAUSTED"] & 1:
+        raise ScoreboardError(f"INT_STATUS 0x{sticky:x} without POOL_EXHAUSTED after pointer exhaustion")
     hold_classes(env, [0, 1], on=False)
     await admission.quiet(queues="all", groups="all", limit=150_000)
     dropped = await admission.counter(regs.CNT_LOSSLESS_DROP)
@@ -233,8 +239,10 @@ async def pause_storm_beside_line_rate_lossy(dut):
         return on_emit(cycle, emit_port, cell, sop, eop, length, tc, ce, tag)
 
     env.scoreboard.on_emit = counted
-    await admission.apply([(regs.lossless(storm_src), 1 << storm_tc), (regs.INGRESS_POOL, 1000),
-                           (regs.g_alpha(storm_group), 0), (regs.g_headroom(storm_group), 200),
+    # The watchdog times the classes of the egress port's own LOSSLESS entry, so the class is
+    # made lossless on the storm's port as well as on its ingress port
+    await admission.apply([(regs.lossless(storm_src), 1 << storm_tc), (regs.lossless(port), 1 << storm_tc),
+                           (regs.INGRESS_POOL, 1000), (regs.g_alpha(storm_group), 0), (regs.g_headroom(storm_group), 200),
                            (regs.q_min(lossy_queue), 300)])
     await counters.wd_write(regs.WD_TIMEOUT, timeout)
     await counters.wd_write(regs.WD_RESTORE, restore)
