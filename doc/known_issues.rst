@@ -1,10 +1,12 @@
 Known issues
 ============
 
-Each entry gives one line and its reason. An entry of the Failing tests section that starts with a test name in literal quotes marks a test that is known to fail, and ``make test`` reports it apart from the other failures. The section is empty.
+Each entry gives one line and its reason. An entry of the Failing tests section that starts with a test name in literal quotes marks a test that is known to fail, and ``make test`` reports it apart from the other failures. Every known failing test belongs to the two-lane build.
 
 Failing tests
 -------------
+
+- ``unit-tl.admission``: 8 of the 14 two-lane cases of admission's testbench pass, and the ECN case and the five random profiles fail against the testbench's own model, which was written from the documents before the RTL existed and has not been reconciled with it. The first mismatches are a lane-1 unicast packet marked where the model draws no mark (ECN case, cycle 16794), a packet to a port whose queue is in a pause storm dropped as a threshold drop where the model keeps it and sends no PFC arrival (random unicast, cycle 29885), and PFC arrival limits one or two cells below the model's (alpha 5, pool 40). Each needs a decision between the RTL and the model from the interface document.
 
 Checks not in CI yet
 --------------------
