@@ -28,6 +28,7 @@ Checks not in CI yet
 Weaknesses
 ----------
 
+- Two-lane build: lane 1's multicast packet can take at most 8 - C0 replica ids beside a lane-0 multicast packet of C0 ports, because the count of free unreserved ids that admission sees saturates at 8. With ids to spare a lane-1 packet can still be dropped for ids; the replicator's unit testbench saw such drops.
 - Two-lane build: the full two-lane build meets 384 MHz in synthesis with 83 ps (``make synth-two_lane``, 699,173 cells), but the layout estimate of the same run misses by 10 ps, on the path from admission's second stage into the group watermarks, which compare the counts after both lanes' charges in the decision cycle. Registering the count before the watermark compare would take it off; it has not been done yet.
 - Two-lane build: the egress pool count takes pops off one cycle late and its check leaves out the cycle's own departures, so ``EGRESS_USED`` reads high by one cycle of pops and a lossy packet near the end of the egress pool can be refused where an exact count would take it.
 - Two-lane build: two failed packets of one cycle bound for the same half's walker stall both lanes for a cycle (lane 1 waits behind lane 0).
