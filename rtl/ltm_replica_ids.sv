@@ -22,8 +22,6 @@ module ltm_replica_ids
   localparam int unsigned REPLICA_COUNT_W = replica.REPLICA_COUNT_W;
   localparam int unsigned AVAILABLE_MAX = replica.AVAILABLE_MAX;
   localparam int unsigned AVAILABLE_W = replica.AVAILABLE_W;
-  localparam int unsigned RESET_AVAILABLE =
-      NUM_REPLICAS < AVAILABLE_MAX ? NUM_REPLICAS : AVAILABLE_MAX;
   localparam int unsigned ID_COUNT_W = $clog2(NUM_REPLICAS + 1);
   localparam int unsigned DELTA_W = REPLICA_COUNT_W + 2;
 
@@ -176,7 +174,7 @@ module ltm_replica_ids
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       id_open           <= id_count_t'(NUM_REPLICAS);
-      replica.available <= AVAILABLE_W'(RESET_AVAILABLE);
+      replica.available <= AVAILABLE_W'(AVAILABLE_MAX);
     end else begin
       id_open <= id_open_next;
       if (id_open_next >= id_count_t'(AVAILABLE_MAX)) begin

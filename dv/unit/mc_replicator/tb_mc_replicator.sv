@@ -4,9 +4,6 @@ module tb_mc_replicator;
   import ltm_pkg::*;
 
   localparam int unsigned REPLICA_COUNT_W = $clog2(NUM_PORTS + 1);
-  // Free ids seen by admission saturate at what both lanes can take in a cycle
-  localparam int unsigned AVAILABLE_MAX = LANES * NUM_PORTS;
-  localparam int unsigned AVAILABLE_W = $clog2(AVAILABLE_MAX + 1);
   localparam int unsigned ID_COUNT_W = $clog2(NUM_REPLICAS + 1);
   localparam int unsigned SIDE_DEPTH = NUM_REPLICAS / 2;
   localparam int unsigned SIDE_ADDR_W = $clog2(SIDE_DEPTH);
@@ -241,7 +238,7 @@ module tb_mc_replicator;
     held_count = 0;
     resv_ids = 0;
     exp_open = NUM_REPLICAS;
-    exp_available = (NUM_REPLICAS > AVAILABLE_MAX) ? AVAILABLE_MAX : NUM_REPLICAS;
+    exp_available = NUM_PORTS;
   endfunction
 
   // A multicast descriptor has no reserved cells and its marks beside it, as admission
@@ -275,7 +272,7 @@ module tb_mc_replicator;
 
   // Registered outputs against the values predicted one cycle earlier
   function automatic void check_registered();
-    if (replica.available !== AVAILABLE_W'(exp_available)) begin
+    if (replica.available !== REPLICA_COUNT_W'(exp_available)) begin
       fail($sformatf("available %0d, expected %0d", replica.available, exp_available));
     end
     for (int unsigned l = 0; l < LANES; l++) begin
@@ -477,7 +474,7 @@ module tb_mc_replicator;
     end
     if (HALVES > 1 && drv_ret_valid[0] && drv_ret_valid[1]) cov_two_returns++;
     exp_open = NUM_REPLICAS - held_count - resv_ids;
-    exp_available = (exp_open > AVAILABLE_MAX) ? AVAILABLE_MAX : exp_open;
+    exp_available = (exp_open > NUM_PORTS) ? NUM_PORTS : exp_open;
   endfunction
 
   // Inputs of the next cycle, as admission and the dequeue engine would drive them
@@ -530,7 +527,6 @@ module tb_mc_replicator;
           count = (count > 2) ? count - 1 : count + 1;
         end
         room = (exp_available > lane0_charge) ? exp_available - lane0_charge : 0;
-        if (room > NUM_PORTS) room = NUM_PORTS;
         if (l == 0) lane0_charge = count;
         if (count > room) begin
           drop_ids++;
@@ -713,7 +709,7 @@ module tb_mc_replicator;
   endtask
 
   function automatic void check_empty(input string when);
-    if (replica.available !== AVAILABLE_W'(AVAILABLE_MAX)) begin
+    if (replica.available !== REPLICA_COUNT_W'(NUM_PORTS)) begin
       fail($sformatf("%s: available %0d", when, replica.available));
     end
     for (int unsigned l = 0; l < LANES; l++) begin
