@@ -263,7 +263,7 @@ module ltm_formal_repl_ids
       a_id_count : assert (tally_t'(u_ids.id_free_count) + out_count == tally_t'(NUM_REPLICAS));
       a_available :
       assert (tally_t'(replica.available) == ((tally_t'(NUM_REPLICAS) - out_count
-          - reserved > tally_t'(LANES * NUM_PORTS)) ? tally_t'(LANES * NUM_PORTS) :
+          - reserved > tally_t'(NUM_PORTS)) ? tally_t'(NUM_PORTS) :
           tally_t'(NUM_REPLICAS) - out_count - reserved));
     end
   end

@@ -8,8 +8,7 @@ module ltm_adm_pair
   import ltm_pkg::*;
   import ltm_adm_pkg::*;
 #(
-    parameter int unsigned COUNT_W = $clog2(NUM_PORTS + 1),
-    parameter int unsigned AVAILABLE_W = COUNT_W
+    parameter int unsigned COUNT_W = $clog2(NUM_PORTS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -49,7 +48,7 @@ module ltm_adm_pair
     input logic [NUM_QUEUES-1:0]              storm,
     input logic [     LANES-1:0][COUNT_W-1:0] id_room,
     input logic [     LANES-1:0][COUNT_W-1:0] id_headroom_room,
-    input logic [AVAILABLE_W-1:0]              replica_available,
+    input logic [   COUNT_W-1:0]              replica_available,
     input logic [      TS_W-1:0]              now,
 
     output logic commit,
@@ -566,23 +565,18 @@ module ltm_adm_pair
     logic before_in_queue;
     outcome_t outcome;
     logic [COUNT_W-1:0] available;
-    logic [AVAILABLE_W-1:0] left;
 
-    // Ids left for this lane after the lane before at its largest charge, at most one
-    // packet's worth
     if (l == 0) begin : g_first
       assign before_in_queue = 1'b0;
-      assign left = replica_available;
+      assign available = replica_available;
     end else begin : g_after
-      logic [AVAILABLE_W-1:0] before_ids;
+      logic [COUNT_W-1:0] before_ids;
       // The ECN drop of the lane before joins here, since its draw comes last in S2
       assign before_in_queue = s2[l].before_admitted &&
           (s2[l-1].ecn_drop & s2[l-1].beat.ports) == '0;
-      assign before_ids = AVAILABLE_W'(hold_pair_ids[l]);
-      assign left = (replica_available > before_ids) ? replica_available - before_ids : '0;
+      assign before_ids = hold_pair_ids[l];
+      assign available = (replica_available > before_ids) ? replica_available - before_ids : '0;
     end
-
-    assign available = (left > AVAILABLE_W'(NUM_PORTS)) ? COUNT_W'(NUM_PORTS) : left[COUNT_W-1:0];
 
     assign outcome = s2[l].outcome[before_in_queue];
     assign decided[l] = outcome;

@@ -20,8 +20,6 @@ module ltm_replica_ids
   localparam int unsigned LIST_COUNT_W = $clog2(LIST_IDS + 1);
   localparam int unsigned PUSH_PORTS = 2;
   localparam int unsigned REPLICA_COUNT_W = replica.REPLICA_COUNT_W;
-  localparam int unsigned AVAILABLE_MAX = replica.AVAILABLE_MAX;
-  localparam int unsigned AVAILABLE_W = replica.AVAILABLE_W;
   localparam int unsigned ID_COUNT_W = $clog2(NUM_REPLICAS + 1);
   localparam int unsigned DELTA_W = REPLICA_COUNT_W + 2;
 
@@ -174,13 +172,13 @@ module ltm_replica_ids
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       id_open           <= id_count_t'(NUM_REPLICAS);
-      replica.available <= AVAILABLE_W'(AVAILABLE_MAX);
+      replica.available <= REPLICA_COUNT_W'(NUM_PORTS);
     end else begin
       id_open <= id_open_next;
-      if (id_open_next >= id_count_t'(AVAILABLE_MAX)) begin
-        replica.available <= AVAILABLE_W'(AVAILABLE_MAX);
+      if (id_open_next >= id_count_t'(NUM_PORTS)) begin
+        replica.available <= REPLICA_COUNT_W'(NUM_PORTS);
       end else begin
-        replica.available <= AVAILABLE_W'(id_open_next);
+        replica.available <= REPLICA_COUNT_W'(id_open_next);
       end
     end
   end

@@ -4,15 +4,13 @@ module ltm_replica_ids_check
   import ltm_pkg::*;
 #(
     parameter  int unsigned REPLICA_COUNT_W = 4,
-    localparam int unsigned AVAILABLE_MAX   = LANES * NUM_PORTS,
-    localparam int unsigned AVAILABLE_W     = $clog2(AVAILABLE_MAX + 1),
     localparam int unsigned ID_COUNT_W      = $clog2(NUM_REPLICAS + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
     // Reservations of admission
-    input logic [    AVAILABLE_W-1:0]                      available,
+    input logic [REPLICA_COUNT_W-1:0]                      available,
     input logic [          LANES-1:0]                      reserve_valid,
     input logic [          LANES-1:0][REPLICA_COUNT_W-1:0] reserve_count,
     input logic [          LANES-1:0]                      cancel_valid,
@@ -62,7 +60,7 @@ module ltm_replica_ids_check
   end
 
   assign open_ids         = tally_t'(id_free_count) - resv_ids;
-  assign expect_available = (open_ids > tally_t'(AVAILABLE_MAX)) ? tally_t'(AVAILABLE_MAX) : open_ids;
+  assign expect_available = (open_ids > tally_t'(NUM_PORTS)) ? tally_t'(NUM_PORTS) : open_ids;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

@@ -3,11 +3,9 @@ interface ltm_replica_if;
   import ltm_pkg::*;
 
   localparam int unsigned REPLICA_COUNT_W = $clog2(NUM_PORTS + 1);
-  localparam int unsigned AVAILABLE_MAX = LANES * NUM_PORTS;
-  localparam int unsigned AVAILABLE_W = $clog2(AVAILABLE_MAX + 1);
 
-  // Free ids not reserved, saturating at what the packets of one cycle can take
-  logic [    AVAILABLE_W-1:0]                      available;
+  // Free ids not reserved, saturating at NUM_PORTS
+  logic [REPLICA_COUNT_W-1:0]                      available;
 
   // Admission reserves R ids (2 to 8) in the cycle it admits a multicast packet,
   // and only while R is at most available. The count is registered and takes in
