@@ -6,6 +6,7 @@ Each entry gives one line and its reason. An entry of the Failing tests section 
 Failing tests
 -------------
 
+- ``top-tl.test_tl_multicast.multicast_across_halves`` and ``top-tl.test_tl_multicast.last_port_down_mid_replication``: a lane-1 multicast packet decided in the cycle of a lane-0 multicast packet is dropped as a multicast drop with thousands of ids free (for example two 8-port packets from ingress ports 3 and 4 in one cycle: lane 1's is dropped, ``CNT_MCAST`` counts one). The count of free unreserved ids that admission sees saturates at 8, so lane 1 can take at most 8 - C0 ids beside a lane-0 packet of C0 ports, while the interface document (Two-lane build) lets it take what is free after C0. A fix that saturates the count at 16 in the two-lane build made both cases pass but broke the replicator's two-lane unit case and the two-lane id proof, so it was taken back until those are brought along.
 - ``unit-tl.admission``: 8 of the 14 two-lane cases of admission's testbench pass, and the ECN case and the five random profiles fail against the testbench's own model, which was written from the documents before the RTL existed and has not been reconciled with it. The first mismatches are a lane-1 unicast packet marked where the model draws no mark (ECN case, cycle 16794), a packet to a port whose queue is in a pause storm dropped as a threshold drop where the model keeps it and sends no PFC arrival (random unicast, cycle 29885), and PFC arrival limits one or two cells below the model's (alpha 5, pool 40). Each needs a decision between the RTL and the model from the interface document.
 
 Checks not in CI yet
