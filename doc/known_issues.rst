@@ -6,7 +6,8 @@ Each entry gives one line and its reason. An entry of the Failing tests section 
 Failing tests
 -------------
 
-- ``top-tl.test_tl_multicast.multicast_across_halves`` and ``top-tl.test_tl_multicast.last_port_down_mid_replication``: a lane-1 multicast packet decided in the cycle of a lane-0 multicast packet is dropped as a multicast drop with thousands of ids free (for example two 8-port packets from ingress ports 3 and 4 in one cycle: lane 1's is dropped, ``CNT_MCAST`` counts one). The count of free unreserved ids that admission sees saturates at 8, so lane 1 can take at most 8 - C0 ids beside a lane-0 packet of C0 ports, while the interface document (Two-lane build) lets it take what is free after C0. A fix that saturates the count at 16 in the two-lane build made both cases pass but broke the replicator's two-lane unit case and the two-lane id proof, so it was taken back until those are brought along.
+- ``top-tl.test_tl_multicast.last_port_down_mid_replication``: fails for the same reason as the next entry.
+- ``top-tl.test_tl_multicast.multicast_across_halves``: a lane-1 multicast packet decided in the cycle of a lane-0 multicast packet is dropped as a multicast drop with thousands of ids free (for example two 8-port packets from ingress ports 3 and 4 in one cycle: lane 1's is dropped, ``CNT_MCAST`` counts one). The count of free unreserved ids that admission sees saturates at 8, so lane 1 can take at most 8 - C0 ids beside a lane-0 packet of C0 ports, while the interface document (Two-lane build) lets it take what is free after C0. A fix that saturates the count at 16 in the two-lane build made both cases of this module pass but broke the replicator's two-lane unit case and the two-lane id proof, so it was taken back until those are brought along.
 - ``unit-tl.admission``: 8 of the 14 two-lane cases of admission's testbench pass, and the ECN case and the five random profiles fail against the testbench's own model, which was written from the documents before the RTL existed and has not been reconciled with it. The first mismatches are a lane-1 unicast packet marked where the model draws no mark (ECN case, cycle 16794), a packet to a port whose queue is in a pause storm dropped as a threshold drop where the model keeps it and sends no PFC arrival (random unicast, cycle 29885), and PFC arrival limits one or two cells below the model's (alpha 5, pool 40). Each needs a decision between the RTL and the model from the interface document.
 
 Checks not in CI yet
@@ -19,7 +20,7 @@ Checks not in CI yet
 - The top-level tests run on the full build in CI. A run on the reduced build needs ``FULL_F=rtl/ltm_reduced.f`` and writes the same log and results file as the full-build run. ``test_random_traffic`` holds its packets back at the partition limit so it also passes on the reduced build, where it filled the pool before.
 - The equivalence proofs of mutants M26, M29, M37, M40, M41 and M45 take about 24, 14, 5, 4, 4 and 1 minutes, so ``make mutant-proofs`` runs them outside CI, and CI reports the six rows as skipped. On the current RTL M29, M37, M40, M41 and M45 were proved equivalent again, and the proof of M26 ran past the run's 15-minute limit on a loaded machine, so M26 was last proved on the RTL of release 1.0. The proof of M45 compares the decision stage through a view that passes the append queue only with its valid, as every consumer reads it, and holds for inputs in which a passing queue check implies that one replica fits the egress pool. ``formal.adm.fits`` (``make formal``) proves that of the second stage from the third cycle after reset, with every input of admission free, and no beat is valid before it.
 - Mutants M20 and M31 survive their unit tests and are waived, the two waivers the mutant rules allow, each with its reason in ``dv/mutants/<id>.waiver``. Neither can be seen from outside the block: M20 changes the reset value of a storm flag that the counters never use while every port is down after reset, and M31 leaves the token buckets empty until the first commit, which every shaped rate needs and which fills them. A proof of M20 at depth 5 did not finish in 15 minutes, and M31 is not equivalent at the scheduler's own boundary, where the live rates are free inputs. CI reports the two rows as skipped.
-- ``.ci/run`` took 43 minutes on 8 cores on a clean clone with an empty HOME (356 passed, 0 failed, 20 skipped), while a layout, its equivalence proof and the gate-level test shared the machine, over the half hour aimed at. The last run without other work, before the sixteen proofs and two more test modules of this release, took 23 minutes. The long pole is the Verilator model's build with coverage and the longest top-level modules.
+- ``.ci/run`` took 37 minutes on 8 cores on a clean clone with an empty HOME, with the two-lane checks included and a mutant proof and a planted-fault run sharing the machine, over the half hour aimed at. That run found four coverage exclusions pointing at package lines that had moved and counted one known failing test as a failure because its known-issues entry named two tests in one line. Both were fixed in those files alone, and the coverage gate and the summary rerun on that run's data give 387 passed, 0 failed, 20 skipped, with three known failures. The long pole is the Verilator model's build with coverage and the longest top-level modules.
 - The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1 make top-test_sched_share`` (about 19 minutes of simulation), not in CI. CI reports it as skipped.
 
 - Proofs, mutants, line and branch coverage and the layout of the two-lane build are later work. Its RTL is checked in CI by lint and the synthesis front end on both two-lane builds, the two-lane cases of the unit testbenches and the two-lane top-level modules, with every bound checker that fits the two-lane hierarchy on. In the two-lane build the admission port checker and the cover points of the top and of admission are not bound yet, because they take one lane and index the queues of one half.
