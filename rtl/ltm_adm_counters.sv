@@ -8,9 +8,7 @@
 module ltm_adm_counters
   import ltm_pkg::*;
   import ltm_adm_pkg::*;
-#(
-    parameter int unsigned REL_PORTS = 2 * LANES
-) (
+(
     input logic clk,
     input logic rst_n,
 

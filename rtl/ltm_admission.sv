@@ -46,7 +46,6 @@ module ltm_admission
 );
 
   localparam int unsigned COUNT_W = $clog2(NUM_PORTS + 1);
-  localparam int unsigned REL_PORTS = 2 * LANES;
 
   typedef logic [COUNT_W-1:0] replica_count_t;
 
@@ -323,9 +322,7 @@ module ltm_admission
   end
 
   // Occupancy counters
-  ltm_adm_counters #(
-      .REL_PORTS(REL_PORTS)
-  ) u_counters (
+  ltm_adm_counters u_counters (
       .clk              (clk),
       .rst_n            (rst_n),
       .commit           (commit),

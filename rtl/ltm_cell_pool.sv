@@ -23,7 +23,6 @@ module ltm_cell_pool
            ltm_cfg_if.pool                   cfg
 );
 
-  localparam int unsigned REL_PORTS = 2 * LANES;
   localparam int unsigned INTERNAL = LANES;
   localparam int unsigned SHARE_W = 3;
 

@@ -39,6 +39,8 @@ package ltm_pkg;
   localparam int unsigned HALVES = LANES;
   localparam int unsigned LANE_W = 1;
   localparam int unsigned LANE_COUNT_W = $clog2(LANES + 1);
+  // Release ports of the cell pool: an egress and an internal one per lane
+  localparam int unsigned REL_PORTS = 2 * LANES;
 
   // Ports, classes, queues and priority groups
   localparam int unsigned NUM_PORTS = 8;

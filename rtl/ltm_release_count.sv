@@ -6,9 +6,7 @@
 // partial count per reading lane, so every RAM has one read and one write a cycle.
 module ltm_release_count
   import ltm_pkg::*;
-#(
-    localparam int unsigned REL_PORTS = 2 * LANES
-) (
+(
     input  logic                  clk,
     input  logic                  rst_n,
     output logic                  swept,

@@ -1,9 +1,7 @@
 // Checker bound into ltm_cell_pool
 module ltm_cell_pool_check
   import ltm_pkg::*;
-#(
-    localparam int unsigned REL_PORTS = 2 * LANES
-) (
+(
     input logic                  clk,
     input logic                  rst_n,
     input logic  [    LANES-1:0] alloc_valid,

@@ -1,9 +1,7 @@
 // Release counts of ltm_cell_pool on a watched cell: freed exactly at its last release
 module ltm_pool_release_check
   import ltm_pkg::*;
-#(
-    localparam int unsigned REL_PORTS = 2 * LANES
-) (
+(
     input logic                  clk,
     input logic                  rst_n,
     input logic                  init_done,

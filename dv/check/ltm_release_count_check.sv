@@ -1,9 +1,7 @@
 // Checker bound into ltm_release_count
 module ltm_release_count_check
   import ltm_pkg::*;
-#(
-    localparam int unsigned REL_PORTS = 2 * LANES
-) (
+(
     input logic                  clk,
     input logic                  rst_n,
     input logic                  swept,

@@ -3,8 +3,6 @@
 interface ltm_discharge_if;
   import ltm_pkg::*;
 
-  localparam int unsigned REL_PORTS = 2 * LANES;
-
   logic [REL_PORTS-1:0] valid;
   tag_t                 tag   [REL_PORTS];
 
