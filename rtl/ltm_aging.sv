@@ -21,22 +21,10 @@ module ltm_aging
   localparam int unsigned SCAN = 0;
   localparam int unsigned FOLLOW = 1;
   localparam int unsigned INDEX_W = $clog2(HALF_QUEUES);
-  localparam int unsigned HALF_SHIFT = $clog2(HALVES);
 
   localparam logic [HALVES-1:0] HALF_BIT = 1 << HALF;
 
   typedef logic [INDEX_W-1:0] index_t;
-
-  // Queues of this half by local index: port number divided by HALVES, then the class
-  function automatic queue_t half_queue(input index_t index);
-    port_t number;
-    number = port_t'((32'(index >> CLASS_W) << HALF_SHIFT) + HALF);
-    return {number, index[CLASS_W-1:0]};
-  endfunction
-
-  function automatic index_t queue_index(input queue_t number);
-    return index_t'({port_of_queue(number) >> HALF_SHIFT, number[CLASS_W-1:0]});
-  endfunction
 
   typedef logic [TS_W-1:0] stamp_t;
   typedef logic [AGE_LIMIT_W-1:0] limit_t;
@@ -96,8 +84,8 @@ module ltm_aging
 
   // Pops requested this cycle
   for (genvar q = 0; q < HALF_QUEUES; q++) begin : g_pop
-    assign pop_hit[q]  = queue.pop_valid && (queue.pop_queue == half_queue(index_t'(q)));
-    assign inflight[q] = egress.inflight[half_queue(index_t'(q))];
+    assign pop_hit[q]  = queue.pop_valid && (queue.pop_queue == half_queue(HALF, q));
+    assign inflight[q] = egress.inflight[half_queue(HALF, q)];
   end
 
   // Queues to judge: the scan, and the queue whose pop returned last cycle
@@ -118,7 +106,7 @@ module ltm_aging
   end
 
   assign read_valid[SCAN]   = 1'b1;
-  assign read_queue[SCAN]   = half_queue(scan_index);
+  assign read_queue[SCAN]   = half_queue(HALF, 32'(scan_index));
   assign read_valid[FOLLOW] = follow_valid;
   assign read_queue[FOLLOW] = follow_queue;
 
@@ -128,7 +116,7 @@ module ltm_aging
   for (genvar j = 0; j < NUM_JUDGES; j++) begin : g_judge
     assign read_limit[j] = sched_cfg.age_limit[read_queue[j][CLASS_W-1:0]];
     assign read_ok[j] = read_valid[j] && age.head_ok[read_queue[j]] && !queue.empty[read_queue[j]]
-        && !egress.inflight[read_queue[j]] && !pop_hit[queue_index(
+        && !egress.inflight[read_queue[j]] && !pop_hit[queue_in_half(
         read_queue[j]
     )] && !sched_cfg.commit && (read_limit[j] != '0);
 
@@ -154,7 +142,7 @@ module ltm_aging
     // a head is found aged within a tick of crossing its limit, long before its age wraps.
     assign judge_age[j] = now - judge_ts[j];
     assign judge_aged[j] = judge_valid[j] && (judge_age[j] > stamp_t'(judge_limit[j]))
-        && !pop_hit[queue_index(
+        && !pop_hit[queue_in_half(
         judge_queue[j]
     )] && !egress.inflight[judge_queue[j]] && !sched_cfg.commit;
   end
@@ -164,7 +152,7 @@ module ltm_aging
     aged_set = '0;
     for (int unsigned j = 0; j < NUM_JUDGES; j++) begin
       if (judge_aged[j]) begin
-        aged_set[queue_index(judge_queue[j])] = 1'b1;
+        aged_set[queue_in_half(judge_queue[j])] = 1'b1;
       end
     end
   end
@@ -185,7 +173,7 @@ module ltm_aging
   always_comb begin
     age.due = '0;
     for (int unsigned q = 0; q < HALF_QUEUES; q++) begin
-      age.due[half_queue(index_t'(q))] = !sched_cfg.commit && aged[q] && !pop_hit[q] &&
+      age.due[half_queue(HALF, q)] = !sched_cfg.commit && aged[q] && !pop_hit[q] &&
           !inflight[q];
     end
   end

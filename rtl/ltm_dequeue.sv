@@ -41,22 +41,6 @@ module ltm_dequeue
   localparam int unsigned COUNT_W = $clog2((DESC_DEPTH + 1) * MAX_PKT_CELLS + 1);
   localparam int unsigned COMMIT_W = egress.COMMIT_W;
   localparam int unsigned STARVE_W = $clog2(STARVE_LIMIT + 1);
-  localparam int unsigned HALF_PORT_W = $clog2(HALF_PORTS);
-  localparam int unsigned HALF_SHIFT = $clog2(HALVES);
-
-  // Ports and queues of this half by local index. A port's local index is its number
-  // divided by HALVES, and a queue's is that of its port followed by its class.
-  function automatic port_t half_port(input int unsigned index);
-    return port_t'(index * HALVES + HALF);
-  endfunction
-
-  function automatic queue_t half_queue(input int unsigned index);
-    return {half_port(index / NUM_CLASSES), CLASS_W'(index % NUM_CLASSES)};
-  endfunction
-
-  function automatic logic [HALF_PORT_W-1:0] port_index(input port_t number);
-    return HALF_PORT_W'(number >> HALF_SHIFT);
-  endfunction
 
   // Popped descriptors
   logic                     done_maint;
@@ -141,7 +125,7 @@ module ltm_dequeue
 
   // Port walkers of this half, by local index
   for (genvar p = 0; p < HALF_PORTS; p++) begin : g_port
-    localparam port_t PORT = half_port(p);
+    localparam port_t PORT = half_port(HALF, p);
 
     assign walker_push[p] = done_emit && (done_port == PORT);
 
@@ -208,11 +192,11 @@ module ltm_dequeue
   always_comb begin
     egr_valid = '0;
     for (int unsigned p = 0; p < HALF_PORTS; p++) begin
-      egr_valid[half_port(p)] = emit[p];
+      egr_valid[half_port(HALF, p)] = emit[p];
     end
   end
 
-  assign slot_index = port_index(slot.slot_port);
+  assign slot_index = HALF_PORT_W'(port_in_half(slot.slot_port));
   assign egr_cell = walker_cell[slot_index];
   assign egr_sop = walker_sop[slot_index];
   assign egr_eop = !walker_more[slot_index];
@@ -325,7 +309,7 @@ module ltm_dequeue
       work_tag.resv   = 1'b0;
       work_charged    = 1'b1;
       work_tracked    = 1'b1;
-      work_queue      = {half_port(32'(hand_port)), walker_tc[hand_port]};
+      work_queue      = {half_port(HALF, 32'(hand_port)), walker_tc[hand_port]};
       work_lane       = walker_lane[hand_port];
     end
   end
@@ -359,7 +343,7 @@ module ltm_dequeue
 
   // Queue flush, pending until the queue is empty and its packets are freed
   for (genvar q = 0; q < HALF_QUEUES; q++) begin : g_queue
-    localparam queue_t QUEUE = half_queue(q);
+    localparam queue_t QUEUE = half_queue(HALF, q);
     logic start;
     logic maint_done;
     logic finished;

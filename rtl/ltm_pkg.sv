@@ -55,6 +55,8 @@ package ltm_pkg;
   localparam int unsigned GROUP_W = PORT_W + PRI_W;
   localparam int unsigned HALF_PORTS = NUM_PORTS / HALVES;
   localparam int unsigned HALF_QUEUES = NUM_QUEUES / HALVES;
+  localparam int unsigned HALF_SHIFT = $clog2(HALVES);
+  localparam int unsigned HALF_PORT_W = $clog2(HALF_PORTS);
 
   // Packets
   localparam int unsigned CELL_BYTES = 256;
@@ -234,6 +236,24 @@ package ltm_pkg;
 
   function automatic half_t half_of_queue(input queue_t queue);
     return half_of_port(port_of_queue(queue));
+  endfunction
+
+  // Ports and queues of a half by local index. A port's local index is its number
+  // divided by HALVES, and a queue's is that of its port followed by its class.
+  function automatic port_t half_port(input int unsigned half, input int unsigned index);
+    return port_t'(index * HALVES + half);
+  endfunction
+
+  function automatic queue_t half_queue(input int unsigned half, input int unsigned index);
+    return {half_port(half, index / NUM_CLASSES), CLASS_W'(index % NUM_CLASSES)};
+  endfunction
+
+  function automatic int unsigned port_in_half(input port_t port);
+    return 32'(port >> HALF_SHIFT);
+  endfunction
+
+  function automatic int unsigned queue_in_half(input queue_t queue);
+    return 32'({port_of_queue(queue) >> HALF_SHIFT, queue[CLASS_W-1:0]});
   endfunction
 
   // Halves that a port mask reaches

@@ -18,15 +18,11 @@ module ltm_port_calendar
 );
 
   // Ports of this half: h, h + 2, h + 4 and h + 6 in the two-lane build
-  function automatic port_t half_port(input int unsigned index);
-    return port_t'(index * HALVES + HALF);
-  endfunction
-
   function automatic logic [NUM_PORTS-1:0] half_ports();
     logic [NUM_PORTS-1:0] ports;
     ports = '0;
     for (int unsigned i = 0; i < HALF_PORTS; i++) begin
-      ports[half_port(i)] = 1'b1;
+      ports[half_port(HALF, i)] = 1'b1;
     end
     return ports;
   endfunction
@@ -39,7 +35,7 @@ module ltm_port_calendar
     if (LANES == 1 && mode == MODE_2X100G) count = 2;
     if (LANES == 1 && mode == MODE_4X50G) count = 4;
     if (LANES > 1 && mode == MODE_4X100G) count = 2;
-    return half_port(count - 1);
+    return half_port(HALF, count - 1);
   endfunction
 
   localparam logic [NUM_PORTS-1:0] OWN_PORTS = half_ports();
@@ -58,16 +54,16 @@ module ltm_port_calendar
     if (!rst_n) begin
       active_mode     <= RESET_MODE;
       slot.slot_valid <= 1'b0;
-      slot.slot_port  <= half_port(0);
+      slot.slot_port  <= half_port(HALF, 0);
     end else if (!cfg.init_done) begin
       active_mode     <= cfg.mode;
       slot.slot_valid <= 1'b0;
-      slot.slot_port  <= half_port(0);
+      slot.slot_port  <= half_port(HALF, 0);
     end else begin
       slot.slot_valid <= 1'b1;
       if (!slot.slot_valid || slot.slot_port == last_port(active_mode)) begin
         active_mode    <= cfg.mode;
-        slot.slot_port <= half_port(0);
+        slot.slot_port <= half_port(HALF, 0);
       end else begin
         slot.slot_port <= slot.slot_port + port_t'(HALVES);
       end
@@ -87,7 +83,7 @@ module ltm_port_calendar
   always_comb begin
     for (int unsigned p = 0; p < HALF_PORTS; p++) begin
       port_t number;
-      number = half_port(p);
+      number = half_port(HALF, p);
       emit_hit[p] = slot.emit_valid && slot.emit_port == number;
       credit_take[p] = egr_credit[number] && cfg.init_done && (outstanding[p] != '0 || emit_hit[p]);
     end
@@ -107,7 +103,7 @@ module ltm_port_calendar
       for (int unsigned p = 0; p < HALF_PORTS; p++) begin
         port_t number;
         logic [CREDIT_W-1:0] next_count;
-        number = half_port(p);
+        number = half_port(HALF, p);
         next_count = outstanding[p] + CREDIT_W'(emit_hit[p]) - CREDIT_W'(credit_take[p]);
         outstanding[p] <= next_count;
         slot.credit_ok[number] <= next_count < cfg.credit_depth[number];
@@ -124,7 +120,7 @@ module ltm_port_calendar
     idle_now = '0;
     for (int unsigned p = 0; p < HALF_PORTS; p++) begin
       port_t number;
-      number = half_port(p);
+      number = half_port(HALF, p);
       idle_now[number] = port.adm_idle[number] && port.queues_empty[number]
                          && port.sched_idle[number] && port.deq_idle[number]
                          && port.repl_idle[number] && outstanding[p] == '0;

@@ -28,30 +28,10 @@ module ltm_scheduler
   localparam int unsigned ROOM_W = 3;
   localparam logic [CLASS_W-1:0] MAINT_GAP = '1;
   localparam int unsigned INDEX_W = $clog2(HALF_QUEUES);
-  localparam int unsigned HALF_SHIFT = $clog2(HALVES);
-  localparam int unsigned HALF_PORT_W = $clog2(HALF_PORTS);
 
   typedef logic [HALF_PORT_W-1:0] port_index_t;
 
   typedef logic [NUM_CLASSES-1:0] class_vec_t;
-
-  // Ports and queues of this half by local index. A port's local index is its number
-  // divided by HALVES, and a queue's is that of its port followed by its class.
-  function automatic port_t half_port(input int unsigned index);
-    return port_t'(index * HALVES + HALF);
-  endfunction
-
-  function automatic queue_t half_queue(input int unsigned index);
-    return {half_port(index / NUM_CLASSES), CLASS_W'(index % NUM_CLASSES)};
-  endfunction
-
-  function automatic int unsigned port_index(input port_t number);
-    return 32'(number >> HALF_SHIFT);
-  endfunction
-
-  function automatic int unsigned queue_index(input queue_t number);
-    return 32'({port_of_queue(number) >> HALF_SHIFT, number[CLASS_W-1:0]});
-  endfunction
 
   // Slot sequence of a half. In the two-lane build each half runs the one-lane sequence
   // with half as many ports as the mode has.
@@ -204,7 +184,7 @@ module ltm_scheduler
       pause_q <= '0;
     end else begin
       for (int unsigned i = 0; i < HALF_QUEUES; i++) begin
-        pause_q[i] <= rx_pause[half_queue(i)];
+        pause_q[i] <= rx_pause[half_queue(HALF, i)];
       end
     end
   end
@@ -212,15 +192,15 @@ module ltm_scheduler
   // Settings of this half
   always_comb begin
     for (int unsigned i = 0; i < HALF_QUEUES; i++) begin
-      dwrr_weight[i] = cfg.dwrr_weight[half_queue(i)];
-      guar_bytes[i]  = sched_cfg.guar_bytes[half_queue(i)];
-      q_rate[i]      = sched_cfg.q_rate[half_queue(i)];
-      q_burst[i]     = sched_cfg.q_burst[half_queue(i)];
+      dwrr_weight[i] = cfg.dwrr_weight[half_queue(HALF, i)];
+      guar_bytes[i]  = sched_cfg.guar_bytes[half_queue(HALF, i)];
+      q_rate[i]      = sched_cfg.q_rate[half_queue(HALF, i)];
+      q_burst[i]     = sched_cfg.q_burst[half_queue(HALF, i)];
     end
     for (int unsigned i = 0; i < HALF_PORTS; i++) begin
-      guar_period[i] = sched_cfg.guar_period[half_port(i)];
-      p_rate[i]      = sched_cfg.p_rate[half_port(i)];
-      p_burst[i]     = sched_cfg.p_burst[half_port(i)];
+      guar_period[i] = sched_cfg.guar_period[half_port(HALF, i)];
+      p_rate[i]      = sched_cfg.p_rate[half_port(HALF, i)];
+      p_burst[i]     = sched_cfg.p_burst[half_port(HALF, i)];
     end
   end
 
@@ -239,9 +219,9 @@ module ltm_scheduler
   always_comb begin
     for (int unsigned i = 0; i < HALF_QUEUES; i++) begin
       port_t queue_port;
-      queue_port = half_port(i / NUM_CLASSES);
+      queue_port = half_port(HALF, i / NUM_CLASSES);
       strict_q[i] = sched_cfg.strict[queue_port][i%NUM_CLASSES];
-      open_q[i] = has_packet[i] && !pause_q[i] && !egress.drain[half_queue(i)] &&
+      open_q[i] = has_packet[i] && !pause_q[i] && !egress.drain[half_queue(HALF, i)] &&
           port.up[queue_port] && queue_open[i] && port_open[i/NUM_CLASSES];
       dwrr_eligible[i] = open_q[i] && !strict_q[i];
     end
@@ -262,9 +242,9 @@ module ltm_scheduler
     end else begin
       for (int unsigned i = 0; i < HALF_QUEUES; i++) begin
         logic [PKTS_W-1:0] next_packets;
-        next_packets = packets[i] - PKTS_W'(s3_valid && s3_queue == half_queue(i));
+        next_packets = packets[i] - PKTS_W'(s3_valid && s3_queue == half_queue(HALF, i));
         for (int unsigned l = 0; l < LANES; l++) begin
-          next_packets = next_packets + PKTS_W'(app_valid[l] && app_queue[l] == half_queue(i));
+          next_packets = next_packets + PKTS_W'(app_valid[l] && app_queue[l] == half_queue(HALF, i));
         end
         packets[i] <= next_packets;
         has_packet[i] <= next_packets != '0;
@@ -288,10 +268,10 @@ module ltm_scheduler
       charge_queue <= '0;
       charge_port  <= '0;
       if (queue.done_valid && !maint_tier(queue.done_tier)) begin
-        charge_queue[queue_index(queue.done_queue)] <= 1'b1;
-        charge_port[port_index(port_of_queue(queue.done_queue))] <= 1'b1;
-        charge_dwrr[queue_index(queue.done_queue)] <= queue.done_tier == TIER_DWRR;
-        charge_guar[queue_index(queue.done_queue)] <= queue.done_tier == TIER_GUAR;
+        charge_queue[queue_in_half(queue.done_queue)] <= 1'b1;
+        charge_port[port_in_half(port_of_queue(queue.done_queue))] <= 1'b1;
+        charge_dwrr[queue_in_half(queue.done_queue)] <= queue.done_tier == TIER_DWRR;
+        charge_guar[queue_in_half(queue.done_queue)] <= queue.done_tier == TIER_GUAR;
       end
       charge_len <= queue.done_desc.len;
     end
@@ -363,7 +343,7 @@ module ltm_scheduler
     logic [LIMIT_W-1:0] s1_commit;
 
     s1_port = slot.slot_port;
-    s1_index = HALF_PORT_W'(port_index(s1_port));
+    s1_index = HALF_PORT_W'(port_in_half(s1_port));
 
     // An aged head is only taken while no pop of its queue is in the pipeline, because
     // the due bit of a queue whose pick is in flight refers to a head that has left. A
@@ -375,7 +355,7 @@ module ltm_scheduler
       logic [INDEX_W-1:0] i;
       logic popping;
       q = {s1_port, CLASS_W'(c)};
-      i = INDEX_W'(queue_index(q));
+      i = INDEX_W'(queue_in_half(q));
       popping = (s3_valid && s3_queue == q) || (s4_valid && s4_queue == q);
       avail[c] = has_packet[i] && !(s3_valid && s3_queue == q && one_packet[i]);
       s1_drain_vec[c] = avail[c] && egress.drain[q];
@@ -519,7 +499,7 @@ module ltm_scheduler
       s4_tier  <= TIER_DWRR;
     end else begin
       s3_valid <= s2_take_maint || s2_take_pick;
-      s3_queue <= {half_port(32'(s2_port)), s2_class};
+      s3_queue <= {half_port(HALF, 32'(s2_port)), s2_class};
       s3_tier  <= s2_tier;
       s4_valid <= s3_valid;
       s4_queue <= s3_queue;
@@ -542,7 +522,7 @@ module ltm_scheduler
       logic busy_s2;
       logic busy_s3;
       logic busy_s4;
-      busy_s2 = s2_valid && half_port(32'(s2_port)) == port_t'(p) && (s2_pick_ok || s2_take_maint);
+      busy_s2 = s2_valid && half_port(HALF, 32'(s2_port)) == port_t'(p) && (s2_pick_ok || s2_take_maint);
       busy_s3 = s3_valid && port_of_queue(s3_queue) == port_t'(p);
       busy_s4 = s4_valid && port_of_queue(s4_queue) == port_t'(p);
       port.sched_idle[p] = !(busy_s2 || busy_s3 || busy_s4);
