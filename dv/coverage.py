@@ -1,11 +1,13 @@
 """Coverage gate: RTL lines and branches from a Verilator lcov file, cover points from its data file.
 
 Usage: coverage.py LCOV_INFO COVERAGE_DAT EXCLUSIONS
+       coverage.py --relocate EXCLUSIONS
 
 Prints lines and branches per RTL file and in total, both before and after the exclusions,
 then every cover point with its hit count, and exits 1 when lines or branches are below
 90%, a cover point has no hit, or an exclusion is malformed, has no reason or no longer
-matches its source line.
+matches its source line. With --relocate it moves each exclusion whose text has moved to the
+nearest line within 60 that reads it, and lists the exclusions it cannot place.
 """
 import re
 import sys
@@ -85,11 +87,38 @@ def read_exclusions(path, root):
     return excluded, faults
 
 
+def relocate(path, root, reach=60):
+    """Move exclusions to the nearest line that still reads their text. Returns the count left unplaced."""
+    rows = Path(path).read_text().splitlines()
+    unplaced = 0
+    for index, text in enumerate(rows):
+        match = EXCLUSION.match(text.strip())
+        if not match:
+            continue
+        source, line, expected = match["file"], int(match["line"]), match["text"].strip()
+        file_lines = (root / source).read_text().splitlines() if (root / source).exists() else []
+        if line <= len(file_lines) and expected and expected in file_lines[line - 1]:
+            continue
+        near = [n for n in range(max(1, line - reach), min(len(file_lines), line + reach) + 1)
+                if expected in file_lines[n - 1]]
+        if not near:
+            print(f"not placed: {source}:{line} '{expected}'")
+            unplaced += 1
+            continue
+        moved = min(near, key=lambda n: abs(n - line))
+        rows[index] = text.replace(f"{source}:{line} ", f"{source}:{moved} ", 1)
+        print(f"moved: {source}:{line} to {moved}")
+    Path(path).write_text("\n".join(rows) + "\n")
+    return unplaced
+
+
 def percent(hit, total):
     return 100.0 * hit / total if total else 0.0
 
 
 def main():
+    if sys.argv[1:2] == ["--relocate"]:
+        return 1 if relocate(sys.argv[2], Path.cwd()) else 0
     info, data, exclusions = sys.argv[1:4]
     lines, branches = read_lcov(info)
     points = read_points(data)
