@@ -1,17 +1,11 @@
 // Queue link manager against a reference of 64 FIFO queues and the cell chains
 module tb_queue_link;
   import ltm_pkg::*;
+  import tb_queue_link_pkg::*;
 
   localparam int unsigned CELL_POOL = 1024;
   localparam int unsigned REPLICA_POOL = 64;
-  localparam int unsigned REPLICA_W = $clog2(NUM_REPLICAS);
-  localparam int unsigned RECENT = 8;
   localparam int unsigned DRAIN_LIMIT = 20000;
-
-  typedef struct packed {
-    node_t node;
-    desc_t desc;
-  } packet_t;
 
   typedef struct packed {
     node_t node;
@@ -48,36 +42,17 @@ module tb_queue_link;
       .cfg      (cfg.qlink)
   );
 
-  // Reference queues: every append in order, and how many of them the
-  // scheduler has been told about and not yet popped
-  packet_t fifo[NUM_QUEUES][$];
-  int unsigned avail[NUM_QUEUES];
-  longint last_pop[NUM_QUEUES];
+  // Reference queues and cell links, and the queue depth at each queue's last pop
+  queue_link_model model = new("tb_queue_link");
   int unsigned avail_at_pop[NUM_QUEUES];
-  longint cycle = 0;
-  int unsigned errors = 0;
-
-  // Expected outputs of the next cycle
-  bit exp_done;
-  queue_t exp_done_queue;
-  packet_t exp_done_packet;
-  tier_e exp_done_tier;
-  bit exp_report;
-  queue_t exp_report_queue;
-  bit exp_read;
-  cell_t exp_read_cell;
-  cell_t exp_read_next;
-  int unsigned exp_stat;
 
   // Cells, replica ids and chains
-  cell_t cell_free[$];
+  id_pool #(cell_t) free_cells = new();
+  id_pool #(replica_t) free_replicas = new();
   cell_t cell_cooling[$];
   longint cell_ready[$];
-  logic [REPLICA_W-1:0] replica_free[$];
-  cell_t link_next[cell_t];
   int unsigned head_cells[cell_t];
   int unsigned head_refs[cell_t];
-  cell_t recent[$];
 
   // Walker over popped packets, one cell-link read per cycle
   walk_t walks[$];
@@ -139,100 +114,56 @@ module tb_queue_link;
   longint reads = 0;
 
   function automatic void fail(input string what);
-    errors++;
-    $error("tb_queue_link: cycle %0d: %s", cycle, what);
+    model.fail(what);
   endfunction
 
   // Pools
 
   function automatic void pools_reset();
-    cell_t cell_id;
-    logic [REPLICA_W-1:0] replica;
-    bit taken[cell_t];
-    bit replica_taken[logic [REPLICA_W-1:0]];
-    cell_free.delete();
     cell_cooling.delete();
     cell_ready.delete();
-    replica_free.delete();
-    // Both ends of the range are always in the pool
-    cell_free.push_back('0);
-    cell_free.push_back(cell_t'(NUM_CELLS - 1));
-    taken['0] = 1'b1;
-    taken[cell_t'(NUM_CELLS-1)] = 1'b1;
-    while (cell_free.size() < CELL_POOL) begin
-      cell_id = cell_t'($urandom_range(NUM_CELLS - 1, 0));
-      if (!taken.exists(cell_id)) begin
-        taken[cell_id] = 1'b1;
-        cell_free.push_back(cell_id);
-      end
-    end
-    replica_free.push_back('0);
-    replica_free.push_back(REPLICA_W'(NUM_REPLICAS - 1));
-    replica_taken['0] = 1'b1;
-    replica_taken[REPLICA_W'(NUM_REPLICAS-1)] = 1'b1;
-    while (replica_free.size() < REPLICA_POOL) begin
-      replica = REPLICA_W'($urandom_range(NUM_REPLICAS - 1, 0));
-      if (!replica_taken.exists(replica)) begin
-        replica_taken[replica] = 1'b1;
-        replica_free.push_back(replica);
-      end
-    end
-  endfunction
-
-  function automatic cell_t cell_take();
-    int unsigned index;
-    cell_t cell_id;
-    index   = $urandom_range(cell_free.size() - 1, 0);
-    cell_id = cell_free[index];
-    cell_free.delete(index);
-    return cell_id;
+    free_cells.fill(CELL_POOL, NUM_CELLS);
+    free_replicas.fill(REPLICA_POOL, NUM_REPLICAS);
   endfunction
 
   function automatic void cell_give(input cell_t cell_id);
     cell_cooling.push_back(cell_id);
-    cell_ready.push_back(cycle + longint'($urandom_range(3, 0)));
+    cell_ready.push_back(model.cycle + longint'($urandom_range(3, 0)));
   endfunction
 
   function automatic void cooling_step();
-    while (cell_cooling.size() > 0 && cell_ready[0] <= cycle) begin
-      cell_free.push_back(cell_cooling.pop_front());
+    while (cell_cooling.size() > 0 && cell_ready[0] <= model.cycle) begin
+      free_cells.give(cell_cooling.pop_front());
       void'(cell_ready.pop_front());
     end
-  endfunction
-
-  function automatic logic [REPLICA_W-1:0] replica_take();
-    int unsigned index;
-    logic [REPLICA_W-1:0] replica;
-    index   = $urandom_range(replica_free.size() - 1, 0);
-    replica = replica_free[index];
-    replica_free.delete(index);
-    return replica;
   endfunction
 
   function automatic node_t unicast_node(input cell_t cell_id);
     return node_t'(cell_id);
   endfunction
 
-  function automatic node_t replica_node(input logic [REPLICA_W-1:0] replica);
+  function automatic node_t replica_node(input replica_t replica);
     return node_t'(REPLICA_BASE + replica);
+  endfunction
+
+  // Every cell link of this build sits in lane 0's RAM
+  function automatic link_key_t key_of(input cell_t cell_id);
+    return '{lane: '0, cell_id: cell_id};
+  endfunction
+
+  function automatic cell_t next_of(input cell_t cell_id);
+    return model.next_of[0][key_of(cell_id)];
   endfunction
 
   // Whole model back to its reset state
 
   function automatic void model_reset();
+    model.reset();
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
-      fifo[q].delete();
-      avail[q] = 0;
-      last_pop[q] = -10;
       avail_at_pop[q] = 0;
     end
-    exp_done   = 1'b0;
-    exp_report = 1'b0;
-    exp_read   = 1'b0;
-    link_next.delete();
     head_cells.delete();
     head_refs.delete();
-    recent.delete();
     walks.delete();
     walk_busy  = 1'b0;
     walk_left  = 0;
@@ -247,35 +178,29 @@ module tb_queue_link;
     link[0].app_queue = q;
     link[0].app_node  = packet.node;
     link[0].app_desc  = packet.desc;
-    fifo[q].push_back(packet);
-    exp_report = 1'b1;
-    exp_report_queue = q;
+    model.append(0, q, packet);
     appends++;
-    if (avail[q] > 0 && last_pop[q] == cycle - 1 && avail_at_pop[q] >= 3) begin
+    if (model.avail[q] > 0 && model.last_pop[q] == model.cycle - 1 && avail_at_pop[q] >= 3) begin
       cov_refill_meets_app++;
     end
   endfunction
 
   function automatic void do_pop(input queue_t q, input tier_e tier);
-    if (avail[q] == 0 || last_pop[q] >= cycle - 1) begin
+    packet_t packet;
+    if (!model.can_pop(q)) begin
       fail($sformatf("testbench broke the pop rules on queue %0d", q));
       return;
     end
-    if (last_pop[q] == cycle - 2 && avail_at_pop[q] >= 3) begin
+    if (model.last_pop[q] == model.cycle - 2 && avail_at_pop[q] >= 3) begin
       cov_refill_meets_pop++;
     end
     queue.pop_valid = 1'b1;
     queue.pop_queue = q;
     queue.pop_tier = tier;
-    exp_done = 1'b1;
-    exp_done_queue = q;
-    exp_done_tier = tier;
-    exp_done_packet = fifo[q].pop_front();
-    avail_at_pop[q] = avail[q];
-    avail[q]--;
-    last_pop[q] = cycle;
-    walks.push_back('{node: exp_done_packet.node, head: exp_done_packet.desc.head,
-                    cells: PKT_CELLS_W'(head_cells[exp_done_packet.desc.head])});
+    avail_at_pop[q] = model.avail[q];
+    packet = model.pop(q, tier);
+    walks.push_back('{node: packet.node, head: packet.desc.head,
+                    cells: PKT_CELLS_W'(head_cells[packet.desc.head])});
     pops++;
   endfunction
 
@@ -283,15 +208,11 @@ module tb_queue_link;
     link[0].link_valid = 1'b1;
     link[0].link_cell  = cell_id;
     link[0].link_next  = next;
-    link_next[cell_id] = next;
-    recent.push_back(cell_id);
-    if (recent.size() > RECENT) begin
-      void'(recent.pop_front());
-    end
+    model.link(key_of(cell_id), next, '1);
   endfunction
 
   function automatic void do_read(input cell_t cell_id);
-    if (!link_next.exists(cell_id)) begin
+    if (!model.holds(0, key_of(cell_id))) begin
       fail($sformatf("testbench read cell %0d that holds no link", cell_id));
       return;
     end
@@ -303,9 +224,7 @@ module tb_queue_link;
     end
     cell_link.rd_valid = 1'b1;
     cell_link.rd_cell = cell_id;
-    exp_read = 1'b1;
-    exp_read_cell = cell_id;
-    exp_read_next = link_next[cell_id];
+    model.read(0, key_of(cell_id));
     reads++;
   endfunction
 
@@ -315,15 +234,15 @@ module tb_queue_link;
     cell_t cell_id;
     cell_t next;
     if (walk.node[NODE_W-1]) begin
-      replica_free.push_back(walk.node[REPLICA_W-1:0]);
+      free_replicas.give(walk.node[REPLICA_W-1:0]);
     end
     head_refs[walk.head]--;
     if (head_refs[walk.head] == 0) begin
       cell_id = walk.head;
       for (int unsigned index = 0; index < walk.cells; index++) begin
-        next = link_next.exists(cell_id) ? link_next[cell_id] : cell_id;
+        next = model.holds(0, key_of(cell_id)) ? next_of(cell_id) : cell_id;
         if (index + 1 < walk.cells) begin
-          link_next.delete(cell_id);
+          model.next_of[0].delete(key_of(cell_id));
         end
         cell_give(cell_id);
         cell_id = next;
@@ -350,7 +269,7 @@ module tb_queue_link;
     end
     if (walk_busy && port_free) begin
       do_read(walk_cell);
-      walk_cell = link_next[walk_cell];
+      walk_cell = next_of(walk_cell);
       walk_left--;
       if (walk_left == 0) begin
         walk_busy = 1'b0;
@@ -382,21 +301,22 @@ module tb_queue_link;
     if ($urandom_range(99, 0) < mcast_rate) begin
       copies = $urandom_range(4, 2);
     end
-    if (cell_free.size() < cells || (copies > 1 && replica_free.size() < copies)) begin
+    if (free_cells.size() < cells || (copies > 1 && free_replicas.size() < copies)) begin
       return 1'b0;
     end
     gen_cells.delete();
     gen_queues.delete();
     gen_nodes.delete();
     for (int unsigned index = 0; index < cells; index++) begin
-      gen_cells.push_back(cell_take());
+      gen_cells.push_back(free_cells.take());
     end
     while (gen_queues.size() < copies) begin
       q = (copies > 1) ? queue_t'($urandom_range(NUM_QUEUES - 1, 0)) : pick_queue();
       if (!used.exists(q)) begin
         used[q] = 1'b1;
         gen_queues.push_back(q);
-        gen_nodes.push_back(copies > 1 ? replica_node(replica_take()) : unicast_node(gen_cells[0]));
+        gen_nodes.push_back(copies > 1 ? replica_node(free_replicas.take()) :
+                                         unicast_node(gen_cells[0]));
       end
     end
     gen_desc.head = gen_cells[0];
@@ -438,6 +358,7 @@ module tb_queue_link;
     end
     packet.node = gen_nodes[gen_sent];
     packet.desc = gen_desc;
+    packet.lane = '0;
     do_append(gen_queues[gen_sent], packet);
     gen_sent++;
     if (gen_sent == gen_queues.size()) begin
@@ -449,8 +370,9 @@ module tb_queue_link;
   function automatic packet_t single_packet();
     packet_t packet;
     cell_t   cell_id;
-    cell_id = cell_take();
+    cell_id = free_cells.take();
     packet.node = unicast_node(cell_id);
+    packet.lane = '0;
     packet.desc.head = cell_id;
     packet.desc.len = LEN_W'($urandom_range(CELL_BYTES, 1));
     packet.desc.src_port = PORT_W'($urandom);
@@ -471,7 +393,7 @@ module tb_queue_link;
       return;
     end
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
-      if (avail[q] > 0 && last_pop[q] < cycle - 1) begin
+      if (model.can_pop(queue_t'(q))) begin
         candidates.push_back(queue_t'(q));
       end
     end
@@ -482,7 +404,7 @@ module tb_queue_link;
 
   function automatic void read_step();
     cell_t cell_id;
-    if (cell_link.rd_valid || walk_busy || walks.size() > 0 || recent.size() == 0) begin
+    if (cell_link.rd_valid || walk_busy || walks.size() > 0 || model.recent.size() == 0) begin
       return;
     end
     if ($urandom_range(99, 0) >= read_rate) begin
@@ -492,9 +414,9 @@ module tb_queue_link;
     if (link[0].link_valid && $urandom_range(1, 0) == 1) begin
       cell_id = link[0].link_cell;
     end else begin
-      cell_id = recent[$urandom_range(recent.size()-1, 0)];
+      cell_id = model.recent[$urandom_range(model.recent.size()-1, 0)].cell_id;
     end
-    if (link_next.exists(cell_id)) begin
+    if (model.holds(0, key_of(cell_id))) begin
       do_read(cell_id);
     end
   endfunction
@@ -502,76 +424,20 @@ module tb_queue_link;
   // Outputs of the cycle against what the last cycle's inputs promised
 
   function automatic void check_outputs();
-    packet_t done;
-    if (queue.done_valid !== exp_done) begin
-      fail($sformatf("done_valid %b, expected %b", queue.done_valid, exp_done));
-    end else if (exp_done) begin
-      done.node = queue.done_node;
-      done.desc = queue.done_desc;
-      if (queue.done_queue !== exp_done_queue || done !== exp_done_packet
-          || queue.done_tier !== exp_done_tier) begin
-        fail($sformatf(
-             "queue %0d popped %h, %h, tier %0d, expected queue %0d %h, %h, tier %0d",
-             queue.done_queue,
-             done.node,
-             done.desc,
-             queue.done_tier,
-             exp_done_queue,
-             exp_done_packet.node,
-             exp_done_packet.desc,
-             exp_done_tier
-             ));
-      end
-    end
-    if (queue.app_valid[0] !== exp_report) begin
-      fail($sformatf("app_valid %b, expected %b", queue.app_valid, exp_report));
-    end else if (exp_report && queue.app_queue[0] !== exp_report_queue) begin
-      fail($sformatf(
-           "append reported for queue %0d, expected %0d", queue.app_queue[0], exp_report_queue));
-    end
-    if (exp_read && cell_link.rd_next !== exp_read_next) begin
-      fail($sformatf(
-           "cell %0d links to %0d, expected %0d", exp_read_cell, cell_link.rd_next, exp_read_next));
-    end
-    // The statistic register is reset too, so it reads zero while rst_n is low
-    if (cfg.stat_q_packets !== (rst_n ? occ_t'(exp_stat) : '0)) begin
-      fail($sformatf("stat_q_packets %0d, expected %0d", cfg.stat_q_packets, rst_n ? exp_stat : 0));
-    end
-  endfunction
-
-  // Head stamps for aging: every queue with packets in the table shows its head
-  function automatic void check_heads();
-    bit held;
-    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
-      held = avail[q] > 0;
-      if (age.head_ok[q] !== held) begin
-        fail($sformatf("head_ok of queue %0d is %b, expected %b", q, age.head_ok[q], held));
-      end else if (held && age.head_ts[q] !== fifo[q][0].desc.timestamp) begin
-        fail($sformatf(
-             "head_ts of queue %0d is %h, expected %h", q, age.head_ts[q], fifo[q][0].desc.timestamp
-             ));
-      end
-    end
+    model.check_done(0, queue.done_valid, queue.done_queue, queue.done_node, queue.done_desc,
+                     queue.done_tier, queue.done_lane);
+    model.check_reports(0, queue.app_valid, queue.app_queue);
+    model.check_read(0, cell_link.rd_next);
+    model.check_stat(0, cfg.stat_q_packets, rst_n);
   endfunction
 
   function automatic void check_empty();
-    logic [NUM_QUEUES-1:0] empty;
-    logic [ NUM_PORTS-1:0] ports;
     for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
-      empty[q] = (avail[q] == 0);
-      if (avail[q] > max_depth) begin
-        max_depth = avail[q];
+      if (model.avail[q] > max_depth) begin
+        max_depth = model.avail[q];
       end
     end
-    for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-      ports[p] = &empty[p*NUM_CLASSES+:NUM_CLASSES];
-    end
-    if (queue.empty !== empty) begin
-      fail($sformatf("empty %h, expected %h", queue.empty, empty));
-    end
-    if (port.queues_empty !== ports) begin
-      fail($sformatf("queues_empty %h, expected %h", port.queues_empty, ports));
-    end
+    model.check_empty(0, queue.empty, port.queues_empty);
   endfunction
 
   // One clock cycle: check this cycle's outputs, then drive its inputs
@@ -580,18 +446,16 @@ module tb_queue_link;
     queue_t stat_queue;
     int unsigned ahead;
     @(negedge clk);
-    cycle++;
+    model.cycle++;
     check_outputs();
     if (rst_n) begin
-      check_heads();
+      model.check_heads(0, age.head_ok, age.head_ts);
     end
-    staged = exp_report;
-    staged_queue = exp_report_queue;
+    staged = model.exp_report[0];
+    staged_queue = model.exp_report_queue[0];
     prev_link_valid = link[0].link_valid;
     prev_link_cell = link[0].link_cell;
-    if (exp_report) begin
-      avail[exp_report_queue]++;
-    end
+    model.take_reports();
     check_empty();
     cooling_step();
 
@@ -608,9 +472,7 @@ module tb_queue_link;
     cell_link.rd_valid = 1'b0;
     cell_link.rd_cell = 'x;
     cell_link.rd_lane = '0;
-    exp_done = 1'b0;
-    exp_report = 1'b0;
-    exp_read = 1'b0;
+    model.clear();
 
     if (hold_reset) begin
       rst_n = 1'b0;
@@ -649,10 +511,7 @@ module tb_queue_link;
 
     stat_queue = queue_t'($urandom_range(NUM_QUEUES - 1, 0));
     cfg.stat_queue = stat_queue;
-    exp_stat = avail[stat_queue];
-    if (queue.pop_valid && queue.pop_queue == stat_queue) begin
-      exp_stat++;
-    end
+    model.stat(0, stat_queue);
 
     req_app  = 1'b0;
     req_pop  = 1'b0;
@@ -661,15 +520,6 @@ module tb_queue_link;
   endtask
 
   // Directed building blocks
-
-  function automatic bit can_pop(input queue_t q);
-    int unsigned count;
-    count = avail[q];
-    if (exp_report && exp_report_queue == q) begin
-      count++;
-    end
-    return count > 0 && last_pop[q] < cycle;
-  endfunction
 
   task automatic idle(input int unsigned cycles);
     repeat (cycles) tick();
@@ -682,7 +532,7 @@ module tb_queue_link;
   endtask
 
   task automatic pop(input queue_t q);
-    if (!can_pop(q)) begin
+    if (!model.pop_ready(q)) begin
       fail($sformatf("directed pop of queue %0d breaks the pop rules", q));
     end
     req_pop = 1'b1;
@@ -698,15 +548,15 @@ module tb_queue_link;
 
   task automatic drain(input queue_t q);
     int unsigned guard = 0;
-    while (fifo[q].size() > 0 && guard < DRAIN_LIMIT) begin
-      if (can_pop(q)) begin
+    while (model.fifo[q].size() > 0 && guard < DRAIN_LIMIT) begin
+      if (model.pop_ready(q)) begin
         req_pop = 1'b1;
         req_pop_queue = q;
       end
       tick();
       guard++;
     end
-    if (fifo[q].size() > 0) begin
+    if (model.fifo[q].size() > 0) begin
       fail($sformatf("queue %0d did not drain", q));
     end
   endtask
@@ -758,7 +608,7 @@ module tb_queue_link;
     repeat (40) begin
       req_app = 1'b1;
       req_app_queue = q;
-      if (can_pop(q)) begin
+      if (model.pop_ready(q)) begin
         req_pop = 1'b1;
         req_pop_queue = q;
       end
@@ -815,8 +665,8 @@ module tb_queue_link;
     cell_t cell_x;
     cell_t cell_y;
     cell_t next[4];
-    cell_x = cell_take();
-    cell_y = cell_take();
+    cell_x = free_cells.take();
+    cell_y = free_cells.take();
     for (int unsigned index = 0; index < 4; index++) begin
       next[index] = cell_t'($urandom);
     end
@@ -859,8 +709,8 @@ module tb_queue_link;
     tick();
     idle(1);
 
-    link_next.delete(cell_x);
-    link_next.delete(cell_y);
+    model.next_of[0].delete(key_of(cell_x));
+    model.next_of[0].delete(key_of(cell_y));
     cell_give(cell_x);
     cell_give(cell_y);
   endtask
@@ -873,7 +723,7 @@ module tb_queue_link;
     idle(3);
     hold_reset = 1'b0;
     directed = 1'b1;
-    cell_id = cell_take();
+    cell_id = free_cells.take();
     q = queue_t'($urandom_range(NUM_QUEUES - 1, 0));
     req_link = 1'b1;
     req_link_cell = cell_id;
@@ -884,7 +734,7 @@ module tb_queue_link;
     cov_reset_access++;
     pop(q);
     idle(2);
-    link_next.delete(cell_id);
+    model.next_of[0].delete(key_of(cell_id));
     cell_give(cell_id);
   endtask
 
@@ -914,12 +764,7 @@ module tb_queue_link;
     do begin
       tick();
       guard++;
-      busy = gen_active || walk_busy || walks.size() > 0;
-      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
-        if (fifo[q].size() > 0) begin
-          busy = 1'b1;
-        end
-      end
+      busy = gen_active || walk_busy || walks.size() > 0 || model.busy();
     end while (busy && guard < DRAIN_LIMIT);
     if (busy) begin
       fail("traffic did not drain");
@@ -927,12 +772,6 @@ module tb_queue_link;
     directed = 1'b1;
     idle(8);
   endtask
-
-  function automatic void require(input bit condition, input string what);
-    if (!condition) begin
-      fail($sformatf("case never came up: %s", what));
-    end
-  endfunction
 
   task automatic one_lane_test();
     longint full_start;
@@ -967,13 +806,13 @@ module tb_queue_link;
     // One append and one pop every cycle over a backlog on 16 queues
     random_phase(300, 100, 0, 0, 0, 0, TRAFFIC_WIDE);
     full_before = cov_full_rate;
-    full_start  = cycle;
+    full_start  = model.cycle;
     random_phase(8000, 100, 100, 0, 0, 0, TRAFFIC_WIDE);
-    if (cov_full_rate - full_before < (cycle - full_start) * 99 / 100) begin
+    if (cov_full_rate - full_before < (model.cycle - full_start) * 99 / 100) begin
       fail($sformatf(
            "only %0d of %0d cycles carried an append and a pop",
            cov_full_rate - full_before,
-           cycle - full_start
+           model.cycle - full_start
            ));
     end
     drain_all();
@@ -990,31 +829,31 @@ module tb_queue_link;
     drain_all();
 
     // Everything left the model and every case came up
-    if (cell_free.size() + cell_cooling.size() != CELL_POOL) begin
-      fail($sformatf("%0d cells of %0d came back", cell_free.size() + cell_cooling.size(), CELL_POOL
-           ));
+    if (free_cells.size() + cell_cooling.size() != CELL_POOL) begin
+      fail($sformatf(
+           "%0d cells of %0d came back", free_cells.size() + cell_cooling.size(), CELL_POOL));
     end
-    if (replica_free.size() != REPLICA_POOL) begin
-      fail($sformatf("%0d replica ids of %0d came back", replica_free.size(), REPLICA_POOL));
+    if (free_replicas.size() != REPLICA_POOL) begin
+      fail($sformatf("%0d replica ids of %0d came back", free_replicas.size(), REPLICA_POOL));
     end
     for (int unsigned k = 0; k < 4; k++) begin
-      require(cov_same[k] > 0, $sformatf("append staged with a pop, %0d packets ahead", k));
+      model.require(cov_same[k] > 0, $sformatf("append staged with a pop, %0d packets ahead", k));
     end
-    require(cov_refill_meets_pop > 0, "refill meets the next pop");
-    require(cov_refill_meets_app > 0, "refill in flight meets an append");
-    require(cov_forward_new > 0, "cell-link read of a write in the same cycle");
-    require(cov_forward_old > 0, "cell-link read of a write one cycle before");
-    require(cov_mcast > 0, "replicas");
-    require(cov_long > 0, "multi-cell chains");
-    require(cov_reset_access > 0, "access right after reset");
-    require(max_depth >= 200, "deep queue");
+    model.require(cov_refill_meets_pop > 0, "refill meets the next pop");
+    model.require(cov_refill_meets_app > 0, "refill in flight meets an append");
+    model.require(cov_forward_new > 0, "cell-link read of a write in the same cycle");
+    model.require(cov_forward_old > 0, "cell-link read of a write one cycle before");
+    model.require(cov_mcast > 0, "replicas");
+    model.require(cov_long > 0, "multi-cell chains");
+    model.require(cov_reset_access > 0, "access right after reset");
+    model.require(max_depth >= 200, "deep queue");
 
-    if (errors != 0) begin
-      $fatal(1, "tb_queue_link: FAIL, %0d mismatches", errors);
+    if (model.errors != 0) begin
+      $fatal(1, "tb_queue_link: FAIL, %0d mismatches", model.errors);
     end
-    $display(
-        "tb_queue_link: PASS (%0d cycles, %0d appends, %0d pops, %0d cell-link reads, depth %0d)",
-        cycle, appends, pops, reads, max_depth);
+    $display("tb_queue_link: PASS (%0d cycles, %0d appends, %0d pops, %0d cell-link reads, %s)",
+             model.cycle, appends, pops, reads,
+             $sformatf("depth %0d, %0d output checks", max_depth, model.checks));
     $finish;
   endtask
 

@@ -1,22 +1,11 @@
 // Two-lane cases of the queue link manager: both halves against FIFO queues in append order
 module tb_queue_link_lanes;
   import ltm_pkg::*;
+  import tb_queue_link_pkg::*;
 
   localparam int unsigned NODE_POOL = 1024;
   localparam int unsigned STAMP_SPAN = 2 ** (NODE_W + 1);
   localparam int unsigned DRAIN_LIMIT = 20000;
-  localparam int unsigned RECENT = 8;
-
-  typedef struct packed {
-    node_t node;
-    desc_t desc;
-    lane_t lane;
-  } packet_t;
-
-  typedef struct packed {
-    lane_t lane;
-    cell_t cell_id;
-  } link_key_t;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -55,7 +44,7 @@ module tb_queue_link_lanes;
   tier_e                               done_tier    [HALVES];
   lane_t                               done_lane    [HALVES];
   logic   [HALVES-1:0][     LANES-1:0] report_valid;
-  queue_t                              report_queue [HALVES] [     LANES];
+  queue_t [     LANES-1:0]             report_queue [HALVES];
   logic   [HALVES-1:0][NUM_QUEUES-1:0] empty;
   logic   [HALVES-1:0][ NUM_PORTS-1:0] queues_empty;
   logic   [HALVES-1:0][NUM_QUEUES-1:0] head_ok;
@@ -120,30 +109,9 @@ module tb_queue_link_lanes;
     end
   end
 
-  // Reference queues in append order (cycle, then lane), and how many packets of
-  // each the table holds
-  packet_t     fifo                   [NUM_QUEUES] [         $];
-  int unsigned avail                  [NUM_QUEUES];
-  longint      last_pop               [NUM_QUEUES];
-  longint      cycle = 0;
-  int unsigned errors = 0;
-  node_t       node_free              [         $];
-  bit          node_busy              [    node_t];
-
-  // Cell links as each half's RAM of each lane should hold them
-  cell_t       next_of                [    HALVES] [link_key_t];
-  link_key_t   recent                 [         $];
-
-  // Expected outputs of the next cycle
-  bit          exp_done               [    HALVES];
-  queue_t      exp_done_queue         [    HALVES];
-  packet_t     exp_done_packet        [    HALVES];
-  tier_e       exp_done_tier          [    HALVES];
-  bit          exp_report             [     LANES];
-  queue_t      exp_report_queue       [     LANES];
-  bit          exp_read               [    HALVES];
-  cell_t       exp_read_next          [    HALVES];
-  int unsigned exp_stat               [    HALVES];
+  // Reference queues and cell links, and the node ids free for appends
+  queue_link_model model = new("tb_queue_link_lanes");
+  id_pool #(node_t) free_nodes = new();
 
   // Requests of directed cycles
   bit          req_app                [     LANES];
@@ -173,237 +141,87 @@ module tb_queue_link_lanes;
   longint      stamp_appends = 0;
 
   function automatic void fail(input string what);
-    errors++;
-    $error("tb_queue_link_lanes: cycle %0d: %s", cycle, what);
+    model.fail(what);
   endfunction
 
   function automatic half_t half_of(input queue_t q);
     return half_of_queue(q);
   endfunction
 
-  // Node ids, both ends of the range always among them
-
-  function automatic void nodes_reset();
-    node_t node;
-    node_free.delete();
-    node_busy.delete();
-    node_free.push_back('0);
-    node_free.push_back(node_t'(NUM_NODES - 1));
-    node_busy['0] = 1'b0;
-    node_busy[node_t'(NUM_NODES-1)] = 1'b0;
-    while (node_free.size() < NODE_POOL) begin
-      node = node_t'($urandom_range(NUM_NODES - 1, 0));
-      if (!node_busy.exists(node)) begin
-        node_busy[node] = 1'b0;
-        node_free.push_back(node);
-      end
-    end
-  endfunction
-
-  function automatic node_t node_take();
-    int unsigned index;
-    node_t node;
-    index = $urandom_range(node_free.size() - 1, 0);
-    node  = node_free[index];
-    node_free.delete(index);
-    return node;
-  endfunction
-
   function automatic void model_reset();
-    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
-      fifo[q].delete();
-      avail[q] = 0;
-      last_pop[q] = -10;
-    end
+    model.reset();
     for (int unsigned h = 0; h < HALVES; h++) begin
-      next_of[h].delete();
-      exp_done[h] = 1'b0;
-      exp_read[h] = 1'b0;
-      exp_stat[h] = 0;
-      req_pop[h]  = 1'b0;
+      req_pop[h] = 1'b0;
     end
     for (int unsigned l = 0; l < LANES; l++) begin
-      exp_report[l] = 1'b0;
       req_app[l] = 1'b0;
     end
-    recent.delete();
-    nodes_reset();
+    free_nodes.fill(NODE_POOL, NUM_NODES);
   endfunction
 
   // Port actions, each updating the reference as the port is driven
 
   function automatic void do_append(input int unsigned l, input queue_t q);
     packet_t packet;
-    packet.node  = node_take();
+    packet.node  = free_nodes.take();
     packet.desc  = desc_t'({$urandom, $urandom});
     packet.lane  = lane_t'(l);
     app_valid[l] = 1'b1;
     app_queue[l] = q;
     app_node[l]  = packet.node;
     app_desc[l]  = packet.desc;
-    fifo[q].push_back(packet);
-    exp_report[l] = 1'b1;
-    exp_report_queue[l] = q;
+    model.append(l, q, packet);
     appends++;
-  endfunction
-
-  function automatic bit can_pop(input queue_t q);
-    return avail[q] > 0 && last_pop[q] < cycle - 1;
-  endfunction
-
-  // The same rule seen before the cycle, with the appends it will report
-  function automatic bit pop_ready(input queue_t q);
-    int unsigned count;
-    count = avail[q];
-    for (int unsigned l = 0; l < LANES; l++) begin
-      if (exp_report[l] && exp_report_queue[l] == q) begin
-        count++;
-      end
-    end
-    return count > 0 && last_pop[q] < cycle;
   endfunction
 
   function automatic void do_pop(input queue_t q);
     int unsigned h;
     h = half_of(q);
-    if (!can_pop(q) || pop_valid[h]) begin
+    if (!model.can_pop(q) || pop_valid[h]) begin
       fail($sformatf("testbench broke the pop rules on queue %0d", q));
       return;
     end
     pop_valid[h] = 1'b1;
     pop_queue[h] = q;
     pop_tier[h] = tier_e'($urandom_range(3, 0));
-    exp_done[h] = 1'b1;
-    exp_done_queue[h] = q;
-    exp_done_tier[h] = pop_tier[h];
-    exp_done_packet[h] = fifo[q].pop_front();
-    avail[q]--;
-    last_pop[q] = cycle;
+    void'(model.pop(q, pop_tier[h]));
     pops++;
   endfunction
 
   function automatic void do_link(input int unsigned l, input cell_t cell_id, input cell_t next,
                                   input logic [HALVES-1:0] halves);
-    link_key_t key;
-    key.lane = lane_t'(l);
-    key.cell_id = cell_id;
     link_valid[l] = 1'b1;
     link_cell[l] = cell_id;
     link_next[l] = next;
     link_halves[l] = halves;
-    for (int unsigned h = 0; h < HALVES; h++) begin
-      if (halves[h]) begin
-        next_of[h][key] = next;
-      end
-    end
+    model.link('{lane: lane_t'(l), cell_id: cell_id}, next, halves);
     if (halves == '1) begin
       cov_both_halves++;
     end else begin
       cov_one_half++;
     end
-    recent.push_back(key);
-    if (recent.size() > RECENT) begin
-      void'(recent.pop_front());
-    end
   endfunction
 
   function automatic void do_read(input int unsigned h, input link_key_t key);
-    if (!next_of[h].exists(key) || rd_valid[h]) begin
+    if (!model.holds(h, key) || rd_valid[h]) begin
       return;
     end
     rd_valid[h] = 1'b1;
     rd_cell[h] = key.cell_id;
     rd_lane[h] = key.lane;
-    exp_read[h] = 1'b1;
-    exp_read_next[h] = next_of[h][key];
+    model.read(h, key);
     reads++;
   endfunction
 
   // Outputs of the cycle against what the last cycle's inputs promised
 
   function automatic void check_outputs();
-    bit report;
     for (int unsigned h = 0; h < HALVES; h++) begin
-      if (done_valid[h] !== exp_done[h]) begin
-        fail($sformatf("half %0d done_valid %b, expected %b", h, done_valid[h], exp_done[h]));
-      end else if (exp_done[h]) begin
-        if (done_queue[h] !== exp_done_queue[h] || done_node[h] !== exp_done_packet[h].node
-            || done_desc[h] !== exp_done_packet[h].desc || done_lane[h] !== exp_done_packet[h].lane
-            || done_tier[h] !== exp_done_tier[h]) begin
-          fail($sformatf(
-               "half %0d popped queue %0d node %0h lane %0d, expected queue %0d node %0h lane %0d",
-               h,
-               done_queue[h],
-               done_node[h],
-               done_lane[h],
-               exp_done_queue[h],
-               exp_done_packet[h].node,
-               exp_done_packet[h].lane
-               ));
-        end
-      end
-      for (int unsigned l = 0; l < LANES; l++) begin
-        report = exp_report[l] && half_of(exp_report_queue[l]) == half_t'(h);
-        if (report_valid[h][l] !== report) begin
-          fail($sformatf(
-               "half %0d lane %0d app_valid %b, expected %b", h, l, report_valid[h][l], report));
-        end else if (report && report_queue[h][l] !== exp_report_queue[l]) begin
-          fail($sformatf(
-               "half %0d lane %0d reported queue %0d, expected %0d",
-               h,
-               l,
-               report_queue[h][l],
-               exp_report_queue[l]
-               ));
-        end
-      end
-      if (exp_read[h] && rd_next[h] !== exp_read_next[h]) begin
-        fail($sformatf("half %0d cell link %0d, expected %0d", h, rd_next[h], exp_read_next[h]));
-      end
-      if (stat_packets[h] !== (rst_n ? occ_t'(exp_stat[h]) : '0)) begin
-        fail($sformatf("half %0d stat_q_packets %0d, expected %0d", h, stat_packets[h], exp_stat[h]
-             ));
-      end
-    end
-  endfunction
-
-  function automatic void check_heads();
-    bit held;
-    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
-      for (int unsigned h = 0; h < HALVES; h++) begin
-        held = avail[q] > 0 && half_of(q) == half_t'(h);
-        if (head_ok[h][q] !== held) begin
-          fail($sformatf(
-               "half %0d head_ok of queue %0d is %b, expected %b", h, q, head_ok[h][q], held));
-        end else if (held && head_ts[h][q] !== fifo[q][0].desc.timestamp) begin
-          fail($sformatf(
-               "half %0d head_ts of queue %0d is %h, expected %h",
-               h,
-               q,
-               head_ts[h][q],
-               fifo[q][0].desc.timestamp
-               ));
-        end
-      end
-    end
-  endfunction
-
-  function automatic void check_empty();
-    logic [NUM_QUEUES-1:0] expect_empty;
-    logic [ NUM_PORTS-1:0] expect_ports;
-    for (int unsigned h = 0; h < HALVES; h++) begin
-      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
-        expect_empty[q] = avail[q] == 0 || half_of(q) != half_t'(h);
-      end
-      for (int unsigned p = 0; p < NUM_PORTS; p++) begin
-        expect_ports[p] = &expect_empty[p*NUM_CLASSES+:NUM_CLASSES];
-      end
-      if (empty[h] !== expect_empty) begin
-        fail($sformatf("half %0d empty %h, expected %h", h, empty[h], expect_empty));
-      end
-      if (queues_empty[h] !== expect_ports) begin
-        fail($sformatf("half %0d queues_empty %h, expected %h", h, queues_empty[h], expect_ports));
-      end
+      model.check_done(h, done_valid[h], done_queue[h], done_node[h], done_desc[h], done_tier[h],
+                       done_lane[h]);
+      model.check_reports(h, report_valid[h], report_queue[h]);
+      model.check_read(h, rd_next[h]);
+      model.check_stat(h, stat_packets[h], rst_n);
     end
   endfunction
 
@@ -420,7 +238,7 @@ module tb_queue_link_lanes;
     queue_t candidates[$];
     cell_t  cell_id;
     for (int unsigned l = 0; l < LANES; l++) begin
-      if ($urandom_range(99, 0) < app_rate && node_free.size() > 0) begin
+      if ($urandom_range(99, 0) < app_rate && free_nodes.size() > 0) begin
         do_append(l, pick_queue());
       end
       if ($urandom_range(99, 0) < link_rate) begin
@@ -432,7 +250,7 @@ module tb_queue_link_lanes;
       if ($urandom_range(99, 0) < pop_rate) begin
         candidates.delete();
         for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
-          if (half_of(q) == half_t'(h) && can_pop(q)) begin
+          if (half_of(q) == half_t'(h) && model.can_pop(queue_t'(q))) begin
             candidates.push_back(queue_t'(q));
           end
         end
@@ -440,8 +258,8 @@ module tb_queue_link_lanes;
           do_pop(candidates[$urandom_range(candidates.size()-1, 0)]);
         end
       end
-      if (recent.size() > 0 && $urandom_range(99, 0) < read_rate) begin
-        do_read(h, recent[$urandom_range(recent.size()-1, 0)]);
+      if (model.recent.size() > 0 && $urandom_range(99, 0) < read_rate) begin
+        do_read(h, model.recent[$urandom_range(model.recent.size()-1, 0)]);
       end
     end
   endfunction
@@ -451,24 +269,24 @@ module tb_queue_link_lanes;
   task automatic tick();
     bit pair_queue;
     @(negedge clk);
-    cycle++;
+    model.cycle++;
     check_outputs();
     if (rst_n) begin
-      check_heads();
+      for (int unsigned h = 0; h < HALVES; h++) begin
+        model.check_heads(h, head_ok[h], head_ts[h]);
+      end
     end
 
     // Popped nodes may come back at once
     for (int unsigned h = 0; h < HALVES; h++) begin
-      if (exp_done[h]) begin
-        node_free.push_back(exp_done_packet[h].node);
+      if (model.exp_done[h]) begin
+        free_nodes.give(model.exp_done_packet[h].node);
       end
     end
-    for (int unsigned l = 0; l < LANES; l++) begin
-      if (exp_report[l]) begin
-        avail[exp_report_queue[l]]++;
-      end
+    model.take_reports();
+    for (int unsigned h = 0; h < HALVES; h++) begin
+      model.check_empty(h, empty[h], queues_empty[h]);
     end
-    check_empty();
 
     for (int unsigned l = 0; l < LANES; l++) begin
       app_valid[l] = 1'b0;
@@ -479,7 +297,6 @@ module tb_queue_link_lanes;
       link_cell[l] = 'x;
       link_next[l] = 'x;
       link_halves[l] = 'x;
-      exp_report[l] = 1'b0;
     end
     for (int unsigned h = 0; h < HALVES; h++) begin
       pop_valid[h] = 1'b0;
@@ -488,9 +305,8 @@ module tb_queue_link_lanes;
       rd_valid[h]  = 1'b0;
       rd_cell[h]   = 'x;
       rd_lane[h]   = 'x;
-      exp_done[h]  = 1'b0;
-      exp_read[h]  = 1'b0;
     end
+    model.clear();
 
     if (directed) begin
       for (int unsigned l = 0; l < LANES; l++) begin
@@ -515,12 +331,10 @@ module tb_queue_link_lanes;
 
     for (int unsigned h = 0; h < HALVES; h++) begin
       stat_queue[h] = queue_t'($urandom_range(NUM_QUEUES - 1, 0));
-      exp_stat[h]   = half_of(stat_queue[h]) == half_t'(h) ? avail[stat_queue[h]] : 0;
-      if (pop_valid[h] && pop_queue[h] == stat_queue[h]) begin
-        exp_stat[h]++;
-      end
-      if (pop_valid[h] && exp_done_packet[h].lane == lane_t'(1)
-          && fifo[pop_queue[h]].size() > 0 && fifo[pop_queue[h]][0].lane == lane_t'(0)) begin
+      model.stat(h, stat_queue[h]);
+      if (pop_valid[h] && model.exp_done_packet[h].lane == lane_t'(1)
+          && model.fifo[pop_queue[h]].size() > 0
+          && model.fifo[pop_queue[h]][0].lane == lane_t'(0)) begin
         cov_lane1_first++;
       end
     end
@@ -541,7 +355,7 @@ module tb_queue_link_lanes;
     req_app[1] = lane1;
     req_app_queue[1] = q;
     if (pop) begin
-      if (!pop_ready(q)) begin
+      if (!model.pop_ready(q)) begin
         fail($sformatf("directed pop of queue %0d breaks the pop rules", q));
       end
       req_pop[half_of(q)] = 1'b1;
@@ -556,13 +370,14 @@ module tb_queue_link_lanes;
 
   task automatic drain(input queue_t q);
     int unsigned guard = 0;
-    while ((fifo[q].size() > 0 || exp_report[0] || exp_report[1]) && guard < DRAIN_LIMIT) begin
-      req_pop[half_of(q)] = pop_ready(q);
+    while ((model.fifo[q].size() > 0 || model.exp_report[0] || model.exp_report[1])
+           && guard < DRAIN_LIMIT) begin
+      req_pop[half_of(q)] = model.pop_ready(q);
       req_pop_queue[half_of(q)] = q;
       tick();
       guard++;
     end
-    if (fifo[q].size() > 0) begin
+    if (model.fifo[q].size() > 0) begin
       fail($sformatf("queue %0d did not drain", q));
     end
     idle(2);
@@ -652,7 +467,7 @@ module tb_queue_link_lanes;
   task automatic pair_stream(input queue_t q, input int unsigned cycles);
     drain(q);
     for (int unsigned index = 0; index < cycles; index++) begin
-      step(q, 1, 1, index[0] && pop_ready(q));
+      step(q, 1, 1, index[0] && model.pop_ready(q));
     end
     drain(q);
   endtask
@@ -690,7 +505,7 @@ module tb_queue_link_lanes;
     while (appends - start < longint'(STAMP_SPAN) + 64) begin
       for (int unsigned index = 0; index < 12; index++) begin
         step(q, index == 0 || index == 6 || index == 9, index == 0 || index == 3 || index == 6,
-             pop_ready(q));
+             model.pop_ready(q));
       end
     end
     stamp_appends = appends - start;
@@ -717,12 +532,6 @@ module tb_queue_link_lanes;
       drain(queue_t'(q));
     end
   endtask
-
-  function automatic void require(input bit condition, input string what);
-    if (!condition) begin
-      fail($sformatf("case never came up: %s", what));
-    end
-  endfunction
 
   initial begin
     model_reset();
@@ -765,19 +574,19 @@ module tb_queue_link_lanes;
 
     stamp_wrap(hot[3]);
 
-    require(cov_pair > 0, "two appends to one queue in a cycle");
-    require(cov_pair_pop_one > 0, "two appends with a pop of the one-packet queue");
-    require(cov_pair_pop_empty > 0, "two appends with a pop of the empty queue");
-    require(cov_lane1_first > 0, "lane 1 head older than a lane 0 packet");
-    require(cov_both_halves > 0, "cell links written into both halves");
-    require(cov_one_half > 0, "cell links written into one half");
-    require(stamp_appends > longint'(STAMP_SPAN), "stamp wrap");
+    model.require(cov_pair > 0, "two appends to one queue in a cycle");
+    model.require(cov_pair_pop_one > 0, "two appends with a pop of the one-packet queue");
+    model.require(cov_pair_pop_empty > 0, "two appends with a pop of the empty queue");
+    model.require(cov_lane1_first > 0, "lane 1 head older than a lane 0 packet");
+    model.require(cov_both_halves > 0, "cell links written into both halves");
+    model.require(cov_one_half > 0, "cell links written into one half");
+    model.require(stamp_appends > longint'(STAMP_SPAN), "stamp wrap");
 
-    if (errors != 0) begin
-      $fatal(1, "tb_queue_link_lanes: FAIL, %0d mismatches", errors);
+    if (model.errors != 0) begin
+      $fatal(1, "tb_queue_link_lanes: FAIL, %0d mismatches", model.errors);
     end
-    $display("tb_queue_link_lanes: PASS (%0d cycles, %0d appends, %0d pops, %0d cell-link reads)",
-             cycle, appends, pops, reads);
+    $display("tb_queue_link_lanes: PASS (%0d cycles, %0d appends, %0d pops, %s)", model.cycle,
+             appends, pops, $sformatf("%0d cell-link reads, %0d output checks", reads, model.checks));
     $finish;
   end
 
