@@ -236,6 +236,45 @@ top-tl-%: venv
 	  $(call cocotb_sim,-f $(TWO_LANE_F) -f $(SIM_F) -f dv/top/tb.f $(TOP_SIM_OPTS_$*),$(TOP),$(BUILD)/top-tl/$*.log) || true
 	$(PYTHON) dv/top/sim_errors.py $(BUILD)/top-tl/$*.log $(RESULTS)/top-tl.$*.xml
 
+# Outside CI: the two-lane unit cases and top-level tests on the reduced two-lane build, with
+# their own logs and results folder so that CI's results stay as they are. test_tl_incast is
+# left out, because the headroom of its 1 km case (2,520 cells) does not fit 2,048 cells.
+TL_EXTRA_RESULTS := $(BUILD)/results-tl-extra
+TL_EXTRA_TESTS   := $(filter-out test_tl_incast,$(TL_TESTS))
+TL_EXTRA_CHECKS  := $(addprefix unit-tl-reduced.,$(TL_UNITS)) \
+  $(addprefix top-tl-reduced.,$(TL_EXTRA_TESTS))
+
+.PHONY: check-tl-extra unit-tl-reduced top-tl-reduced
+check-tl-extra:
+	rm -rf $(TL_EXTRA_RESULTS)
+	-$(MAKE) -k unit-tl-reduced top-tl-reduced
+	python3 dv/summary.py $(TL_EXTRA_RESULTS) doc/known_issues.rst $(TL_EXTRA_CHECKS)
+
+unit-tl-reduced: $(addprefix unit-tl-reduced-,$(TL_UNITS))
+unit-tl-reduced-%:
+	mkdir -p $(TL_EXTRA_RESULTS) $(BUILD)/unit
+	$(call sv_sim,-f $(TWO_LANE_REDUCED_F) -f $(SIM_F) -f dv/unit/$*/tb.f,tb_$*,$(SEED),$(BUILD)/unit/$*.two_lane_reduced.log) \
+	  && echo pass > $(TL_EXTRA_RESULTS)/unit-tl-reduced.$*.status \
+	  || echo fail > $(TL_EXTRA_RESULTS)/unit-tl-reduced.$*.status
+
+unit-tl-reduced-admission: venv
+	mkdir -p $(TL_EXTRA_RESULTS) $(BUILD)/unit
+	rm -f $(TL_EXTRA_RESULTS)/unit-tl-reduced.admission.xml
+	COCOTB_RESULTS_FILE=$(TL_EXTRA_RESULTS)/unit-tl-reduced.admission.xml \
+	  $(subst COCOTB_TEST_MODULES=test_admission,COCOTB_TEST_MODULES=test_admission_two_lane,$(ADM_ENV)) \
+	  $(call cocotb_sim,-f $(TWO_LANE_REDUCED_F) -f $(SIM_F) $(ADM_TB),tb_admission,$(BUILD)/unit/admission.two_lane_reduced.log) || true
+	$(PYTHON) dv/top/sim_errors.py $(BUILD)/unit/admission.two_lane_reduced.log $(TL_EXTRA_RESULTS)/unit-tl-reduced.admission.xml
+	$(PYTHON) dv/unit/admission/status.py $(TL_EXTRA_RESULTS)/unit-tl-reduced.admission.xml \
+	  $(TL_EXTRA_RESULTS)/unit-tl-reduced.admission.status
+
+top-tl-reduced: $(addprefix top-tl-reduced-,$(TL_EXTRA_TESTS))
+top-tl-reduced-%: venv
+	mkdir -p $(TL_EXTRA_RESULTS) $(BUILD)/top-tl-reduced
+	rm -f $(TL_EXTRA_RESULTS)/top-tl-reduced.$*.xml
+	COCOTB_TEST_MODULES=$* COCOTB_RESULTS_FILE=$(TL_EXTRA_RESULTS)/top-tl-reduced.$*.xml PYTHONPATH=dv/top $(COCOTB_ENV) \
+	  $(call cocotb_sim,-f $(TWO_LANE_REDUCED_F) -f $(SIM_F) -f dv/top/tb.f $(TOP_SIM_OPTS_$*),$(TOP),$(BUILD)/top-tl-reduced/$*.log) || true
+	$(PYTHON) dv/top/sim_errors.py $(BUILD)/top-tl-reduced/$*.log $(TL_EXTRA_RESULTS)/top-tl-reduced.$*.xml
+
 top-tests: $(addprefix top-,$(TOP_TESTS))
 top-%: venv
 	mkdir -p $(RESULTS) $(BUILD)/top
