@@ -237,10 +237,12 @@ top-tl-%: venv
 	$(PYTHON) dv/top/sim_errors.py $(BUILD)/top-tl/$*.log $(RESULTS)/top-tl.$*.xml
 
 # Outside CI: the two-lane unit cases and top-level tests on the reduced two-lane build, with
-# their own logs and results folder so that CI's results stay as they are. test_tl_incast is
-# left out, because the headroom of its 1 km case (2,520 cells) does not fit 2,048 cells.
+# their own logs and results folder so that CI's results stay as they are. Two modules cannot
+# fit 2,048 cells and are left out. The 1 km case of test_tl_incast needs 2,520 cells of
+# headroom, and test_tl_ecn holds 1,240 packets in one paused queue, over the reset
+# INGRESS_POOL of 1,102 cells.
 TL_EXTRA_RESULTS := $(BUILD)/results-tl-extra
-TL_EXTRA_TESTS   := $(filter-out test_tl_incast,$(TL_TESTS))
+TL_EXTRA_TESTS   := $(filter-out test_tl_incast test_tl_ecn,$(TL_TESTS))
 TL_EXTRA_CHECKS  := $(addprefix unit-tl-reduced.,$(TL_UNITS)) \
   $(addprefix top-tl-reduced.,$(TL_EXTRA_TESTS))
 
