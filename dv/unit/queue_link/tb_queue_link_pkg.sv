@@ -64,13 +64,16 @@ package tb_queue_link_pkg;
     int unsigned errors;
     longint      checks;
 
+    // Appends in order, and how many of them the table has reported
     packet_t     fifo             [NUM_QUEUES] [         $];
     int unsigned avail            [NUM_QUEUES];
     longint      last_pop         [NUM_QUEUES];
 
+    // Cell links per half, and the last few written
     cell_t       next_of          [    HALVES] [link_key_t];
     link_key_t   recent           [         $];
 
+    // Expected outputs of the next cycle
     bit          exp_done         [    HALVES];
     queue_t      exp_done_queue   [    HALVES];
     packet_t     exp_done_packet  [    HALVES];
