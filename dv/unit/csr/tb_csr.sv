@@ -116,6 +116,11 @@ module tb_csr;
   localparam int unsigned INT_STATUS = 32'h0030;
   localparam int unsigned INT_ENABLE = 32'h0034;
   localparam int unsigned COUNTER_BASE = 32'h0100;
+  localparam int unsigned MODE = 32'h0000;
+  localparam int unsigned PORT_ENABLE = 32'h0004;
+  localparam int unsigned DWRR_QUANTUM = 32'h000c;
+  localparam int unsigned CREDIT_DEPTH_BASE = 32'h0200;
+  localparam int unsigned DWRR_WEIGHT_BASE = 32'h0400;
   localparam int unsigned WD_STATUS_LO = 32'h1804;
   localparam int unsigned WD_STATUS_HI = 32'h1808;
   localparam int unsigned Q_COUNTERS = 32'h3000;
@@ -448,6 +453,10 @@ module tb_csr;
     read_expect(INT_ENABLE, 0);
     if (irq) fail("irq after reset");
     for (int unsigned i = 0; i < 17; i++) read_expect(COUNTER_BASE + 4 * i, 0);
+    read_expect(PORT_ENABLE, 0);
+    read_expect(DWRR_QUANTUM, 32'h4800);
+    for (int unsigned p = 0; p < NUM_PORTS; p++) read_expect(CREDIT_DEPTH_BASE + 4 * p, 16);
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) read_expect(DWRR_WEIGHT_BASE + 4 * q, 1);
     for (int s = 0; s < NUM_SETTINGS; s++) begin
       for (int unsigned i = 0; i < table_of[s].count; i++) begin
         shadow_model[s][i] = table_of[s].reset;
@@ -763,8 +772,6 @@ module tb_csr;
   localparam int unsigned K_DROP_STORM = 10;
   localparam longint unsigned WRAP = 64'h0000_ffff_ffff_ffff;
   localparam int unsigned MAX_LEN = (1 << LEN_W) - 1;
-  localparam int unsigned MODE = 32'h0000;
-  localparam int unsigned PORT_ENABLE = 32'h0004;
 
   // Where one port of a decision goes
   typedef enum int unsigned {
