@@ -528,60 +528,129 @@ In the first cycle after ``rst_n`` rises, a ``rel_valid``, an ``egr_credit`` pul
 Two-lane build
 --------------
 
-The two-lane build serves a 400 Gb/s port group on the same clock: two packet enqueues and two packet dequeues per cycle. It is the same RTL built with the define ``LTM_TWO_LANE`` (``rtl/ltm_two_lane.f`` for 16,384 cells, ``rtl/ltm_two_lane_reduced.f`` for 2,048), and everything this document states for the one-lane build holds for it except what this section changes.
+The two-lane build serves a 400 Gb/s port group on the same clock, with two packet enqueues and two packet dequeues per cycle. It is the same RTL built with the define ``LTM_TWO_LANE`` (``rtl/ltm_two_lane.f`` for 16,384 cells, ``rtl/ltm_two_lane_reduced.f`` for 2,048), and everything this document states for the one-lane build holds for it except what this section changes.
 
 Lanes and halves
 ~~~~~~~~~~~~~~~~
 
-The ingress side has two enqueue lanes and the egress side two dequeue halves. Each per-lane port of the one-lane build becomes a packed array of two elements, element l belonging to lane l, and each read-address field becomes a packed array with one element per half.
+The ingress side has two enqueue lanes and the egress side two dequeue halves. Each per-lane port of the one-lane build becomes a packed array of two elements, one per lane, and each read-address field becomes a packed array with one element per half. Element l of a port whose one-lane width is W takes bits l x W to l x W + W - 1, so lane 0 and half 0 keep the low bits. For example, lane 1's ``enq_len`` is bits 27:14 and lane 1's ``enq_port_mask`` bits 15:8.
 
 .. list-table::
    :header-rows: 1
-   :widths: 30 70
+   :widths: 34 10 20 36
 
    * - Signals
+     - W
+     - Element 1
      - Two-lane form
-   * - ``alloc_valid``, ``alloc_ready``, ``alloc_cell``
-     - two allocation streams from one free pool. A cell from either stream may be enqueued on either lane. When one free cell is left, it is offered on stream 0.
-   * - ``enq_valid``, ``enq_ready``, ``enq_cell``, ``enq_sop``, ``enq_eop``, ``enq_len``, ``enq_src_port``, ``enq_pri``, ``enq_tc``, ``enq_port_mask``, ``enq_ect``, ``enq_discard``
+   * - ``alloc_valid``, ``alloc_ready``
+     - 1
+     - bit 1
+     - two allocation streams from one free pool
+   * - ``alloc_cell``
+     - CELL_W
+     - 27:14 (21:11)
+     - the address offered on each stream
+   * - ``enq_valid``, ``enq_ready``, ``enq_sop``, ``enq_eop``, ``enq_ect``, ``enq_discard``
+     - 1
+     - bit 1
      - two enqueue lanes, each the one-lane beat interface
-   * - ``egr_valid``
-     - one bit per port as before, at most one port of each half per cycle
-   * - ``egr_cell``, ``egr_sop``, ``egr_eop``, ``egr_len``, ``egr_tc``, ``egr_ce``, ``egr_tag``
+   * - ``enq_cell``
+     - CELL_W
+     - 27:14 (21:11)
+     -
+   * - ``enq_len``
+     - 14
+     - 27:14
+     -
+   * - ``enq_src_port``, ``enq_pri``, ``enq_tc``
+     - 3
+     - 5:3
+     -
+   * - ``enq_port_mask``
+     - 8
+     - 15:8
+     -
+   * - ``egr_sop``, ``egr_eop``, ``egr_ce``
+     - 1
+     - bit 1
      - one element per half, valid with the ``egr_valid`` bit of that half's port
-   * - ``rel_valid``, ``rel_cell``, ``rel_tag``
-     - two release lanes, each always accepted. Any address may come back on either lane.
-   * - ``egr_credit``, PFC, APB, ``irq``, ``init_done``
-     - unchanged
+   * - ``egr_cell``
+     - CELL_W
+     - 27:14 (21:11)
+     -
+   * - ``egr_len``
+     - 14
+     - 27:14
+     -
+   * - ``egr_tc``
+     - 3
+     - 5:3
+     -
+   * - ``egr_tag``
+     - 11
+     - 21:11
+     -
+   * - ``rel_valid``
+     - 1
+     - bit 1
+     - two release lanes, each always accepted
+   * - ``rel_cell``
+     - CELL_W
+     - 27:14 (21:11)
+     -
+   * - ``rel_tag``
+     - 11
+     - 21:11
+     -
+   * - ``egr_valid``, ``egr_credit``, PFC, APB, ``irq``, ``init_done``
+     - 
+     - 
+     - unchanged, ``egr_valid`` with at most one port of each half per cycle
 
-Egress port p and its eight queues belong to half p mod 2. Ingress port p is bound to lane p mod 2, so each lane carries two 100G or four 50G ingress ports, and the packets of one ingress port keep their order.
+CELL_W is 14 in the full build and 11 in the reduced build, whose bit ranges are given in parentheses.
+
+Egress port p and its eight queues belong to half p mod 2. Ingress port p is bound to lane p mod 2, so in 4x100G each lane carries two 100G ingress ports and in 8x50G four 50G ones, and the packets of one ingress port keep their order. The lane check looks at bit 0 of ``enq_src_port`` alone, in both modes. The block does not check ``enq_src_port`` against the breakout mode, so a packet from ingress port 4 to 7 in 4x100G is taken on its lane and decided like any other, with its own priority group.
 
 Breakout modes
 ~~~~~~~~~~~~~~
 
-The breakout mode field keeps its codes, and the two-lane build runs them at twice the port speed. Code 1 is 4x100G (ports 0 to 3) and code 2 is 8x50G (ports 0 to 7). Code 0 is refused with ``pslverr``, and after reset the mode is 4x100G. Each half runs the one-lane sequence over its own ports: in 4x100G half 0 serves ports 0, 2, 0, 2 and half 1 ports 1, 3, 1, 3, and in 8x50G half 0 serves 0, 2, 4, 6 and half 1 serves 1, 3, 5, 7. So ``egr_valid`` has at most one bit of each half set, and at most two addresses leave per cycle.
+The breakout mode field keeps its codes, and the two-lane build runs them at twice the port speed. Code 1 is 4x100G (ports 0 to 3) and code 2 is 8x50G (ports 0 to 7). Code 0 is refused with ``pslverr``, and after reset the mode is 4x100G. Each half runs the one-lane sequence over its own ports. In 4x100G half 0 serves ports 0, 2, 0, 2 and half 1 ports 1, 3, 1, 3, and in 8x50G half 0 serves 0, 2, 4, 6 and half 1 serves 1, 3, 5, 7. So ``egr_valid`` has at most one bit of each half set, and at most two addresses leave per cycle.
 
 Allocation and release
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The two allocation streams are valid/ready handshakes from one free pool, and the two streams never offer the same address. An offered address stays on its stream until it is taken. Stream 1 gets a new address only while stream 0 holds one, so the last free address is offered on stream 0. Both streams may offer from the cycle ``init_done`` rises, as in the one-lane build, and an address released in cycle t can be offered again from t + 5, one cycle later than in the one-lane build.
+The two allocation streams are valid/ready handshakes from one free pool, and they never offer the same address. An offered address stays on its stream, unchanged, until it is taken, and each stream can hand out one address per cycle. Stream 0 is served first. Stream 1 takes a new address only in a cycle at whose end stream 0 holds one as well, so ``alloc_valid[1]`` rises, or ``alloc_cell[1]`` changes, only in a cycle in which ``alloc_valid[0]`` is high. For example, the last free address goes to stream 0 when both streams are empty, and to stream 1 when stream 0 holds an address that is not being taken. Both streams may offer from the cycle ``init_done`` rises, as in the one-lane build. The free cell count register counts the addresses offered on both streams as free, and the sticky exhaustion bit is set when neither stream offers one.
 
-Each release lane takes one address per cycle, always, in any order, and an address may come back on either lane whatever half sent it. Both lanes may return the same multicast cell in one cycle, as two of its replicas. The two releases then count as lane 0's followed by lane 1's, so exactly one of them frees the cell when they bring its count to R. Releases on either lane before ``init_done`` are ignored, and the release-before-init counter counts every one of them, two in a cycle in which both lanes carry one.
+Each release lane takes one address per cycle, always, in any order, and an address may come back on either lane whatever half sent it. An address released in cycle t on either lane is never offered again before cycle t + 5, one cycle later than in the one-lane build, and from then on in any order with other free addresses. A charged release on either lane leaves the ingress counts in cycle t + 3, as in the one-lane build, so a decision in cycle D sees the releases of both lanes up to cycle D - 5.
 
-Enqueue and decisions
-~~~~~~~~~~~~~~~~~~~~~
+The releases of a multicast cell on both lanes count together, and the cell is freed, and leaves its group, at its R-th release. Both lanes may return the same multicast cell in one cycle, as two of its replicas. The two releases then count as lane 0's followed by lane 1's, so one of them frees the cell when they bring its count to R. An address must still come back once for each replica it was sent as. A unicast address returned on both lanes, or a multicast address returned more than R times over both lanes, is an error of the egress side that the block does not detect, as a second return is in the one-lane build. The address is then freed twice, or its count is left wrong for its next use.
 
-Each lane is a complete one-lane beat interface, and every beat of a packet comes on one lane. Ingress port p must use lane p mod 2. A first beat whose ``enq_src_port`` belongs to the other lane is dropped with all the beats of its packet, its cells are freed uncharged, ``INT_STATUS.WRONG_LANE`` is set and ``CNT_WRONG_LANE`` counts it, and each port of its mask counts a stream drop in ``Q_DROP_STREAM``.
+Releases on either lane before ``init_done`` are ignored, and the release-before-init counter counts each of them, two in a cycle in which both lanes carry one.
 
-Both ``enq_ready`` bits are always equal, because the two lanes of admission advance together once a beat is accepted. A beat offered on one lane is taken in a cycle in which ``enq_ready`` is high, whatever the other lane does. Both bits fall only
+Enqueue and stalls
+~~~~~~~~~~~~~~~~~~
 
-* before ``init_done``,
-* while the drop hand-off of either lane is full (its frees held back by the maintenance walkers' share of the internal release ports), or
-* while the failed-packet hand-off of either lane waits for its maintenance walker, which includes lane 1's failed packet waiting behind lane 0's for the same half.
+Each lane is a complete one-lane beat interface, and every beat of a packet comes on one lane. Ingress port p must use lane p mod 2.
 
-Line-rate unicast, multicast within the replica id rules, and overload in which every arriving cell is dropped never lower ``enq_ready``.
+A first beat whose ``enq_src_port`` belongs to the other lane starts a wrong-lane packet. The lane check comes before every rule of the decision table, so the packet counts only as a wrong-lane drop, whatever else is wrong with it. It is dropped with all its beats and its cells are freed uncharged. ``INT_STATUS.WRONG_LANE`` is set and ``CNT_WRONG_LANE`` counts the packet, while it is not counted as admitted, not reported to the PFC generator and takes no replica ids. In the per-queue counters each port of its mask that is enabled and inside the breakout mode counts a stream drop (``Q_DROP_STREAM``), and each other port of the mask a port-down drop (see Per-queue counters in the register section). Like any first beat, it fails an admitted packet that is still open on its lane (sop inside).
 
-First beats are decided in the order they were accepted: by cycle, and in one cycle lane 0 before lane 1. Every rule of Admission thresholds, ECN marking, Multicast and Replica ids holds for each decision, with one difference for lane 1. The two packets of one cycle never share a priority group, because their ingress ports differ, so every group check (shared limit, headroom, XOFF, replica id limit and id headroom) is exact on both lanes. For the counts that both lanes share, lane 1's decision counts lane 0's packet of the same cycle at its largest charge, whether lane 0's packet is admitted or not:
+Both ``enq_ready`` bits are always equal, because the two lanes of admission advance together once a beat is accepted and a stall of either lane holds both. A beat offered on one lane is taken in a cycle in which ``enq_ready`` is high, whatever the other lane does. Both bits are low only
+
+* up to the cycle in which ``init_done`` rises,
+* while a lane must free a dropped cell and its drop hand-off already holds two, or
+* while a lane fails an admitted packet and its failed-packet hand-off already holds two failed packets that wait for their maintenance walker.
+
+Each lane's drops share an internal release port with one maintenance walker, lane 0 with the walker of half 0 and lane 1 with that of half 1, and a waiting walker takes one cycle in eight of its port. So drops stall admission in at most one cycle in eight, as in the one-lane build, also while both lanes drop every beat and both walkers have cells to free.
+
+A failed packet of lane l goes to the walker of half l when its cell links reached half l, and to the walker of the other half otherwise. A multicast packet whose links reached both halves therefore goes to the walker of its own lane's number. When both lanes hand a failed packet to one half in the same cycle, lane 0's goes first and lane 1's waits behind it. A failed packet waits for as long as its walker needs for the cells ahead of it, as in the one-lane build.
+
+Line-rate unicast, multicast within the replica id rules, and overload in which every arriving cell is dropped while the walkers have nothing to free never lower ``enq_ready``.
+
+Decisions
+~~~~~~~~~
+
+While admission does not stall, a first beat accepted in cycle t on either lane is decided in cycle t + 3. First beats are thus decided in the order they were accepted, by cycle, and in one cycle lane 0's before lane 1's. Every rule of Admission thresholds, ECN marking, Multicast and Replica ids holds for each decision, with one difference for lane 1. The two packets of one cycle never share a priority group, because their ingress ports differ, so every group check (shared limit, headroom, XOFF, replica id limit and id headroom) is exact on both lanes. For the counts that both lanes share, lane 1's decision counts lane 0's packet of the same cycle at its largest charge, whatever lane 0 decides:
 
 .. list-table::
    :header-rows: 1
@@ -589,37 +658,82 @@ First beats are decided in the order they were accepted: by cycle, and in one cy
 
    * - Count seen by lane 1
      - Lane 0's packet of the same cycle counted as
-   * - Shared count and dynamic limit of lane 1's queue
-     - all its cells as shared, when it has a replica on lane 1's queue
+   * - Shared count and dynamic limit of a queue that lane 1's packet checks
+     - all its cells as shared, when the queue is that of its class on one of its ports
    * - Egress pool use
-     - its cells, times the ports of its mask for a multicast packet
+     - its cells times its number of ports for a multicast packet, its cells for a unicast one
    * - Ingress shared pool use
-     - its cells
+     - its cells, also for a lossless packet
    * - Replica ids in use and free ids
-     - the ports of its mask, for a multicast packet
+     - its number of ports, for a multicast packet
 
-Lane 1's reserved split is exact: it uses lane 0's reserved charge as decided. For example, with a queue 3 cells below its minimum and a 2-cell packet to it on each lane in one cycle, lane 0's packet takes 2 reserved cells and lane 1's takes 1 reserved and 1 shared. The charges that land in the counters are the exact ones, so every counter still equals its recomputed sum. Lane 1's rule can only drop, mark or send to headroom a packet that an exact count would have let through, near a limit. The arrival that lane 1 reports to the PFC generator also counts lane 0's packet at its largest charge in the ingress pool.
+Here lane 0's ports are those of its mask that are enabled and inside the breakout mode, including ports whose queue is in a pause storm, because the storm rule is applied in the decision itself. A lane-0 packet with one such port counts as unicast. A lane-0 first beat that is dropped before the storm rule (bad length, empty mask, port down, discard or wrong lane) counts for nothing, and lane 1 is then decided as if lane 0 had no first beat in that cycle. Every other lane-0 first beat counts at its largest charge, including one that the storm, threshold, ECN or replica id rules drop and one that fails at its own first beat. Lane 1 also does not see a reversal that lane 0 makes in the same cycle, when lane 0's first beat fails the packet open on lane 0.
 
-In the two-lane build the egress pool check does not count the departures of the decision's own cycle, and the egress pool count (and ``EGRESS_USED``) takes the pops of a cycle off one cycle later than the one-lane build, so ``EGRESS_USED`` reads high by one cycle of departures. Both can only refuse a lossy packet near the end of the egress pool.
+Lane 1's reserved split is exact, because it uses lane 0's reserved charge as decided. For example, with a queue 3 cells below its minimum and a 2-cell packet to it on each lane in one cycle, lane 0's packet takes 2 reserved cells and lane 1's takes 1 reserved and 1 shared. The charges that land in the counters are the exact ones, so every counter still equals its recomputed sum. Lane 1's rule can only drop, mark or send to headroom a packet that an exact count would have let through, near a limit. The arrival that lane 1 reports to the PFC generator also counts lane 0's packet at its largest charge in the ingress pool.
 
-Each of the eight ECN LFSRs steps twice per cycle. In a decision cycle lane 0's packet takes the LFSR's value of that cycle and lane 1's packet the next value of the sequence, so two packets decided in one cycle draw independently. The reset values are those of the one-lane build.
+The egress pool's use E takes departures off one cycle later than in the one-lane build, and both the free checks and the dynamic limits use it without the departures of the decision's own cycle. So for a decision in cycle D, the E that sets F_e and the queue limits, for unicast and multicast packets alike, still counts as used the shared cells of pops in cycles D - 3 and D - 2 and of reversals in cycles D - 2 and D - 1. The queue and group counts, the ingress pool, the reserved split and headroom keep the timing of Admission thresholds. ``EGRESS_USED`` shows a pop or a reversal one cycle later than in the one-lane build. The late departures can only refuse a lossy packet near the end of the egress pool.
+
+Each of the eight ECN LFSRs takes two steps per cycle. Take the reset value as step 0 of each LFSR and the first cycle in which ``rst_n`` is high as cycle 0. In cycle k the one-lane build draws step k + 1, and the two-lane build draws step 2k + 1 for lane 0's packet and step 2k + 2 for lane 1's, so two packets decided in one cycle draw independently. For example, first beats accepted in cycle 20,000 on both lanes are decided in cycle 20,003 and draw steps 40,007 and 40,008. Each lane takes o by the rule of ECN marking, so lane 1's o does not include lane 0's packet of the same cycle, nor any packet decided in the two cycles before. The reset values are those of the one-lane build.
 
 Appends and queue order
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A unicast packet is appended to its queue a fixed number of cycles after its last beat is accepted, and in one cycle lane 0's append comes before lane 1's. Each lane replicates its own multicast packets, one replica per cycle in that lane's cycles without a unicast append, lowest port first. The packets of a queue leave in append order, so two packets of one ingress port leave in the order they were enqueued, and two packets of different lanes whose last beats were accepted in the same cycle leave lane 0's first when they reach one queue. Two appends to one queue in a cycle, and two appends meeting a pop of a queue that holds one packet, are taken without a stall. ``Q_PACKETS`` counts both lanes' packets of the queue.
+A unicast packet whose last beat is accepted in cycle t on either lane is appended to its queue in cycle t + 4 while admission does not stall. Each lane replicates its own multicast packets, one replica per cycle in that lane's cycles without a unicast append, lowest port first. In one cycle lane 0's append, unicast or replica, goes ahead of lane 1's. The packets of a queue leave in append order, so two packets of one ingress port leave in the order they were enqueued, and two unicast packets of different lanes whose last beats were accepted in the same cycle leave lane 0's first when they go to one queue. Two appends to one queue in a cycle, and two appends meeting a pop of a queue that holds one packet, are taken without a stall. ``Q_PACKETS`` counts both lanes' packets of the queue.
 
 Read address and credits
 ~~~~~~~~~~~~~~~~~~~~~~~~
 
-Each half makes one scheduling decision and emits at most one cell per cycle, over its own ports and queues. In 4x100G a port has a slot every second cycle and in 8x50G every fourth, and a queue is popped at most every second cycle. Credits, the pick limits (4 cells in 4x100G, 3 in 8x50G), pause, shapers, flush, port down, aging and the watchdog work per port exactly as in the one-lane mode with the same sequence (2x100G for 4x100G, 4x50G for 8x50G). A packet that fails after its decision is freed by the maintenance walker of a half that its links reached.
+Each half makes one scheduling decision and emits at most one cell per cycle, over its own ports and queues. In 4x100G a port has a slot every second cycle and in 8x50G every fourth, and a queue is popped at most every second cycle. Credits, the pick limits (4 cells in 4x100G, 3 in 8x50G), pause, shapers, flush, port down, aging and the watchdog work per port as in the one-lane mode with the same sequence (2x100G for 4x100G, 4x50G for 8x50G). With back-to-back single-cell packets on both lanes and on every active port, and enough credit, two packets are enqueued and two cells leave every cycle, in 4x100G and in 8x50G.
 
-The multicast hold stops multicast cells in both halves. Each waiting walker release is taken within 24 + M cycles, where M counts the multicast cells of both halves sent and not yet counted when the hold rose.
+The multicast hold stops multicast cells in both halves. A walker's counted release waits only for the multicast returns on the release lane with its half's number, but either lane can carry the cells of both halves. So M counts the multicast addresses sent by both halves before the hold began, less those returned on either lane two or more cycles before it began. Each waiting release is taken within 24 + M cycles, and the hold lasts at most M + 8 cycles, as in the one-lane build. An egress side that returns every address no later than its credit keeps M within the credit depths of the mode's ports plus two, one for each release lane, which gives these bounds:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 25 25 25
+
+   * - Mode
+     - Ports
+     - Bound, depth 16 (reset)
+     - Bound, depth 255
+   * - 4x100G
+     - 4
+     - 90 cycles
+     - 1,046 cycles
+   * - 8x50G
+     - 8
+     - 154 cycles
+     - 2,066 cycles
 
 Buffer partition
 ~~~~~~~~~~~~~~~~
 
-The partition rule of Admission thresholds holds with the in-flight term of both lanes: A counts the addresses that the ingress side holds on both allocation streams, the constant 9 becomes 18 (the undecided and dropped cells of each lane), and F counts up to 24 failed packets (864 cells). The reset value of ``INGRESS_POOL`` is ``NUM_CELLS`` - 2 x (32 + 9 + 12 x 36), which is 15,438 cells in the full two-lane build and 1,102 in the reduced two-lane build. The headroom per cable length for 4x100G and 8x50G is in the specification.
+The partition rule of Admission thresholds holds with the in-flight terms of both lanes and both halves:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 60 30
+
+   * - Term
+     - Cells in the two-lane build
+     - Largest value
+   * - A
+     - Addresses the ingress side holds on both allocation streams.
+     - as the ingress side is built
+   * - 18
+     - The 9 undecided and dropped cells of each lane.
+     - 18
+   * - F
+     - Failed packets, two in each lane's hand-off and, in each half, one held by the dequeue engine, eight in the maintenance work queue and one being walked.
+     - 864, or 0 for a stream without errors
+   * - T
+     - Per enabled port, the picked cells not yet emitted (at most 39 in 4x100G and 38 in 8x50G) plus the cells the egress side holds. Further, 3 released cells on each of the four release ports (two egress lanes, two internal ports) and up to nine maintenance packets of 36 cells for each of the two walkers.
+     - 0 when every ``Q_MIN`` is 0
+
+The reset value of ``INGRESS_POOL`` takes an ingress side that holds up to 32 addresses on each stream, so A = 64, with F at its largest. It is ``NUM_CELLS`` - 2 x (32 + 9 + 12 x 36), which is 15,438 cells in the full two-lane build and 1,102 in the reduced two-lane build. An ingress side that holds more than 32 addresses on a stream must lower ``INGRESS_POOL`` by the difference before it sends traffic.
+
+For example, in 8x50G with no queue minimums, an ingress side that holds at most 32 addresses on each stream and a stream without errors, the term is 64 + 18 = 82 cells. A 7:1 incast at 1 km with 9,216-byte frames needs 2,268 cells of headroom, and the ingress pool can then take 16,384 - 2,268 - 82 = 14,034 cells.
+
+The headroom per cable length in 4x100G and 8x50G, and the cables at which a 7:1 incast in 8x50G fits the full two-lane build, are tabulated in the specification (Headroom of a lossless group, Two-lane build). The reduced two-lane build leaves 1,454 cells for headroom with the same partition (2,048 cells less 306 in flight and an ingress pool of one maximum frame per port). A 7:1 incast in 8x50G therefore fits it at 1 m with 64-byte or 9,216-byte frames and at 100 m with 9,216-byte frames (756 cells), but not at 100 m with 64-byte frames (1,554 cells) or at 1 km.
 
 Requests that meet
 ~~~~~~~~~~~~~~~~~~
@@ -631,15 +745,19 @@ Requests that meet
    * - Requests in one cycle
      - Outcome
    * - First beats on both lanes
-     - Decided in one cycle, lane 0 first, lane 1 by the rule above.
+     - Decided in one cycle, lane 0 first, lane 1 by the rule of Decisions.
+   * - A wrong-lane packet beside a packet on the right lane
+     - The wrong one is dropped. A wrong-lane packet on lane 0 counts for nothing in lane 1's decision, and one on lane 1 leaves lane 0's decision unchanged.
    * - Appends of both lanes to one queue, with or without a pop of it
      - All take effect in that cycle, lane 0's packet ahead of lane 1's.
+   * - Failed packets of both lanes for one half's walker
+     - Lane 0's is handed over first, and lane 1's waits.
    * - Releases of one multicast cell on both lanes
-     - Both count, lane 0 first. Exactly one frees the cell when the count reaches R.
+     - Both count, lane 0 first. One of them frees the cell when the count reaches R.
+   * - Releases of one unicast cell on both lanes
+     - An error of the egress side, not detected. The cell is freed twice.
    * - Releases on both lanes and two allocations
-     - All are taken. A released address is offered again from five cycles later.
-   * - A packet on the wrong lane beside a packet on the right one
-     - The wrong one is dropped, the other is decided normally.
+     - All are taken. A released address is never offered before five cycles later.
 
 Registers
 ---------
