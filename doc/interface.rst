@@ -667,7 +667,7 @@ While admission does not stall, a first beat accepted in cycle t on either lane 
    * - Replica ids in use and free ids
      - its number of ports, for a multicast packet
 
-Here lane 0's ports are those of its mask that are enabled and inside the breakout mode, including ports whose queue is in a pause storm, because the storm rule is applied in the decision itself. A lane-0 packet with one such port counts as unicast. A lane-0 first beat that is dropped before the storm rule (bad length, empty mask, port down, discard or wrong lane) counts for nothing, and lane 1 is then decided as if lane 0 had no first beat in that cycle. Every other lane-0 first beat counts at its largest charge, including one that the storm, threshold, ECN or replica id rules drop and one that fails at its own first beat. Lane 1 also does not see a reversal that lane 0 makes in the same cycle, when lane 0's first beat fails the packet open on lane 0.
+Here lane 0's ports are those of its mask that are enabled and inside the breakout mode, including ports whose queue is in a pause storm, because the storm rule is applied in the decision itself. A lane-0 packet with one such port counts as unicast. A lane-0 first beat that is dropped before the storm rule (bad length, empty mask, port down, discard or wrong lane) counts for nothing, and lane 1 is then decided as if lane 0 had no first beat in that cycle. Every other lane-0 first beat counts at its largest charge, including one that the storm, threshold, ECN or replica id rules drop and one that fails at its own first beat. Lane 1 also does not see a reversal that lane 0 makes in the same cycle, for a packet that fails on lane 0.
 
 Lane 1's reserved split is exact, because it uses lane 0's reserved charge as decided. For example, with a queue 3 cells below its minimum and a 2-cell packet to it on each lane in one cycle, lane 0's packet takes 2 reserved cells and lane 1's takes 1 reserved and 1 shared. The charges that land in the counters are the exact ones, so every counter still equals its recomputed sum. Lane 1's rule can only drop, mark or send to headroom a packet that an exact count would have let through, near a limit. The arrival that lane 1 reports to the PFC generator also counts lane 0's packet at its largest charge in the ingress pool.
 
@@ -685,7 +685,7 @@ Read address and credits
 
 Each half makes one scheduling decision and emits at most one cell per cycle, over its own ports and queues. In 4x100G a port has a slot every second cycle and in 8x50G every fourth, and a queue is popped at most every second cycle. Credits, the pick limits (4 cells in 4x100G, 3 in 8x50G), pause, shapers, flush, port down, aging and the watchdog work per port as in the one-lane mode with the same sequence (2x100G for 4x100G, 4x50G for 8x50G). With back-to-back single-cell packets on both lanes and on every active port, and enough credit, two packets are enqueued and two cells leave every cycle, in 4x100G and in 8x50G.
 
-The multicast hold stops multicast cells in both halves. A walker's counted release waits only for the multicast returns on the release lane with its half's number, but either lane can carry the cells of both halves. So M counts the multicast addresses sent by both halves before the hold began, less those returned on either lane two or more cycles before it began. Each waiting release is taken within 24 + M cycles, and the hold lasts at most M + 8 cycles, as in the one-lane build. An egress side that returns every address no later than its credit keeps M within the credit depths of the mode's ports plus two, one for each release lane, which gives these bounds:
+The multicast hold stops multicast cells in both halves. A walker's counted release waits only for the multicast returns on the release lane with its half's number, but either lane can carry the cells of both halves. So M counts the multicast addresses sent by both halves before the hold began, less those returned on either lane two or more cycles before it began. Each waiting release is taken within 24 + M cycles after its walker hands it to the cell pool, and the hold lasts at most M + 8 cycles, as in the one-lane build. An egress side that returns every address no later than its credit keeps M within the credit depths of the mode's ports plus two, one for each release lane, which gives these bounds:
 
 .. list-table::
    :header-rows: 1
