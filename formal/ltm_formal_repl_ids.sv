@@ -26,6 +26,7 @@ module ltm_formal_repl_ids
   localparam int unsigned LIST_IDS = NUM_REPLICAS / LANES;
   localparam int unsigned PREFETCH_DEPTH = 16;
   localparam int unsigned PACK = 4;
+  localparam int unsigned AVAILABLE_MAX = LANES * NUM_PORTS;
 
   typedef logic [TALLY_W-1:0] tally_t;
 
@@ -263,7 +264,7 @@ module ltm_formal_repl_ids
       a_id_count : assert (tally_t'(u_ids.id_free_count) + out_count == tally_t'(NUM_REPLICAS));
       a_available :
       assert (tally_t'(replica.available) == ((tally_t'(NUM_REPLICAS) - out_count
-          - reserved > tally_t'(NUM_PORTS)) ? tally_t'(NUM_PORTS) :
+          - reserved > tally_t'(AVAILABLE_MAX)) ? tally_t'(AVAILABLE_MAX) :
           tally_t'(NUM_REPLICAS) - out_count - reserved));
     end
   end

@@ -206,7 +206,8 @@ module ltm_admission
   ltm_qevent_if lane_qevent[LANES] ();
 
   ltm_adm_pair #(
-      .COUNT_W(COUNT_W)
+      .COUNT_W    (COUNT_W),
+      .AVAILABLE_W(replica.AVAILABLE_W)
   ) u_pair (
       .clk               (clk),
       .rst_n             (rst_n),

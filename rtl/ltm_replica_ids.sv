@@ -20,8 +20,15 @@ module ltm_replica_ids
   localparam int unsigned LIST_COUNT_W = $clog2(LIST_IDS + 1);
   localparam int unsigned PUSH_PORTS = 2;
   localparam int unsigned REPLICA_COUNT_W = replica.REPLICA_COUNT_W;
+  localparam int unsigned AVAILABLE_W = replica.AVAILABLE_W;
   localparam int unsigned ID_COUNT_W = $clog2(NUM_REPLICAS + 1);
   localparam int unsigned DELTA_W = REPLICA_COUNT_W + 2;
+
+  // The count that admission sees saturates at what the packets of one cycle can take, or
+  // at the pool size where that is smaller (8 ids in the two-lane proof), so the limit
+  // always fits the width of the open count.
+  localparam int unsigned AVAILABLE_LIMIT =
+      (NUM_REPLICAS < replica.AVAILABLE_MAX) ? NUM_REPLICAS : replica.AVAILABLE_MAX;
 
   typedef logic [ID_COUNT_W-1:0] id_count_t;
   typedef logic signed [DELTA_W-1:0] delta_t;
@@ -172,13 +179,13 @@ module ltm_replica_ids
   always_ff @(posedge clk) begin
     if (!rst_n) begin
       id_open           <= id_count_t'(NUM_REPLICAS);
-      replica.available <= REPLICA_COUNT_W'(NUM_PORTS);
+      replica.available <= AVAILABLE_W'(AVAILABLE_LIMIT);
     end else begin
       id_open <= id_open_next;
-      if (id_open_next >= id_count_t'(NUM_PORTS)) begin
-        replica.available <= REPLICA_COUNT_W'(NUM_PORTS);
+      if (id_open_next >= id_count_t'(AVAILABLE_LIMIT)) begin
+        replica.available <= AVAILABLE_W'(AVAILABLE_LIMIT);
       end else begin
-        replica.available <= REPLICA_COUNT_W'(id_open_next);
+        replica.available <= AVAILABLE_W'(id_open_next);
       end
     end
   end

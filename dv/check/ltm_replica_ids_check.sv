@@ -4,17 +4,19 @@ module ltm_replica_ids_check
   import ltm_pkg::*;
 #(
     parameter  int unsigned REPLICA_COUNT_W = 4,
+    localparam int unsigned AVAILABLE_MAX   = LANES * NUM_PORTS,
+    localparam int unsigned AVAILABLE_W     = $clog2(AVAILABLE_MAX + 1),
     localparam int unsigned ID_COUNT_W      = $clog2(NUM_REPLICAS + 1)
 ) (
     input logic clk,
     input logic rst_n,
 
     // Reservations of admission
-    input logic [REPLICA_COUNT_W-1:0]                      available,
-    input logic [          LANES-1:0]                      reserve_valid,
-    input logic [          LANES-1:0][REPLICA_COUNT_W-1:0] reserve_count,
-    input logic [          LANES-1:0]                      cancel_valid,
-    input logic [          LANES-1:0][REPLICA_COUNT_W-1:0] cancel_count,
+    input logic [AVAILABLE_W-1:0]                      available,
+    input logic [      LANES-1:0]                      reserve_valid,
+    input logic [      LANES-1:0][REPLICA_COUNT_W-1:0] reserve_count,
+    input logic [      LANES-1:0]                      cancel_valid,
+    input logic [      LANES-1:0][REPLICA_COUNT_W-1:0] cancel_count,
 
     // Takes of the lanes and returns of the halves
     input logic     [     LANES-1:0] list_valid,
@@ -32,6 +34,7 @@ module ltm_replica_ids_check
 
   // Wide enough for any sum below, so a broken contract cannot wrap
   typedef logic signed [ID_COUNT_W+2:0] tally_t;
+  localparam tally_t SATURATION = tally_t'(AVAILABLE_MAX);
 
   // Scoreboard: ids on loan, and reserved ids not yet taken in all and per lane
   logic   [NUM_REPLICAS-1:0] id_out;
@@ -60,7 +63,7 @@ module ltm_replica_ids_check
   end
 
   assign open_ids         = tally_t'(id_free_count) - resv_ids;
-  assign expect_available = (open_ids > tally_t'(NUM_PORTS)) ? tally_t'(NUM_PORTS) : open_ids;
+  assign expect_available = (open_ids > SATURATION) ? SATURATION : open_ids;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin

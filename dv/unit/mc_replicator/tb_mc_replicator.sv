@@ -4,6 +4,9 @@ module tb_mc_replicator;
   import ltm_pkg::*;
 
   localparam int unsigned REPLICA_COUNT_W = $clog2(NUM_PORTS + 1);
+  // The free count saturates at what the packets of one cycle can take
+  localparam int unsigned AVAILABLE_MAX = LANES * NUM_PORTS;
+  localparam int unsigned AVAILABLE_W = $clog2(AVAILABLE_MAX + 1);
   localparam int unsigned ID_COUNT_W = $clog2(NUM_REPLICAS + 1);
   localparam int unsigned SIDE_DEPTH = NUM_REPLICAS / 2;
   localparam int unsigned SIDE_ADDR_W = $clog2(SIDE_DEPTH);
@@ -191,6 +194,7 @@ module tb_mc_replicator;
   int unsigned cov_two_returns = 0;
   int unsigned cov_two_reserves = 0;
   int unsigned cov_lane1_squeezed = 0;
+  int unsigned cov_pair_past_ports = 0;
   int unsigned cov_lone_shared = 0;
   int unsigned cov_refill = 0;
 
@@ -238,7 +242,7 @@ module tb_mc_replicator;
     held_count = 0;
     resv_ids = 0;
     exp_open = NUM_REPLICAS;
-    exp_available = NUM_PORTS;
+    exp_available = (NUM_REPLICAS > AVAILABLE_MAX) ? AVAILABLE_MAX : NUM_REPLICAS;
   endfunction
 
   // A multicast descriptor has no reserved cells and its marks beside it, as admission
@@ -272,7 +276,7 @@ module tb_mc_replicator;
 
   // Registered outputs against the values predicted one cycle earlier
   function automatic void check_registered();
-    if (replica.available !== REPLICA_COUNT_W'(exp_available)) begin
+    if (replica.available !== AVAILABLE_W'(exp_available)) begin
       fail($sformatf("available %0d, expected %0d", replica.available, exp_available));
     end
     for (int unsigned l = 0; l < LANES; l++) begin
@@ -474,7 +478,7 @@ module tb_mc_replicator;
     end
     if (HALVES > 1 && drv_ret_valid[0] && drv_ret_valid[1]) cov_two_returns++;
     exp_open = NUM_REPLICAS - held_count - resv_ids;
-    exp_available = (exp_open > NUM_PORTS) ? NUM_PORTS : exp_open;
+    exp_available = (exp_open > AVAILABLE_MAX) ? AVAILABLE_MAX : exp_open;
   endfunction
 
   // Inputs of the next cycle, as admission and the dequeue engine would drive them
@@ -515,7 +519,8 @@ module tb_mc_replicator;
 
     for (int unsigned l = 0; l < LANES; l++) begin
       // Decision, reserving only what the registered count allows. Lane 1 counts lane 0's
-      // multicast packet of the cycle at its full replica count, kept or not.
+      // multicast packet of the cycle at its full replica count, kept or not, and neither
+      // lane sees more than one packet's ids.
       if ($urandom_range(99) < ((skew && l == 0) ? skew_mc_rate : mc_rate)) begin
         packet_t packet;
         int unsigned count;
@@ -527,6 +532,7 @@ module tb_mc_replicator;
           count = (count > 2) ? count - 1 : count + 1;
         end
         room = (exp_available > lane0_charge) ? exp_available - lane0_charge : 0;
+        if (room > NUM_PORTS) room = NUM_PORTS;
         if (l == 0) lane0_charge = count;
         if (count > room) begin
           drop_ids++;
@@ -544,6 +550,7 @@ module tb_mc_replicator;
           reserve_valid[l] = 1'b1;
           reserve_count[l] = count;
           if (l == 0) lane0_reserve = count;
+          if (l == 1 && lane0_reserve + count > NUM_PORTS) cov_pair_past_ports++;
           cov_count[count]++;
         end
       end
@@ -709,7 +716,7 @@ module tb_mc_replicator;
   endtask
 
   function automatic void check_empty(input string when);
-    if (replica.available !== REPLICA_COUNT_W'(NUM_PORTS)) begin
+    if (replica.available !== AVAILABLE_W'(AVAILABLE_MAX)) begin
       fail($sformatf("%s: available %0d", when, replica.available));
     end
     for (int unsigned l = 0; l < LANES; l++) begin
@@ -806,10 +813,11 @@ module tb_mc_replicator;
       for (int unsigned round = 0; round < 2; round++) begin
         // Starting from every id free, so the count never stops at one. In the second round
         // lane 1 holds most ids and takes them faster, so it runs its own list dry while
-        // both lanes still need ids.
+        // both lanes still need ids. Lane 1 gets a whole packet's ids beside lane 0's, so
+        // lane 0 reserves in most cycles to be still waiting by then.
         traffic(round == 0 ? 5 : 70, 100, 0, 0);
         skew = round == 1;
-        skew_mc_rate = 30;
+        skew_mc_rate = 60;
         skew_uc_rate = 5;
         exhaust = 1'b1;
         cov_avail_zero = 0;
@@ -850,6 +858,7 @@ module tb_mc_replicator;
       if (cov_two_returns == 0) fail("no two returns in one cycle");
       if (cov_two_reserves == 0) fail("no two reserves in one cycle");
       if (cov_lane1_squeezed == 0) fail("no lane 1 drop for lane 0's charge of the cycle");
+      if (cov_pair_past_ports == 0) fail("no two reserves of more than one packet's ids together");
       if (cov_lone_shared == 0) fail("no lone id offered to one of two lanes that needed one");
       if (cov_refill == 0) fail("ids never ran out and came back");
     end
@@ -871,6 +880,8 @@ module tb_mc_replicator;
           cov_two_replicas, cov_two_returns, cov_two_reserves);
       $display("tb_mc_replicator: %0d lane 1 drops for lane 0's charge, %0d lone ids shared",
                cov_lane1_squeezed, cov_lone_shared);
+      $display("tb_mc_replicator: %0d cycles with two reserves of more than %0d ids together",
+               cov_pair_past_ports, NUM_PORTS);
     end
     if (errors != 0) begin
       $fatal(1, "tb_mc_replicator: FAIL, %0d mismatches", errors);
