@@ -418,7 +418,7 @@ A replica id has a width of its own, ``REPLICA_W`` bits (type ``replica_t``), an
      - 5
      - 24
 
-Admission reserves R ids in the cycle it admits a multicast packet with R kept replicas, and cancels them in one step if the packet fails before its append. The id list keeps the count of free ids that are neither reserved nor handed out, and registers it saturated at 8 as ``available``, so a reserve or cancel of cycle t shows from t + 1 and a decision needs no forwarding. An appended replica spends an id that was already reserved, so it leaves the count alone, and a returned id adds one. The count is ``$clog2(NUM_REPLICAS + 1)`` bits wide and its signed change per cycle is 6 bits, enough for two reserves, two cancels and two returns. At the proof size the change is the wider, so it is cut to the count width before the add. That is exact, because the count always stays between 0 and ``NUM_REPLICAS``.
+Admission reserves R ids in the cycle it admits a multicast packet with R kept replicas, and cancels them in one step if the packet fails before its append. The id list keeps the count of free ids that are neither reserved nor handed out, and registers it as ``available``, saturated at what the packets of one cycle can take, ``LANES`` x 8. That is 8 (4 bits) in the one-lane build and 16 (5 bits) in the two-lane build. A reserve or cancel of cycle t shows from t + 1, so a decision needs no forwarding. An appended replica spends an id that was already reserved, so it leaves the count alone, and a returned id adds one. The count is ``$clog2(NUM_REPLICAS + 1)`` bits wide and its signed change per cycle is 6 bits, enough for two reserves, two cancels and two returns. At the proof size the change is the wider, so it is cut to the count width before the add. That is exact, because the count always stays between 0 and ``NUM_REPLICAS``. For the same reason the saturation limit is taken as ``NUM_REPLICAS`` where the pool is the smaller (the two-lane proof has 8 ids), which changes nothing and keeps the limit within the count's width.
 
 Two-lane build
 ^^^^^^^^^^^^^^
@@ -433,7 +433,7 @@ The id list must hand out two ids and take back two per cycle, one per lane and 
 
 The waiting flag (``need`` on the take interface) comes from the side FIFO's registered count, so no path runs from one lane's take to the other lane's offer. For example, when lane 1 has used up list 1 while both lanes still have packets waiting, the two lanes take list 0's ids in turn. A lane that holds the turn but has a unicast append in that cycle keeps it, so the other lane waits for its next idle append cycle and never loses its place for good.
 
-Both lanes decide against the same registered ``available`` of their cycle, and the list accepts a reserve and a cancel from each lane in one cycle. Lane 0 may reserve R0 <= ``available``. Lane 1 counts lane 0's multicast packet of the same cycle at the largest number of ids it can reserve (C0), whatever lane 0 decides, and may reserve R1 only if C0 + R1 <= ``available``. So the two reserves of a cycle never exceed the count. Because ``available`` saturates at 8, a lane-1 multicast packet decided beside a lane-0 multicast packet can take at most 8 - C0 ids in that cycle, however many ids are free. A lane-1 packet of four replicas beside a lane-0 packet of eight ports is dropped for ids even with thousands free.
+Both lanes decide against the same registered ``available`` of their cycle, and the list accepts a reserve and a cancel from each lane in one cycle. Lane 0 may reserve R0 <= ``available``. Lane 1 counts lane 0's multicast packet of the same cycle at the largest number of ids it can reserve (C0, the ports of its mask), whatever lane 0 decides, and may reserve R1 only if C0 + R1 <= ``available``. So the two reserves of a cycle never exceed the count, and since ``available`` runs to 16, lane 1 is limited by lane 0's packet only when fewer than 16 ids are open. For example, with 12 ids open and a lane-0 packet to eight ports, a lane-1 packet of four replicas finds its ids and one of five is dropped for ids, whatever lane 0 keeps. With thousands open, each lane can take eight. The deciding stage (``ltm_adm_pair``) clamps each lane's view to 8 after taking off C0, because the decision compares the 4-bit replica count with it.
 
 Each free list of the two-lane build holds 1,024 words of four 12-bit ids in the full build and 128 words of four 9-bit ids in the reduced build. By the RAM wrapper's rule that is 8 ``fakeram7_128x64`` per list in the full build and one in the reduced build, the same number of macros as the one-lane list.
 
