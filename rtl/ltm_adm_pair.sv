@@ -566,25 +566,33 @@ module ltm_adm_pair
     logic before_in_queue;
     outcome_t outcome;
     logic [COUNT_W-1:0] available;
-    logic [AVAILABLE_W-1:0] left;
 
+    // A packet takes at most NUM_PORTS ids, and only the two-lane count runs past that
     if (l == 0) begin : g_first
       assign before_in_queue = 1'b0;
-      assign left = replica_available;
+      if (AVAILABLE_W > COUNT_W) begin : g_clamp
+        assign available = (replica_available > AVAILABLE_W'(NUM_PORTS)) ? COUNT_W'(NUM_PORTS)
+            : COUNT_W'(replica_available);
+      end else begin : g_whole
+        assign available = replica_available;
+      end
     end else begin : g_after
       logic [AVAILABLE_W-1:0] before_ids;
+      logic [    COUNT_W-1:0] left;
+      logic                   plenty;
+      logic                   lacking;
       // The ECN drop of the lane before joins here, since its draw comes last in S2
       assign before_in_queue = s2[l].before_admitted &&
           (s2[l-1].ecn_drop & s2[l-1].beat.ports) == '0;
       assign before_ids = AVAILABLE_W'(hold_pair_ids[l]);
-      assign left = (replica_available > before_ids) ? replica_available - before_ids : '0;
-    end
 
-    // The free count runs past one packet's ids only in the two-lane build
-    if (AVAILABLE_W > COUNT_W) begin : g_clamp
-      assign available = (left > AVAILABLE_W'(NUM_PORTS)) ? COUNT_W'(NUM_PORTS) : COUNT_W'(left);
-    end else begin : g_whole
-      assign available = left;
+      // The lane before's id count comes from a popcount on the stage's tightest path, so
+      // both bounds are compared beside the subtraction rather than on its result
+      assign left = COUNT_W'(replica_available - before_ids);
+      assign plenty = replica_available >= AVAILABLE_W'(NUM_PORTS)
+          && replica_available - AVAILABLE_W'(NUM_PORTS) >= before_ids;
+      assign lacking = replica_available < before_ids;
+      assign available = plenty ? COUNT_W'(NUM_PORTS) : lacking ? '0 : left;
     end
 
     assign outcome = s2[l].outcome[before_in_queue];
