@@ -8,7 +8,8 @@ module ltm_adm_pair
   import ltm_pkg::*;
   import ltm_adm_pkg::*;
 #(
-    parameter int unsigned COUNT_W = $clog2(NUM_PORTS + 1)
+    parameter int unsigned COUNT_W     = $clog2(NUM_PORTS + 1),
+    parameter int unsigned AVAILABLE_W = COUNT_W
 ) (
     input logic clk,
     input logic rst_n,
@@ -45,11 +46,11 @@ module ltm_adm_pair
     input leave_t                                 hold_i_leave,
 
     // Pause storms, replica id rooms of each lane's decided beat, free ids and the time
-    input logic [NUM_QUEUES-1:0]              storm,
-    input logic [     LANES-1:0][COUNT_W-1:0] id_room,
-    input logic [     LANES-1:0][COUNT_W-1:0] id_headroom_room,
-    input logic [   COUNT_W-1:0]              replica_available,
-    input logic [      TS_W-1:0]              now,
+    input logic [ NUM_QUEUES-1:0]              storm,
+    input logic [      LANES-1:0][COUNT_W-1:0] id_room,
+    input logic [      LANES-1:0][COUNT_W-1:0] id_headroom_room,
+    input logic [AVAILABLE_W-1:0]              replica_available,
+    input logic [       TS_W-1:0]              now,
 
     output logic commit,
 
@@ -566,16 +567,32 @@ module ltm_adm_pair
     outcome_t outcome;
     logic [COUNT_W-1:0] available;
 
+    // A packet takes at most NUM_PORTS ids, and only the two-lane count runs past that
     if (l == 0) begin : g_first
       assign before_in_queue = 1'b0;
-      assign available = replica_available;
+      if (AVAILABLE_W > COUNT_W) begin : g_clamp
+        assign available = (replica_available > AVAILABLE_W'(NUM_PORTS)) ? COUNT_W'(NUM_PORTS)
+            : COUNT_W'(replica_available);
+      end else begin : g_whole
+        assign available = replica_available;
+      end
     end else begin : g_after
-      logic [COUNT_W-1:0] before_ids;
+      logic [AVAILABLE_W-1:0] before_ids;
+      logic [    COUNT_W-1:0] left;
+      logic                   plenty;
+      logic                   lacking;
       // The ECN drop of the lane before joins here, since its draw comes last in S2
       assign before_in_queue = s2[l].before_admitted &&
           (s2[l-1].ecn_drop & s2[l-1].beat.ports) == '0;
-      assign before_ids = hold_pair_ids[l];
-      assign available = (replica_available > before_ids) ? replica_available - before_ids : '0;
+      assign before_ids = AVAILABLE_W'(hold_pair_ids[l]);
+
+      // The lane before's id count comes from a popcount on the stage's tightest path, so
+      // both bounds are compared beside the subtraction rather than on its result
+      assign left = COUNT_W'(replica_available - before_ids);
+      assign plenty = replica_available >= AVAILABLE_W'(NUM_PORTS)
+          && replica_available - AVAILABLE_W'(NUM_PORTS) >= before_ids;
+      assign lacking = replica_available < before_ids;
+      assign available = plenty ? COUNT_W'(NUM_PORTS) : lacking ? '0 : left;
     end
 
     assign outcome = s2[l].outcome[before_in_queue];
