@@ -193,6 +193,8 @@ class CycleLog:
     reversal_lane1: Charge = None
     ahead: Ahead = None
     egress_for_limit: int = None
+    # Shared cells that left the egress pool in this cycle's commit
+    egress_departed: int = 0
     ingress_for_limit: int = None
     queue_counts: list = None
     group_counts: tuple = None
@@ -263,6 +265,7 @@ class AdmissionModel:
         self.q_resv[queue] -= cells - from_shared
         if self.q_resv[queue] < 0:
             raise ModelError(f"queue {queue} count below zero")
+        return from_shared
 
     def _group_depart(self, group, resv, cells):
         self.g_resv[group] -= resv
@@ -296,13 +299,14 @@ class AdmissionModel:
         egress_before, ingress_before = self.egress_used(), self.ingress_used()
         group_before = (list(self.g_shared), list(self.g_headroom))
         view_shared, view_headroom = list(self.id_shared), list(self.id_headroom)
+        departed = 0
         for reversal in reversals:
             for queue in reversal.queues:
-                self._queue_depart(queue, reversal.cells)
+                departed += self._queue_depart(queue, reversal.cells)
             self._group_depart(reversal.group, reversal.resv, reversal.cells)
         pops = self.log.get(cycle - POP_DELAY) or CycleLog()
         for queue, desc in pops.pops:
-            self._queue_depart(queue, cells_of_len(desc["len"]))
+            departed += self._queue_depart(queue, cells_of_len(desc["len"]))
             if desc["mcast"]:
                 self.id_returns.append((cycle - POP_DELAY, group_of(desc["src_port"], desc["pri"])))
         releases = self.log.get(cycle - RELEASE_DELAY) or CycleLog()
@@ -342,6 +346,12 @@ class AdmissionModel:
         self.view_shared, self.view_headroom = view_shared, view_headroom
         # The dynamic limits of the next decision count the cells leaving here as still used
         entry.egress_for_limit = egress_before + egress_charge
+        entry.egress_departed = departed
+        if self.lanes > 1:
+            # The two-lane pool count takes departures off one cycle late, so the next
+            # decision's egress free count still holds those of the cycle before too
+            previous = self.log.get(cycle - 1)
+            entry.egress_for_limit += previous.egress_departed if previous is not None else 0
         entry.ingress_for_limit = ingress_before + ingress_charge
         entry.group_counts = group_before
         if TRACE_GROUP is not None:
@@ -512,6 +522,9 @@ class AdmissionModel:
             egress_free = max(0, settings.egress_pool - self.egress_used())
             ingress_free = max(0, settings.ingress_pool - self.ingress_used())
             egress_limit, ingress_limit = self.pool_free_for_limits(settings, decision_cycle)
+            if self.lanes > 1:
+                # The two-lane egress free check takes the count the limits use
+                egress_free = egress_limit
             verdict.limit_used = (egress_limit, ingress_limit)
             queue_ok = self._queue_check(settings, queue, shared, egress_free, egress_limit)
             group_ok = self._group_check(settings, group, shared, ingress_free, ingress_limit)
