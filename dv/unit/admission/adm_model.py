@@ -439,9 +439,9 @@ class AdmissionModel:
                 previous.egress_for_limit, previous.ingress_for_limit = limits
 
     def largest_charge(self, beat, context, storm_state, verdict):
-        """Lane 0's packet at the largest charge it can take: every queue left after the first
-        stage's checks at its shared cells, the reserved part only when it was admitted, and
-        the replica ids of all its candidate ports."""
+        """Lane 0's packet at the largest charge it can take: all its cells as shared on every
+        queue left after the first stage's checks and in both pools, its reserved part as
+        decided, and the replica ids of all its candidate ports."""
         ahead = Ahead(group=group_of(beat.src_port, beat.pri))
         up = beat.mask & context.port_up & 0xFF
         if beat.length == 0 or beat.length > MAX_PKT_BYTES or not up or beat.discard:
@@ -453,8 +453,8 @@ class AdmissionModel:
         if bin(up).count("1") == 1:
             queue = queue_of(left[0], beat.tc)
             resv = min(cells, max(0, context.settings.q_min[queue] - self.q_resv[queue]))
-            ahead.queues = {queue: cells - resv}
-            ahead.ingress = cells - resv
+            ahead.queues = {queue: cells}
+            ahead.ingress = cells
             if verdict.charge is not None:
                 ahead.resv_queue, ahead.resv = queue, resv
             return ahead
