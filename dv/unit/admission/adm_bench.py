@@ -527,6 +527,8 @@ class AdmissionBench:
         storm = self.contexts[decision - 1].storm if decision - 1 in self.contexts else context.storm
         available = self.contexts[decision].available if decision in self.contexts else context.available
         verdict = self.model.decide(first, replace(context, available=available), decision, accept, storm)
+        if self.model.lanes > 1 and reported and decision > accept + REPORT_LATENCY - 1:
+            verdict = self._late_ramp(first, replace(context, available=available), decision, accept, storm, verdict)
         if verdict.admitted and fails_at_first_beat(beat):
             # Reported as admitted and failed, never charged
             verdict.own_fail = True
@@ -576,6 +578,32 @@ class AdmissionBench:
             self.error(f"PFC arrival in cycle {decision} for a packet that is not charged")
         beat.verdict = verdict
         beat.decision = decision
+
+    def _late_ramp(self, first, context, decision, accept, storm, verdict):
+        """A first beat decided late may have waited in the input skid, and its ECN ramps then
+        take the queue counts of the cycle it entered the first stage, up to D - 2."""
+        dut = self.dut
+        seen = ((read(dut.dec_kept), read(dut.dec_threshold), read(dut.dec_lossless), read(dut.dec_stream),
+                 read(dut.dec_down), read(dut.dec_storm)), read(dut.dec_ce))
+        if seen == (verdict.masks(), verdict.marks):
+            return verdict
+        model = self.model
+        draws = model.draws_used
+        try:
+            for cycle in range(accept + 1, decision - 2):
+                if cycle not in model.log or model.log[cycle].queue_counts is None:
+                    continue
+                model.ramp_cycle = cycle
+                other = model.decide(first, context, decision, accept, storm)
+                if seen == (other.masks(), other.marks):
+                    self.stats["ECN ramp of a later first-stage entry"] += 1
+                    return other
+        finally:
+            model.ramp_cycle = None
+            model.draws_used = draws
+        # None fits, so the report compares with the first decision; its largest charge
+        # for lane 1 is set again
+        return model.decide(first, context, decision, accept, storm)
 
     def _check_arrival(self, beat, decision, verdict, arrival):
         model = self.model

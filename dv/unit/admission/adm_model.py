@@ -242,6 +242,9 @@ class AdmissionModel:
         self.lfsr_origin = None
         self.draws_used = 0
         self.id_returns = deque()
+        # Cycle whose queue counts the ECN ramps take in place of the accept cycle's, for a
+        # first beat that entered the first stage late
+        self.ramp_cycle = None
 
     # State
 
@@ -548,7 +551,7 @@ class AdmissionModel:
     def _ecn_hit(self, settings, queue, decision_cycle, accept_cycle):
         """The queue's ramp at the count of the first stage against its port's draw of the
         decision cycle."""
-        entry = self.log.get(accept_cycle)
+        entry = self.log.get(accept_cycle if self.ramp_cycle is None else self.ramp_cycle)
         if entry is not None and entry.queue_counts is not None:
             count = entry.queue_counts[queue]
         else:
