@@ -415,7 +415,7 @@ class AdmissionModel:
                            stream=beat.mask & context.port_up & 0xFF)
         if self.lane == 0:
             verdict = self._decide(beat, context, decision_cycle, accept_cycle, storm_state)
-            self.entry(decision_cycle).ahead = self.largest_charge(beat, context, storm_state, verdict)
+            self.entry(decision_cycle).ahead = self.largest_charge(beat, context, verdict)
             return verdict
         entry = self.log.get(decision_cycle)
         ahead = entry.ahead if entry is not None else None
@@ -441,17 +441,16 @@ class AdmissionModel:
             if previous is not None:
                 previous.egress_for_limit, previous.ingress_for_limit = limits
 
-    def largest_charge(self, beat, context, storm_state, verdict):
+    def largest_charge(self, beat, context, verdict):
         """Lane 0's packet at the largest charge it can take: all its cells as shared on every
-        queue left after the first stage's checks and in both pools, its reserved part as
-        decided, and the replica ids of all its candidate ports."""
+        queue of a port that is up and in both pools, its reserved part as decided, and the
+        replica ids of those ports. A packet dropped for its own fields or its ports' enables
+        counts nothing, while ports whose queue is in a pause storm still count."""
         ahead = Ahead(group=group_of(beat.src_port, beat.pri))
         up = beat.mask & context.port_up & 0xFF
         if beat.length == 0 or beat.length > MAX_PKT_BYTES or not up or beat.discard:
             return ahead
-        left = [port for port in ports_of(up) if not (storm_state >> queue_of(port, beat.tc)) & 1]
-        if not left:
-            return ahead
+        left = ports_of(up)
         cells = cells_of_len(beat.length)
         if bin(up).count("1") == 1:
             queue = queue_of(left[0], beat.tc)

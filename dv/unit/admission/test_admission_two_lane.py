@@ -122,6 +122,48 @@ async def test_tl_shared_counts(dut):
 
 
 @cocotb.test()
+async def test_tl_early_drop_counts(dut):
+    """Lane 0's packet dropped for its own fields or its ports' enables takes nothing from lane
+    1's counts, while ports whose queue is in a pause storm still count on lane 1's side."""
+    bench = await bring_up(dut, name="tl_early_drop_counts")
+    six = 6 * 256
+    lane_one = dict(length=six, src_port=1, mask=0x08)
+
+    # Egress pool of 10: lane 1's 6 cells fit only when lane 0's 6 count nothing
+    await apply(bench, settings_with(bench, egress_pool=10))
+    early = [("length 0", ["BAD_LEN"], dict(length=0, src_port=0, mask=0x04), ["ADMIT"]),
+             ("length over 9,216", ["BAD_LEN"], dict(length=9300, src_port=0, mask=0x04), ["ADMIT"]),
+             ("empty mask", ["EMPTY_MASK"], dict(length=six, src_port=0, mask=0), ["ADMIT"]),
+             ("port down", ["PORT_DOWN"], dict(length=six, src_port=0, mask=0x20), ["ADMIT"]),
+             ("discard", ["DISCARD"], dict(length=six, src_port=0, mask=0x04, discard=1), ["ADMIT"]),
+             ("wrong lane", ["WRONG_LANE"], dict(length=six, src_port=3, mask=0x04), ["ADMIT"]),
+             ("storm", ["WD_DROP"], dict(length=six, src_port=0, mask=0x04), ["THRESHOLD"])]
+    for note, events, packet, outcome in early:
+        bench.port_up = 0xFF & ~0x20
+        bench.storm = 1 << (2 * 8) if note == "storm" else 0
+        await bench.cycles(2)
+        await pair(bench, [events, outcome], [packet, dict(lane_one)], note=f"lane 0 {note}")
+        bench.storm = 0
+        await bench.empty_queues()
+
+    # Egress pool of 13: lane 1 fits beside one port of lane 0's packet, not beside two
+    await apply(bench, settings_with(bench, egress_pool=13))
+    bench.port_up = 0xFF & ~0x10
+    await bench.cycles(2)
+    await pair(bench, [["ADMIT"], ["ADMIT"]], [dict(length=six, src_port=0, mask=0x14), dict(lane_one)],
+               note="lane 0 multicast left with one port up")
+    await bench.empty_queues()
+    bench.port_up = 0xFF
+    bench.storm = 1 << (4 * 8)
+    await bench.cycles(2)
+    await pair(bench, [["ADMIT", "WD_DROP"], ["THRESHOLD"]], [dict(length=six, src_port=0, mask=0x14), dict(lane_one)],
+               note="lane 0 multicast left with one port out of storm")
+    bench.storm = 0
+    await bench.empty_queues()
+    await finish(bench)
+
+
+@cocotb.test()
 async def test_tl_reserved_split(dut):
     """Two packets of one cycle to one queue: lane 1's reserved part follows lane 0's outcome
     exactly."""
