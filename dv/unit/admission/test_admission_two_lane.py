@@ -262,7 +262,8 @@ async def test_tl_ecn_two_draws(dut):
                                  mask=1 << rng.randrange(8), ect=rng.randrange(2))
             beats[0].at = start
             bench.send(beats, lane=lane)
-        if rng.random() < 0.3:
+        # Queues are emptied now and then only, so most packets meet a ramp in the middle
+        if rng.random() < 0.05:
             await bench.empty_queues()
         await bench.cycles(1)
     await bench.drain()
