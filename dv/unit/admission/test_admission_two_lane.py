@@ -164,6 +164,33 @@ async def test_tl_early_drop_counts(dut):
 
 
 @cocotb.test()
+async def test_tl_early_drop_ids(dut):
+    """Lane 1's free ids less lane 0's multicast candidates: ports down leave lane 0's count,
+    ports in a pause storm stay in it."""
+    bench = await bring_up(dut, name="tl_early_drop_ids")
+    bench.available_override = 6
+    lane_one = dict(length=64, src_port=1, mask=0x0F)
+
+    # Ports 2 and 3 up of 2, 3 and 4: lane 0 counts 2 ids, so lane 1's 4 fit in 6
+    bench.port_up = 0xFF & ~0x10
+    await bench.cycles(2)
+    await pair(bench, [["ADMIT"], ["ADMIT"]], [dict(length=64, src_port=0, mask=0x1C), dict(lane_one)],
+               note="lane 0 multicast with one port down")
+    await bench.empty_queues()
+
+    # Port 4 in a storm: lane 0 keeps 2 replicas but counts 3 ids, so lane 1's 4 do not fit
+    bench.port_up = 0xFF
+    bench.storm = 1 << (4 * 8)
+    await bench.cycles(2)
+    await pair(bench, [["ADMIT", "WD_DROP"], ["MCAST"]], [dict(length=64, src_port=0, mask=0x1C), dict(lane_one)],
+               note="lane 0 multicast with one port in a storm")
+    bench.storm = 0
+    bench.available_override = None
+    await bench.empty_queues()
+    await finish(bench)
+
+
+@cocotb.test()
 async def test_tl_reserved_split(dut):
     """Two packets of one cycle to one queue: lane 1's reserved part follows lane 0's outcome
     exactly."""
