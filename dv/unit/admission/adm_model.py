@@ -45,7 +45,7 @@ TRACE_GROUP = int(os.environ["ADM_TRACE_GROUP"]) if os.environ.get("ADM_TRACE_GR
 
 # ECN draws: Galois LFSR x -> (x >> 1) ^ (0xB400 if x & 1), 0x0001 in the first cycle after
 # reset, one lane per egress port, lane p 8,192 steps ahead of lane 0. The two-lane build steps
-# every LFSR twice per cycle, and its lane 1 decisions take the second value.
+# every LFSR twice per cycle, lane 0's decisions take the first new value and lane 1's the second.
 LFSR_TAPS = 0xB400
 LFSR_PERIOD = 65535
 LFSR_LANE_STEP = 8192
@@ -400,7 +400,10 @@ class AdmissionModel:
         """ECN draw of a packet to a port decided in a cycle, or None before the origin is known."""
         if self.lfsr_origin is None:
             return None
-        step = (cycle - self.lfsr_origin) * self.lanes + self.lane
+        # Cycle 0 of the interface is the one after the origin. In its cycle k the one-lane
+        # build draws step k + 1, and the two-lane build steps 2k + 1 and 2k + 2.
+        k = cycle - self.lfsr_origin - 1
+        step = self.lanes * k + 1 + self.lane
         return LFSR_VALUES[(step + LFSR_LANE_STEP * port) % LFSR_PERIOD]
 
     def decide(self, beat, context, decision_cycle, accept_cycle, storm_state):
