@@ -112,6 +112,9 @@ class TwoLaneBench(AdmissionBench):
         self.lane_events_expected = [[0] * NUM_EVENTS for _ in range(LANES)]
         # Internal releases (drops and maintenance) on slots 2 and 3
         self.internal_release_rate = 0.0
+        # Decisions in acceptance order across the lanes, also under stalls
+        self.order_check = False
+        self.last_decided = [None] * LANES
 
     # Lanes
 
@@ -305,6 +308,25 @@ class TwoLaneBench(AdmissionBench):
                         self.lane_events_seen[lane][bit] += 1
                 self._check_missing()
         self._check_chains()
+
+    def _decision_report(self, decision, reported=True):
+        count = len(self.decisions)
+        super()._decision_report(decision, reported)
+        if not reported or len(self.decisions) == count:
+            return
+        _, accept, decided, _ = self.decisions[-1]
+        lane = self.current
+        other = self.last_decided[1 - lane]
+        self.last_decided[lane] = (accept, decided)
+        if not self.order_check or other is None:
+            return
+        other_accept, other_decided = other
+        in_order = (other_decided == decided if other_accept == accept
+                    else other_decided < decided if other_accept < accept else other_decided > decided)
+        if not in_order:
+            self.error(f"lane {lane}'s first beat accepted in cycle {accept} decided in cycle {decided}, and lane "
+                       f"{1 - lane}'s accepted in cycle {other_accept} decided in cycle {other_decided}")
+        self.stats["decision order checked"] += 1
 
     def _stream_beat(self, beat, accept):
         open_packet = self.open

@@ -262,6 +262,36 @@ async def test_tl_stalls_hold_both(dut):
 
 
 @cocotb.test()
+async def test_tl_decision_order(dut):
+    """First beats of the two lanes are decided in the order they were accepted, by cycle and
+    with both of one cycle in one cycle, while drops and failed packets stall admission."""
+    bench = await bring_up(dut, name="tl_decision_order")
+    bench.order_check = True
+    rng = random.Random(24)
+    bench.chain_ready_rate = 0.3
+    bench.drop_ready_rate = 0.4
+    await apply(bench, settings_with(bench, egress_pool=8))
+    for index in range(400):
+        for lane in range(LANES):
+            if rng.random() < 0.7:
+                length = rng.choice([64, 64, 300, 900])
+                beats = bench.packet(length=length, src_port=lane + 2 * rng.randrange(4), tc=rng.randrange(8),
+                                     mask=1 << rng.randrange(8), gap=rng.choice([0, 0, 0, 1, 3]))
+                if rng.random() < 0.2 and len(beats) > 1:
+                    beats = beats[:1]
+                    beats[-1].eop = 1
+                bench.send(beats, lane=lane)
+        if index % 25 == 24:
+            await bench.drain()
+            await bench.empty_queues()
+    await bench.drain()
+    bench.chain_ready_rate = bench.drop_ready_rate = 1.0
+    if bench.stats["decision order checked"] < 300 or not bench.stats["late_decisions"]:
+        bench.error("too few decision pairs, or no late decision, so the case did not test what it names")
+    await finish(bench)
+
+
+@cocotb.test()
 async def test_tl_ecn_two_draws(dut):
     """Two packets a cycle on ramps in the middle: lane 0 takes each LFSR's first value of the
     cycle and lane 1 the second, so the model predicts every mark and drop."""
