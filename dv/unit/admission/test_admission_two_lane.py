@@ -122,6 +122,75 @@ async def test_tl_shared_counts(dut):
 
 
 @cocotb.test()
+async def test_tl_early_drop_counts(dut):
+    """Lane 0's packet dropped for its own fields or its ports' enables takes nothing from lane
+    1's counts, while ports whose queue is in a pause storm still count on lane 1's side."""
+    bench = await bring_up(dut, name="tl_early_drop_counts")
+    six = 6 * 256
+    lane_one = dict(length=six, src_port=1, mask=0x08)
+
+    # Egress pool of 10: lane 1's 6 cells fit only when lane 0's 6 count nothing
+    await apply(bench, settings_with(bench, egress_pool=10))
+    early = [("length 0", ["BAD_LEN"], dict(length=0, src_port=0, mask=0x04), ["ADMIT"]),
+             ("length over 9,216", ["BAD_LEN"], dict(length=9300, src_port=0, mask=0x04), ["ADMIT"]),
+             ("empty mask", ["EMPTY_MASK"], dict(length=six, src_port=0, mask=0), ["ADMIT"]),
+             ("port down", ["PORT_DOWN"], dict(length=six, src_port=0, mask=0x20), ["ADMIT"]),
+             ("discard", ["DISCARD"], dict(length=six, src_port=0, mask=0x04, discard=1), ["ADMIT"]),
+             ("wrong lane", ["WRONG_LANE"], dict(length=six, src_port=3, mask=0x04), ["ADMIT"]),
+             ("storm", ["WD_DROP"], dict(length=six, src_port=0, mask=0x04), ["THRESHOLD"])]
+    for note, events, packet, outcome in early:
+        bench.port_up = 0xFF & ~0x20
+        bench.storm = 1 << (2 * 8) if note == "storm" else 0
+        await bench.cycles(2)
+        await pair(bench, [events, outcome], [packet, dict(lane_one)], note=f"lane 0 {note}")
+        bench.storm = 0
+        await bench.empty_queues()
+
+    # Egress pool of 13: lane 1 fits beside one port of lane 0's packet, not beside two
+    await apply(bench, settings_with(bench, egress_pool=13))
+    bench.port_up = 0xFF & ~0x10
+    await bench.cycles(2)
+    await pair(bench, [["ADMIT"], ["ADMIT"]], [dict(length=six, src_port=0, mask=0x14), dict(lane_one)],
+               note="lane 0 multicast left with one port up")
+    await bench.empty_queues()
+    bench.port_up = 0xFF
+    bench.storm = 1 << (4 * 8)
+    await bench.cycles(2)
+    await pair(bench, [["ADMIT", "WD_DROP"], ["THRESHOLD"]], [dict(length=six, src_port=0, mask=0x14), dict(lane_one)],
+               note="lane 0 multicast left with one port out of storm")
+    bench.storm = 0
+    await bench.empty_queues()
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_tl_early_drop_ids(dut):
+    """Lane 1's free ids less lane 0's multicast candidates: ports down leave lane 0's count,
+    ports in a pause storm stay in it."""
+    bench = await bring_up(dut, name="tl_early_drop_ids")
+    bench.available_override = 6
+    lane_one = dict(length=64, src_port=1, mask=0x0F)
+
+    # Ports 2 and 3 up of 2, 3 and 4: lane 0 counts 2 ids, so lane 1's 4 fit in 6
+    bench.port_up = 0xFF & ~0x10
+    await bench.cycles(2)
+    await pair(bench, [["ADMIT"], ["ADMIT"]], [dict(length=64, src_port=0, mask=0x1C), dict(lane_one)],
+               note="lane 0 multicast with one port down")
+    await bench.empty_queues()
+
+    # Port 4 in a storm: lane 0 keeps 2 replicas but counts 3 ids, so lane 1's 4 do not fit
+    bench.port_up = 0xFF
+    bench.storm = 1 << (4 * 8)
+    await bench.cycles(2)
+    await pair(bench, [["ADMIT", "WD_DROP"], ["MCAST"]], [dict(length=64, src_port=0, mask=0x1C), dict(lane_one)],
+               note="lane 0 multicast with one port in a storm")
+    bench.storm = 0
+    bench.available_override = None
+    await bench.empty_queues()
+    await finish(bench)
+
+
+@cocotb.test()
 async def test_tl_reserved_split(dut):
     """Two packets of one cycle to one queue: lane 1's reserved part follows lane 0's outcome
     exactly."""
@@ -193,6 +262,36 @@ async def test_tl_stalls_hold_both(dut):
 
 
 @cocotb.test()
+async def test_tl_decision_order(dut):
+    """First beats of the two lanes are decided in the order they were accepted, by cycle and
+    with both of one cycle in one cycle, while drops and failed packets stall admission."""
+    bench = await bring_up(dut, name="tl_decision_order")
+    bench.order_check = True
+    rng = random.Random(24)
+    bench.chain_ready_rate = 0.3
+    bench.drop_ready_rate = 0.4
+    await apply(bench, settings_with(bench, egress_pool=8))
+    for index in range(400):
+        for lane in range(LANES):
+            if rng.random() < 0.7:
+                length = rng.choice([64, 64, 300, 900])
+                beats = bench.packet(length=length, src_port=lane + 2 * rng.randrange(4), tc=rng.randrange(8),
+                                     mask=1 << rng.randrange(8), gap=rng.choice([0, 0, 0, 1, 3]))
+                if rng.random() < 0.2 and len(beats) > 1:
+                    beats = beats[:1]
+                    beats[-1].eop = 1
+                bench.send(beats, lane=lane)
+        if index % 25 == 24:
+            await bench.drain()
+            await bench.empty_queues()
+    await bench.drain()
+    bench.chain_ready_rate = bench.drop_ready_rate = 1.0
+    if bench.stats["decision order checked"] < 300 or not bench.stats["late_decisions"]:
+        bench.error("too few decision pairs, or no late decision, so the case did not test what it names")
+    await finish(bench)
+
+
+@cocotb.test()
 async def test_tl_ecn_two_draws(dut):
     """Two packets a cycle on ramps in the middle: lane 0 takes each LFSR's first value of the
     cycle and lane 1 the second, so the model predicts every mark and drop."""
@@ -220,7 +319,8 @@ async def test_tl_ecn_two_draws(dut):
                                  mask=1 << rng.randrange(8), ect=rng.randrange(2))
             beats[0].at = start
             bench.send(beats, lane=lane)
-        if rng.random() < 0.3:
+        # Queues are emptied now and then only, so most packets meet a ramp in the middle
+        if rng.random() < 0.05:
             await bench.empty_queues()
         await bench.cycles(1)
     await bench.drain()
