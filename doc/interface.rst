@@ -661,13 +661,15 @@ While admission does not stall, a first beat accepted in cycle t on either lane 
    * - Shared count and dynamic limit of a queue that lane 1's packet checks
      - all its cells as shared, when the queue is that of its class on one of its ports
    * - Egress pool use
-     - its cells times its number of ports for a multicast packet, its cells for a unicast one
+     - all its cells, reserved ones included, times its number of ports for a multicast packet, or once for a unicast one
    * - Ingress shared pool use
-     - its cells, also for a lossless packet
+     - all its cells, reserved ones included, also for a lossless packet
    * - Replica ids in use and free ids
      - its number of ports, for a multicast packet
 
 Here lane 0's ports are those of its mask that are enabled and inside the breakout mode, including ports whose queue is in a pause storm, because the storm rule is applied in the decision itself. A lane-0 packet with one such port counts as unicast. A lane-0 first beat that is dropped before the storm rule (bad length, empty mask, port down, discard or wrong lane) counts for nothing, and lane 1 is then decided as if lane 0 had no first beat in that cycle. Every other lane-0 first beat counts at its largest charge, including one that the storm, threshold, ECN or replica id rules drop and one that fails at its own first beat. Lane 1 also does not see a reversal that lane 0 makes in the same cycle, for a packet that fails on lane 0.
+
+Free replica ids are counted up to 16 in the two-lane build, and each lane's decision sees at most 8 of them, as in the one-lane build. Lane 1's decision counts lane 0's multicast packet of the same cycle at C0 ids, the number of its ports as above, whether lane 0 admits it or not. A lane-1 packet that needs R ids is therefore dropped for too few free ids (a multicast drop, counted in ``CNT_MCAST``) only when C0 + R is more than the free ids that the decision sees by the rule of Replica ids, so lane 1 can take every id that lane 0's packet leaves. For example, with 12 free ids and a lane-0 multicast packet to eight ports, a lane-1 packet of four replicas passes this rule and one of five is dropped. With 16 or more free ids neither lane's packet is dropped by it.
 
 Lane 1's reserved split is exact, because it uses lane 0's reserved charge as decided. For example, with a queue 3 cells below its minimum and a 2-cell packet to it on each lane in one cycle, lane 0's packet takes 2 reserved cells and lane 1's takes 1 reserved and 1 shared. The charges that land in the counters are the exact ones, so every counter still equals its recomputed sum. Lane 1's rule can only drop, mark or send to headroom a packet that an exact count would have let through, near a limit. The arrival that lane 1 reports to the PFC generator also counts lane 0's packet at its largest charge in the ingress pool.
 
