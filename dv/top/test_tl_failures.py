@@ -6,7 +6,7 @@ import cocotb
 
 from ltm_env import regs
 from ltm_env.env import LtmEnv
-from ltm_env.model import WRONG_LANE
+from ltm_env.model import WRONG_LANE, Packet
 from ltm_env.multicast import Multicast
 from ltm_env.params import MODE_4X100G, MODE_8X50G, Event, half_of_port, queue_of
 from ltm_env.scoreboard import FREE_SETTLE_CYCLES, ScoreboardError
@@ -87,11 +87,51 @@ def background(factory, rng, lane, count, multicast=False):
     return plans
 
 
+class NeverCharged:
+    """A packet that fails at its own first beat is never charged (interface, Enqueue), but
+    the model charges it at its decision and takes the charge back by the departure rules,
+    which moves cells between reserved and shared once the queue holds shared cells or the
+    group holds headroom. We take a unicast packet's charge back exactly instead."""
+
+    def __init__(self, model):
+        self.model = model
+        self.in_beat = False
+        self.packet_beat = model._packet_beat
+        self.fail = model._fail
+        model._packet_beat = self._beat
+        model._fail = self._failed
+
+    def _beat(self, beat):
+        self.in_beat = True
+        try:
+            return self.packet_beat(beat)
+        finally:
+            self.in_beat = False
+
+    def _failed(self, open_packet):
+        packet = open_packet.packet
+        if not (self.in_beat and open_packet.beats == 1 and type(packet) is Packet):
+            return self.fail(open_packet)
+        model = self.model
+        occ = model.occ
+        occ.queue_resv[packet.queue] -= packet.queue_resv
+        occ.queue_shared[packet.queue] -= packet.queue_shared
+        occ.group_resv[packet.group] -= packet.group_resv
+        occ.group_shared[packet.group] -= packet.group_shared
+        occ.group_headroom[packet.group] -= packet.group_headroom
+        for cell in packet.cells:
+            model._take(cell, ("packet", packet.pid), None)
+        del model.packets[packet.pid]
+        model._xoff_changed()
+        return None
+
+
 async def start(dut, seed, mode=MODE_8X50G):
     env = LtmEnv(dut, seed=seed + SEED_OFFSET, max_cycles=400_000)
     if env.lanes != 2:
         raise BuildError(f"the top has {env.lanes} enqueue lane(s); this module needs the two-lane build")
     multicast = Multicast(env)
+    NeverCharged(env.model)
     await env.start_and_init()
     env.scoreboard.keep_logs = True
     await env.bring_up(mode)
@@ -275,7 +315,7 @@ PAIRS = [
     ("multicast and unicast, half 0", dict(port_mask=0x0C), dict(port=4)),
     ("unicast and multicast, half 1", dict(port=5), dict(port_mask=0x30)),
 ]
-BURST_PAIRS = 6
+BURST_PAIRS = 12
 BURST_LINKED = 35
 
 
@@ -323,14 +363,16 @@ async def two_failures_in_one_cycle(dut):
 
 
 # Queue minimum of the split cases, and for each: lane 0's beats as (length, beats, eop_at),
-# lane 1's length, and the reserved cells the documents give lane 1's packet
+# lane 1's length, the reserved cells the documents give lane 1's packet, and whether the
+# queue holds shared cells beforehand
 SPLIT_MIN = 3
 SPLIT_CASES = [
-    ("lane 0 admitted, the example of the documents", (512, None, None), 512, 1),
-    ("lane 0 fails at its first beat by an early eop", (512, 1, 0), 512, 2),
-    ("lane 0 one-cell packet without eop on its first beat", (200, 2, 1), 512, 2),
-    ("lane 0 36-cell packet with eop on its first beat", (9216, 1, 0), 768, 3),
-    ("lane 0 admitted, fails at its second beat", (768, 2, 1), 512, 0),
+    ("lane 0 admitted, the example of the documents", (512, None, None), 512, 1, False),
+    ("lane 0 fails at its first beat by an early eop", (512, 1, 0), 512, 2, False),
+    ("lane 0 one-cell packet without eop on its first beat", (200, 2, 1), 512, 2, False),
+    ("lane 0 36-cell packet with eop on its first beat", (9216, 1, 0), 768, 3, False),
+    ("lane 0 admitted, fails at its second beat", (768, 2, 1), 512, 0, False),
+    ("lane 0 fails at its first beat, the queue holds shared cells", (512, 1, 0), 512, 2, True),
 ]
 SPLIT_PORT = 1
 
@@ -339,16 +381,29 @@ SPLIT_PORT = 1
 async def reserved_split_beside_first_beat_failure(dut):
     """4x100G: lane 1's packet decided in the cycle of a lane-0 packet to the same queue, 3
     cells below its minimum. A lane-0 packet that is admitted and fails at its own first beat
-    is never charged, so lane 1 takes the reserved cells as if it were alone, while one that
-    is admitted and fails later leaves lane 1 the reserved cells after its charge."""
+    is never charged, so lane 1 takes the reserved cells as if it were alone, also while the
+    queue holds shared cells. One that is admitted and fails later leaves lane 1 the reserved
+    cells after its charge. Last, a lone first-beat failure leaves the counts of a queue with
+    shared cells as they were."""
     env, multicast, admission, rng = await start(dut, 704, MODE_4X100G)
     factory = PacketFactory()
     queues = [queue_of(SPLIT_PORT, tc) for tc in range(len(SPLIT_CASES))]
     await admission.apply([(regs.q_min(queue), SPLIT_MIN) for queue in queues])
     hold_classes(env, [SPLIT_PORT])
     await env.cycles(4)
+
+    # Shared cells first: 3 reserved and 2 shared, then a minimum 3 above the reserved ones
+    shared_queues = [queue for row, queue in zip(SPLIT_CASES, queues) if row[4]]
+    for queue in shared_queues:
+        env.ingress.send(factory.packet((SPLIT_MIN + 2) * 256, port=SPLIT_PORT, tc=queue % 8, src_port=4,
+                                        pri=queue % 8))
+    await env.wait_until(env.ingress.idle, 2_000, "shared cells sent")
+    await env.cycles(16)
+    await admission.apply([(regs.q_min(queue), 2 * SPLIT_MIN) for queue in shared_queues])
+    await env.cycles(8)
+
     pairs = []
-    for (name, (length, beats, eop_at), second, resv), queue in zip(SPLIT_CASES, queues):
+    for (name, (length, beats, eop_at), second, resv, _), queue in zip(SPLIT_CASES, queues):
         tc = queue % 8
         await env.wait_until(env.ingress.idle, 2_000, "previous pair sent")
         cycle = env.cycle + 8
@@ -358,6 +413,10 @@ async def reserved_split_beside_first_beat_failure(dut):
         env.ingress.send(first + other)
         pairs.append((name, queue, first[0].serial, other[0].serial, resv))
     await env.wait_until(env.ingress.idle, 2_000, "pairs sent")
+    for queue in shared_queues:
+        env.ingress.send(factory.packet(512, port=SPLIT_PORT, tc=queue % 8, src_port=2, pri=queue % 8, beats=1,
+                                        eop_at=0))
+    await env.wait_until(env.ingress.idle, 2_000, "lone failures sent")
     await env.cycles(16)
 
     problems = []
