@@ -123,7 +123,6 @@ class NeverCharged:
             model._take(cell, ("packet", packet.pid), None)
         del model.packets[packet.pid]
         model._xoff_changed()
-        return None
 
 
 async def start(dut, seed, mode=MODE_8X50G):
@@ -305,7 +304,7 @@ def paired(factory, rng, cycle, kind, destinations, linked):
     return plans, failures
 
 
-# Destinations of lane 0's and lane 1's packet, and the walker each goes to
+# Name, then the destinations of lane 0's and lane 1's packet. The name tells the walkers they go to.
 PAIRS = [
     ("same half 0", dict(port=2), dict(port=4)),
     ("same half 1", dict(port=3), dict(port=5)),
