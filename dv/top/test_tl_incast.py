@@ -1,5 +1,6 @@
 """7:1 incast into one lossless class in 8x50G on the two-lane build, at every cable whose headroom fits."""
 import math
+import os
 
 import cocotb
 
@@ -35,8 +36,10 @@ IN_FLIGHT = 8 * MAX_PKT_CELLS + LANES * UNCOUNTED_PER_LANE + HELD_ADDRESSES
 MIN_RUN = 4_000
 RUN_LIMIT = 200_000
 HEADROOM_POLL = 256
-# Cables beyond 1 km are tried at every kilometre up to 10 km
+# Cables beyond 1 km are tried at every kilometre up to 10 km. CI runs the longest that fits,
+# and the kilometres between it and 1 km run with LTM_LONG=1.
 LONG_CABLES = range(2_000, 10_001, 1_000)
+LONG = os.environ.get("LTM_LONG") == "1"
 
 
 def headroom_cells(delay):
@@ -140,8 +143,7 @@ async def run_case(env, admission, monitor, counter, metres):
                 episodes=state["episodes"], cycles=env.cycle - start)
 
 
-@cocotb.test(timeout_time=600, timeout_unit="ms")
-async def incast_7_to_1_8x50g(dut):
+async def incast(dut, every_km):
     """No lossless drop and every lossless packet out, at each cable whose programmed headroom
     fits the buffer. The partners react after the cable both ways, a MAC response of 1 us and
     one maximum frame of ours."""
@@ -150,6 +152,8 @@ async def incast_7_to_1_8x50g(dut):
     monitor = PfcMonitor(env)
     counter = LosslessCount(env)
     chosen, room = cases(env.num_cells)
+    if not every_km:
+        chosen = [metres for metres in chosen if metres <= 1_000] + [metres for metres in chosen[-1:] if metres > 1_000]
     longest = max(incast_cells(metres) for metres in chosen)
     pool = env.num_cells - longest - IN_FLIGHT
     env.log.info("cables %s m, %d cells of headroom at the longest, shared pools of %d cells (MAC response %d ns)",
@@ -195,3 +199,16 @@ async def incast_7_to_1_8x50g(dut):
                      figures)
     if problems or monitor.problems:
         raise ScoreboardError("incast 8x50G:\n  " + "\n  ".join(problems + monitor.problems))
+
+
+@cocotb.test(timeout_time=600, timeout_unit="ms")
+async def incast_7_to_1_8x50g(dut):
+    """1 m, 100 m, 1 km and the longest cable that fits."""
+    await incast(dut, every_km=False)
+
+
+@cocotb.skipif(not LONG, reason="every kilometre up to the longest that fits; run with LTM_LONG=1 make top-tl-test_tl_incast")
+@cocotb.test(timeout_time=1_200, timeout_unit="ms")
+async def incast_7_to_1_8x50g_every_km(dut):
+    """1 m, 100 m and every kilometre from 1 km up to the longest cable that fits."""
+    await incast(dut, every_km=True)
