@@ -10,6 +10,7 @@ dv/check/ltm_common_binds.sv
 dv/check/ltm_csr_check.sv
 dv/check/ltm_csr_bind.sv
 dv/check/ltm_top_check.sv
+dv/check/ltm_cell_link_check.sv
 dv/check/ltm_top_bind.sv
 dv/check/ltm_maint_wait_check.sv
 dv/check/ltm_maint_wait_bind.sv

@@ -32,6 +32,7 @@ bind ltm_queue_link ltm_queue_order_check #(
     .done_queue    (queue.done_queue),
     .done_node     (queue.done_node),
     .done_desc     (queue.done_desc),
+    .done_lane     (queue.done_lane),
     .app_valid     (queue.app_valid),
     .app_queue     (queue.app_queue),
     .empty         (queue.empty),

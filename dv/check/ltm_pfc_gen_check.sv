@@ -11,10 +11,19 @@ module ltm_pfc_gen_check
     input logic   [             LANES-1:0] arr_valid,
     input group_t [             LANES-1:0] arr_group,
     input occ_t   [             LANES-1:0] arr_headroom,
+    // The full arrival rule is checked in the two-lane build only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input occ_t   [             LANES-1:0] arr_shared,
+    input occ_t   [             LANES-1:0] arr_limit,
+    input ids_t   [             LANES-1:0] arr_ids,
+    input ids_t   [             LANES-1:0] arr_id_room,
+    input ids_t   [             LANES-1:0] arr_id_headroom,
+    input occ_t                            hyst           [NUM_GROUPS],
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic   [        NUM_GROUPS-1:0] status_xoff,
-    input logic   [          NUM_PRIS-1:0] lossless    [NUM_PORTS],
-    input logic   [          QUANTA_W-1:0] quanta      [NUM_PORTS],
-    input logic   [         REFRESH_W-1:0] refresh     [NUM_PORTS],
+    input logic   [          NUM_PRIS-1:0] lossless       [ NUM_PORTS],
+    input logic   [          QUANTA_W-1:0] quanta         [ NUM_PORTS],
+    input logic   [         REFRESH_W-1:0] refresh        [ NUM_PORTS],
     input logic                            commit
 );
   default clocking cb @(posedge clk);
@@ -62,6 +71,56 @@ module ltm_pfc_gen_check
     )] |=> pfc_xoff[$past(
         arr_group[l], 2
     )]);
+  end
+
+  // Both arrivals of a cycle take effect two cycles after it, each on its own group, by
+  // the XOFF and XON rule of its counts over the state the group had in between. A limit
+  // of all ones is no limit. Cycles around a commit are left out, since the hysteresis and
+  // the lossless mask may change then.
+  if (LANES > 1) begin : g_arrival_rule
+    for (genvar l = 0; l < LANES; l++) begin : g_arrival
+      logic goes_xoff;
+      logic goes_xon;
+      logic [OCC_W:0] shared_hyst;
+      logic check_last;
+      group_t group_last;
+      logic xoff_last;
+      logic xon_last;
+      logic check_rule;
+      group_t group_rule;
+      logic xoff_rule;
+      logic xon_rule;
+      logic before_rule;
+
+      assign shared_hyst = {1'b0, arr_shared[l]} + {1'b0, hyst[arr_group[l]]};
+      assign goes_xoff = arr_headroom[l] != '0 || arr_id_headroom[l] != '0
+          || (arr_shared[l] != '0 && arr_limit[l] != '1 && arr_shared[l] >= arr_limit[l])
+          || (arr_ids[l] != '0 && arr_id_room[l] < ids_t'(NUM_PORTS));
+      assign goes_xon = arr_headroom[l] == '0 && arr_id_headroom[l] == '0
+          && (arr_shared[l] == '0 || arr_limit[l] == '1 || shared_hyst < {1'b0, arr_limit[l]})
+          && (arr_ids[l] == '0 || arr_id_room[l] >= ids_t'(2 * NUM_PORTS));
+
+      // The arrival's cycle, then the rule cycle with the group's state before the rule
+      always_ff @(posedge clk) begin
+        if (!rst_n) begin
+          check_last <= 1'b0;
+          check_rule <= 1'b0;
+        end else begin
+          check_last <= arr_valid[l] && !commit;
+          check_rule <= check_last && !commit && lossless_groups[group_last];
+        end
+        group_last  <= arr_group[l];
+        xoff_last   <= goes_xoff;
+        xon_last    <= goes_xon;
+        group_rule  <= group_last;
+        xoff_rule   <= xoff_last;
+        xon_rule    <= xon_last;
+        before_rule <= pfc_xoff[group_last];
+      end
+
+      a_arrival_rule :
+      assert property (check_rule |-> pfc_xoff[group_rule] == (xoff_rule || (before_rule && !xon_rule)));
+    end
   end
 
   // Every group once per 64 cycles

@@ -18,8 +18,9 @@ module ltm_pool_release_check
 );
 
   // Watched cell, drawn at reset, and its counted releases since it was last
-  // freed. Releases of one cycle count in port order: egress lanes, then
-  // internal ports, which is the order of the count lanes.
+  // freed. Releases of one cycle count in the order of the count lanes, and count
+  // lane r takes egress lane r and internal port r, never both counted in a cycle.
+  // So the order is egress lane 0, internal port 0, egress lane 1, internal port 1.
   cell_t                 watch;
   logic  [ RCOUNT_W-1:0] seen;
   logic  [REL_PORTS-1:0] arrive;
@@ -27,15 +28,21 @@ module ltm_pool_release_check
   logic  [REL_PORTS-1:0] watch_freed;
   logic  [ RCOUNT_W-1:0] seen_next;
 
+  function automatic int unsigned port_in_order(input int unsigned index);
+    return (index % 2) * LANES + index / 2;
+  endfunction
+
   always_comb begin
     seen_next = seen;
-    for (int unsigned port = 0; port < REL_PORTS; port++) begin
-      arrive[port] = lane_valid[port] && lane_cell[port] == watch;
-      final_arrive[port] = arrive[port]
-          && (!lane_counted[port] || seen_next == lane_tag[port].rcount_m1);
-      if (final_arrive[port]) begin
+    for (int unsigned index = 0; index < REL_PORTS; index++) begin
+      arrive[port_in_order(index)] = lane_valid[port_in_order(index)] &&
+          lane_cell[port_in_order(index)] == watch;
+      final_arrive[port_in_order(index)] = arrive[port_in_order(index)] &&
+          (!lane_counted[port_in_order(index)] ||
+           seen_next == lane_tag[port_in_order(index)].rcount_m1);
+      if (final_arrive[port_in_order(index)]) begin
         seen_next = '0;
-      end else if (arrive[port] && lane_counted[port]) begin
+      end else if (arrive[port_in_order(index)] && lane_counted[port_in_order(index)]) begin
         seen_next = seen_next + 1'b1;
       end
     end

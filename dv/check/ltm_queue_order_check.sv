@@ -18,6 +18,10 @@ module ltm_queue_order_check
     input queue_t                  done_queue,
     input node_t                   done_node,
     input desc_t                   done_desc,
+    // The sub-queue lanes exist in the two-lane build only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input lane_t                   done_lane,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic   [     LANES-1:0] app_valid,
     input queue_t [     LANES-1:0] app_queue,
     input logic   [NUM_QUEUES-1:0] empty,
@@ -75,6 +79,10 @@ module ltm_queue_order_check
   queue_t first_queue;
   desc_t  first_app_desc;
   tally_t first_pair;
+  lane_t  first_app_lane;
+  /* verilator lint_off UNUSEDSIGNAL */
+  lane_t  first_lane;
+  /* verilator lint_on UNUSEDSIGNAL */
 
   // The watched appends of this cycle. A lane-1 append has lane 0's append to the same
   // queue in that cycle ahead of it.
@@ -84,11 +92,13 @@ module ltm_queue_order_check
     first_queue = link_app_queue[0];
     first_app_desc = link_app_desc[0];
     first_pair = '0;
+    first_app_lane = '0;
     for (int unsigned l = 0; l < LANES; l++) begin
       if (link_app_valid[l] && link_app_node[l] == first_node && !first_in && !second_in) begin
         first_app = 1'b1;
         first_queue = link_app_queue[l];
         first_app_desc = link_app_desc[l];
+        first_app_lane = lane_t'(l);
         first_pair = tally_t'(l > 0 && link_app_valid[0] && link_app_queue[0] == link_app_queue[l]);
       end
       if (link_app_valid[l] && link_app_node[l] == second_node && first_in
@@ -128,6 +138,7 @@ module ltm_queue_order_check
       first_ahead <= occupancy[first_queue] - tally_t'(pop_valid && pop_queue == first_queue)
           + first_pair;
       first_desc <= first_app_desc;
+      first_lane <= first_app_lane;
     end else if (watch_pop && first_ahead != '0) begin
       first_ahead <= first_ahead - 1'b1;
     end
@@ -148,6 +159,13 @@ module ltm_queue_order_check
   assert property (done_valid && expect_first |-> done_desc == first_desc);
   a_second_after :
   assert property (done_valid && done_node == second_node && second_in |-> !first_in);
+
+  // It comes back from the sub-queue of the lane that appended it, which is the cell link
+  // RAM its walker reads
+  if (LANES > 1) begin : g_lanes
+    a_first_lane :
+    assert property (done_valid && expect_first |-> done_lane == first_lane);
+  end
 
   // Each queue's packet count, summed over its sub-queues, is what the shadow sees in it
   for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_occupancy

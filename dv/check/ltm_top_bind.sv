@@ -44,3 +44,18 @@ bind ltm_top ltm_top_check u_top_check (
     .irq          (irq),
     .init_done    (init_done)
 );
+
+// Cell links read by the walkers of both halves, in the two-lane build
+`ifdef LTM_TWO_LANE
+bind ltm_top ltm_cell_link_check u_cell_link_check (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .link_valid({link[1].link_valid, link[0].link_valid}),
+    .link_cell ({link[1].link_cell, link[0].link_cell}),
+    .link_next ({link[1].link_next, link[0].link_next}),
+    .rd_valid  ({cell_link[1].rd_valid, cell_link[0].rd_valid}),
+    .rd_cell   ({cell_link[1].rd_cell, cell_link[0].rd_cell}),
+    .rd_lane   ({cell_link[1].rd_lane, cell_link[0].rd_lane}),
+    .rd_next   ({cell_link[1].rd_next, cell_link[0].rd_next})
+);
+`endif

@@ -133,6 +133,12 @@ module ltm_top_check
     ));
   end
 
+  // Both lanes of admission advance together, so their ready bits never differ
+  if (LANES > 1) begin : g_lanes
+    a_enq_ready_equal :
+    assert property (enq_ready == '0 || enq_ready == '1);
+  end
+
   // Read addresses, at most one port of each half per cycle. Port p belongs to half
   // p mod HALVES.
   for (genvar h = 0; h < HALVES; h++) begin : g_half
