@@ -172,9 +172,13 @@ The two-lane build runs its own checks. Lint and the synthesis front end cover t
    * - ``test_tl_corners``
      - The five corner cases of the requirements in the two-lane build.
    * - ``test_tl_incast``
-     - 7:1 incast into one lossless class in 8x50G at 1 m, 100 m and every whole kilometre whose headroom fits the buffer, with no lossless drop.
+     - 7:1 incast into one lossless class in 8x50G with no lossless drop, at 1 m, 100 m, 1 km and the longest whole kilometre whose headroom fits the buffer (8 km in the full build). Every kilometre between them runs with ``LTM_LONG=1``, outside CI.
+   * - ``test_tl_failures``
+     - Stream failures on each lane after two or more linked cells, unicast to both halves and multicast whose links reached both halves, two failures in one cycle to one half and to both, lane 1's reserved split beside a lane-0 packet that fails at its own first beat, and a queue's surviving packets in append order beside failures on the other lane. Every case ends with every address back in the pool and each taken once from the allocation streams.
    * - ``test_tl_fairness``
      - Guarantee plus weighted share of the excess within 2% over 50 rounds, one loaded port in each half, in 4x100G and 8x50G.
+
+Beside the one-lane checkers, the two-lane build binds checks of its own: equal ``enq_ready`` bits, the popped lane of the watched packet, each lane's PFC arrival against the XOFF and XON rule, and ``ltm_cell_link_check``, which asserts at the top that every walker read in either half returns the link that the packet's lane wrote last. ``ltm_top_cover`` is bound in both builds and adds ten cover points of the two-lane build (two appends to one queue, the same with a pop, a merge between two heads, both halves emitting, both allocation streams taken, the last offer on stream 0, one cell released on both lanes, two PFC arrivals, two decisions on one port, a wrong-lane packet). The two-lane build's cover points are counted only by a Verilator run outside CI (``VL_BUILD=build/top-verilator-tl FULL_F=rtl/ltm_two_lane.f VL_COVERAGE=--coverage-user`` with the ``top-vl-<module>`` targets of the two-lane modules).
 
 Planned tests
 -------------
