@@ -228,6 +228,8 @@ module ltm_adm_counters
   // feed the threshold checks, carry no extra load for them.
   occ_t q_mark[NUM_QUEUES];
   occ_t g_mark[NUM_GROUPS];
+  occ_t q_mark_now[NUM_QUEUES];
+  occ_t g_mark_now[NUM_GROUPS];
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
@@ -260,9 +262,13 @@ module ltm_adm_counters
         next = queue_apply('{resv: q_resv[q], shared: q_shared[q]}, leaving, add_resv, add_shared);
         q_resv[q]   <= next.resv;
         q_shared[q] <= next.shared;
-        if ((stat_q_mark_clear && stat_queue == queue_t'(q)) ||
-            next.resv + next.shared > q_mark[q]) begin
-          q_mark[q] <= next.resv + next.shared;
+        if (LANES == 1) begin
+          if ((stat_q_mark_clear && stat_queue == queue_t'(q)) ||
+              next.resv + next.shared > q_mark[q]) begin
+            q_mark[q] <= next.resv + next.shared;
+          end
+        end else begin
+          q_mark[q] <= q_mark_now[q];
         end
       end
       for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
@@ -301,9 +307,13 @@ module ltm_adm_counters
         g_resv[g]     <= resv_next;
         g_shared[g]   <= next.shared;
         g_headroom[g] <= next.headroom;
-        if ((stat_g_mark_clear && stat_group == group_t'(g)) ||
-            resv_next + next.shared + next.headroom > g_mark[g]) begin
-          g_mark[g] <= resv_next + next.shared + next.headroom;
+        if (LANES == 1) begin
+          if ((stat_g_mark_clear && stat_group == group_t'(g)) ||
+              resv_next + next.shared + next.headroom > g_mark[g]) begin
+            g_mark[g] <= resv_next + next.shared + next.headroom;
+          end
+        end else begin
+          g_mark[g] <= g_mark_now[g];
         end
       end
     end
@@ -619,10 +629,53 @@ module ltm_adm_counters
     stat_g_headroom <= g_headroom[stat_group];
   end
 
-  // A watermark holds the count of its own cycle already
+  // Watermarks as of this cycle. In the two-lane build the counts after both lanes' charges
+  // come too late in the cycle for a compare, so the register compares the counter a cycle
+  // later, with the clear strobe delayed alike, and the read takes the larger of the two.
+  // That gives the one-lane value in every cycle.
+  if (LANES > 1) begin : g_late_mark
+    logic   q_clear;
+    logic   g_clear;
+    queue_t q_clear_queue;
+    group_t g_clear_group;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        q_clear <= 1'b0;
+        g_clear <= 1'b0;
+      end else begin
+        q_clear <= stat_q_mark_clear;
+        g_clear <= stat_g_mark_clear;
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      q_clear_queue <= stat_queue;
+      g_clear_group <= group_t'(stat_group);
+    end
+
+    always_comb begin
+      for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+        occ_t count;
+        count = q_resv[q] + q_shared[q];
+        q_mark_now[q] = ((q_clear && q_clear_queue == queue_t'(q)) || count > q_mark[q]) ?
+            count : q_mark[q];
+      end
+      for (int unsigned g = 0; g < NUM_GROUPS; g++) begin
+        occ_t count;
+        count = g_resv[g] + g_shared[g] + g_headroom[g];
+        g_mark_now[g] = ((g_clear && g_clear_group == group_t'(g)) || count > g_mark[g]) ?
+            count : g_mark[g];
+      end
+    end
+  end else begin : g_prompt_mark
+    assign q_mark_now = q_mark;
+    assign g_mark_now = g_mark;
+  end
+
   always_ff @(posedge clk) begin
-    stat_q_watermark <= q_mark[stat_queue];
-    stat_g_watermark <= g_mark[stat_group];
+    stat_q_watermark <= q_mark_now[stat_queue];
+    stat_g_watermark <= g_mark_now[stat_group];
   end
 
 endmodule

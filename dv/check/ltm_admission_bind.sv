@@ -162,6 +162,6 @@ bind ltm_adm_counters ltm_adm_counters_check u_counters_check (
     .egress_pending(egress_pending),
     .egress_use   (egress_use),
     .ingress_use  (ingress_use),
-    .q_mark       (q_mark),
-    .g_mark       (g_mark)
+    .q_mark       (q_mark_now),
+    .g_mark       (g_mark_now)
 );
