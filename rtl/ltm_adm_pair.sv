@@ -583,7 +583,8 @@ module ltm_adm_pair
     assign decided_case[l] = before_in_queue;
 
     ltm_adm_decide #(
-        .COUNT_W(COUNT_W)
+        .COUNT_W(COUNT_W),
+        .LANE   (l)
     ) u_decide (
         .clk                  (clk),
         .rst_n                (rst_n),

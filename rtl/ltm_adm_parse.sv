@@ -18,6 +18,7 @@ module ltm_adm_parse
     // Skid room of this lane, and of every lane, since the lanes accept together
     output logic                  skid_ready,
     input  logic                  lanes_ready,
+    input  logic                  row_valid,
     input  cell_t                 enq_cell,
     input  logic                  enq_sop,
     input  logic                  enq_eop,
@@ -64,6 +65,8 @@ module ltm_adm_parse
   // Input skid, closed until the cell pool has finished its sweep
   logic      accept_en;
   logic      in_ready;
+  logic      raw_row;
+  logic      raw_live;
   logic      raw_valid;
   logic      raw_ready;
   raw_beat_t raw;
@@ -98,18 +101,23 @@ module ltm_adm_parse
     end
   end
 
+  // The skid and S1 of every lane take a row whenever any lane offers a beat, an empty one
+  // where this lane has none. So all lanes hold the same rows and advance together, and two
+  // beats accepted in one cycle are decided in one cycle.
   ltm_skid #(
-      .WIDTH($bits(raw_beat_t))
+      .WIDTH($bits(raw_beat_t) + 1)
   ) u_in_skid (
       .clk      (clk),
       .rst_n    (rst_n),
-      .in_valid (enq_valid && accept_en && (LANES == 1 || lanes_ready)),
+      .in_valid (row_valid && accept_en && (LANES == 1 || lanes_ready)),
       .in_ready (in_ready),
-      .in_data  (enq_beat),
-      .out_valid(raw_valid),
+      .in_data  ({enq_valid, enq_beat}),
+      .out_valid(raw_row),
       .out_ready(raw_ready),
-      .out_data (raw)
+      .out_data ({raw_live, raw})
   );
+
+  assign raw_valid = raw_row && raw_live;
 
   // Ports that are down leave a multicast mask here, and a packet with one port left goes on
   // as unicast
@@ -203,14 +211,17 @@ module ltm_adm_parse
 
   // S1 register
   logic s1_ready;
+  logic s1_row;
 
-  assign s1_ready  = !s1_valid || s2_ready;
+  assign s1_ready  = !s1_row || s2_ready;
   assign raw_ready = s1_ready;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
+      s1_row   <= 1'b0;
       s1_valid <= 1'b0;
     end else if (s1_ready) begin
+      s1_row   <= raw_row;
       s1_valid <= raw_valid;
     end
   end

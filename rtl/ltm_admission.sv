@@ -102,6 +102,7 @@ module ltm_admission
         .enq_ready       (enq_ready[l]),
         .skid_ready      (skid_ready[l]),
         .lanes_ready     (lanes_ready),
+        .row_valid       (|enq_valid),
         .enq_cell        (enq_cell[l]),
         .enq_sop         (enq_sop[l]),
         .enq_eop         (enq_eop[l]),
