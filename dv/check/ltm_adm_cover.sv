@@ -1,8 +1,5 @@
-// Cover points of admission: every row of the decision table, thresholds, ECN and ids
-// Bound in the one-lane build only, so the two-lane build leaves the module unused
-`ifdef LTM_TWO_LANE
-`pragma diagnostic ignore="-Wunused-def"
-`endif
+// Cover points of admission's decisions on one lane: every row of the decision table,
+// thresholds, ECN and ids
 module ltm_adm_cover
   import ltm_pkg::*;
   import ltm_adm_pkg::*;

@@ -1,110 +1,179 @@
 // Checkers bound into admission and its stages
-// The port checker takes one lane's handshakes and charges against counts that one lane
-// changes, so it is bound in the one-lane build only
-`ifndef LTM_TWO_LANE
-bind ltm_admission ltm_admission_check u_admission_check (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .init_done         (cfg.init_done),
-    .enq_valid         (enq_valid),
-    .enq_ready         (enq_ready),
-    .enq_cell          (enq_cell),
-    .enq_sop           (enq_sop),
-    .enq_eop           (enq_eop),
-    .drop_valid        (drop_rel.valid),
-    .drop_ready        (drop_rel.ready),
-    .drop_ptr          (drop_rel.ptr),
-    .drop_tag          (drop_rel.tag),
-    .drop_charged      (drop_rel.charged),
-    .chain_valid       (chain.valid),
-    .chain_ready       (chain.ready),
-    .chain_head        (chain.head),
-    .chain_cells       (chain.cells),
-    .chain_tag         (chain.tag),
-    .chain_lane        (chain.lane),
-    .chain_halves      (chain_halves[0]),
-    .link_valid        (link.link_valid),
-    .link_cell         (link.link_cell),
-    .link_next         (link.link_next),
-    .app_valid         (link.app_valid),
-    .app_node          (link.app_node),
-    .app_desc          (link.app_desc),
-    .app_mask          (link.app_mask),
-    .app_marks         (link.app_marks),
-    .reserve_valid     (replica.reserve_valid),
-    .reserve_count     (replica.reserve_count),
-    .cancel_valid      (replica.cancel_valid),
-    .cancel_count      (replica.cancel_count),
-    .available         (replica.available),
-    .dec_valid         (qevent.dec_valid),
-    .dec_kept          (qevent.dec_kept),
-    .dec_threshold     (qevent.dec_threshold),
-    .dec_lossless      (qevent.dec_lossless),
-    .dec_stream        (qevent.dec_stream),
-    .dec_down          (qevent.dec_down),
-    .dec_storm         (qevent.dec_storm),
-    .dec_ce            (qevent.dec_ce),
-    .decided_mask      (s2.beat.ports | s2.beat.down),
-    .decided_first     (s2_valid && s2.beat.sop),
-    .fail_valid        (qevent.fail_valid),
-    .fail_ports        (qevent.fail_ports),
-    .commit            (commit),
-    .charge_valid      (charge_valid),
-    .charge_ports      (charge_ports),
-    .charge_class      (charge_class),
-    .mcast             (s2.beat.mcast),
-    .mc_alpha          (hold_mc_alpha),
-    .charge_headroom   (charge_headroom),
-    .charge_resv       (charge_resv),
-    .charge_over       (charge_over),
-    .beat_checked      (s2_valid && s2.beat.sop && s2.beat.drop_event == '0),
-    .beat_ect          (s2.beat.ect),
-    .beat_ports        (s2.beat.ports),
-    .ecn_mark          (s2.ecn_mark),
-    .ecn_drop          (s2.ecn_drop),
-    .chances           (s2.chances),
-    .ecn               (s2.beat.setting.ecn),
-    .lossless          (s2.beat.setting.lossless),
-    .q_min             (s2.beat.setting.q_min),
-    .q_alpha           (s2.beat.setting.q_alpha),
-    .g_alpha           (s2.beat.setting.g_alpha),
-    .g_headroom_size   (s2.beat.setting.g_headroom),
-    .egress_pool       (s2.beat.setting.egress_pool),
-    .ingress_pool      (s2.beat.setting.ingress_pool),
-    .charge_egress     (charge_egress),
-    .q_resv_all        (u_counters.q_resv),
-    .q_shared_all      (u_counters.q_shared),
-    .g_shared_now      (u_counters.g_shared[charge_group]),
-    .g_headroom_now    (u_counters.g_headroom[charge_group]),
-    .egress_use        (u_counters.egress_total),
-    .ingress_use       (ingress_use),
-    .lfsr              (lfsr),
-    .charge_group      (charge_group),
-    .charge_ids        (charge_ids),
-    .charge_id_headroom(charge_id_headroom),
-    .reverse_valid     (reverse_valid),
-    .reverse_group     (reverse_group),
-    .reverse_ids       (reverse_ids),
-    .id_limit          (s2.beat.setting.id_limit),
-    .id_headroom_size  (s2.beat.setting.id_headroom),
-    .id_pool           (s2.beat.setting.id_pool),
-    .shared_ids        (u_ids.shared_ids),
-    .headroom_ids      (u_ids.headroom_ids),
-    .ids_used          (u_ids.pool_used),
-    .id_pop_valid      (u_ids.pop_valid[0]),
-    .id_pop_group      (u_ids.pop_group[0]),
-    .lane_enq_ready    (enq_ready),
-    .s2_ready          (s2_ready),
-    .lane_s2_valid     (lane_s2_valid),
-    .lane_s2           (lane_s2),
-    .lane_decided      (decided),
-    .lane_charge_valid (lane_charge_valid),
-    .lane_charge_group (lane_charge_group),
-    .lane_charge_resv  (lane_charge_resv),
-    .lane_charge_over  (lane_charge_over),
-    .lane_event        (cfg.adm_event),
-    .lane_failure_held (failure_held)
+// The port checker, one instance per lane
+`define LTM_ADM_LANE_CHECK(LANE_INDEX, NAME) \
+bind ltm_admission ltm_admission_check #( \
+    .LANE(LANE_INDEX) \
+) NAME ( \
+    .clk                    (clk), \
+    .rst_n                  (rst_n), \
+    .init_done              (cfg.init_done), \
+    .enq_valid              (enq_valid[LANE_INDEX]), \
+    .enq_ready              (enq_ready[LANE_INDEX]), \
+    .enq_cell               (enq_cell[LANE_INDEX]), \
+    .enq_sop                (enq_sop[LANE_INDEX]), \
+    .enq_eop                (enq_eop[LANE_INDEX]), \
+    .drop_valid             (lane_drop[LANE_INDEX].valid), \
+    .drop_ready             (lane_drop[LANE_INDEX].ready), \
+    .drop_ptr               (lane_drop[LANE_INDEX].ptr), \
+    .drop_tag               (lane_drop[LANE_INDEX].tag), \
+    .drop_charged           (lane_drop[LANE_INDEX].charged), \
+    .chain_valid            (lane_chain[LANE_INDEX].valid), \
+    .chain_ready            (lane_chain[LANE_INDEX].ready), \
+    .chain_head             (lane_chain[LANE_INDEX].head), \
+    .chain_cells            (lane_chain[LANE_INDEX].cells), \
+    .chain_tag              (lane_chain[LANE_INDEX].tag), \
+    .chain_lane             (lane_chain[LANE_INDEX].lane), \
+    .chain_halves           (chain_halves[LANE_INDEX]), \
+    .link_valid             (lane_link[LANE_INDEX].link_valid), \
+    .link_cell              (lane_link[LANE_INDEX].link_cell), \
+    .link_next              (lane_link[LANE_INDEX].link_next), \
+    .app_valid              (lane_link[LANE_INDEX].app_valid), \
+    .app_node               (lane_link[LANE_INDEX].app_node), \
+    .app_desc               (lane_link[LANE_INDEX].app_desc), \
+    .app_mask               (lane_link[LANE_INDEX].app_mask), \
+    .app_marks              (lane_link[LANE_INDEX].app_marks), \
+    .reserve_valid          (replica.reserve_valid[LANE_INDEX]), \
+    .reserve_count          (replica.reserve_count[LANE_INDEX]), \
+    .cancel_valid           (replica.cancel_valid[LANE_INDEX]), \
+    .cancel_count           (replica.cancel_count[LANE_INDEX]), \
+    .available              (replica.available), \
+    .dec_valid              (lane_qevent[LANE_INDEX].dec_valid), \
+    .dec_kept               (lane_qevent[LANE_INDEX].dec_kept), \
+    .dec_threshold          (lane_qevent[LANE_INDEX].dec_threshold), \
+    .dec_lossless           (lane_qevent[LANE_INDEX].dec_lossless), \
+    .dec_stream             (lane_qevent[LANE_INDEX].dec_stream), \
+    .dec_down               (lane_qevent[LANE_INDEX].dec_down), \
+    .dec_storm              (lane_qevent[LANE_INDEX].dec_storm), \
+    .dec_ce                 (lane_qevent[LANE_INDEX].dec_ce), \
+    .decided_mask           (lane_s2[LANE_INDEX].beat.ports | lane_s2[LANE_INDEX].beat.down), \
+    .decided_first          (lane_s2_valid[LANE_INDEX] && lane_s2[LANE_INDEX].beat.sop), \
+    .fail_valid             (lane_qevent[LANE_INDEX].fail_valid), \
+    .fail_ports             (lane_qevent[LANE_INDEX].fail_ports), \
+    .commit                 (commit), \
+    .charge_valid           (lane_charge_valid[LANE_INDEX]), \
+    .charge_ports           (lane_charge_ports[LANE_INDEX]), \
+    .charge_class           (lane_charge_class[LANE_INDEX]), \
+    .mcast                  (lane_s2[LANE_INDEX].beat.mcast), \
+    .mc_alpha               (lane_s2[LANE_INDEX].beat.mc_alpha), \
+    .charge_headroom        (lane_charge_headroom[LANE_INDEX]), \
+    .charge_resv            (lane_charge_resv[LANE_INDEX]), \
+    .charge_over            (lane_charge_over[LANE_INDEX]), \
+    .beat_checked           (lane_s2_valid[LANE_INDEX] && lane_s2[LANE_INDEX].beat.sop && \
+                             lane_s2[LANE_INDEX].beat.drop_event == '0), \
+    .beat_ect               (lane_s2[LANE_INDEX].beat.ect), \
+    .beat_ports             (lane_s2[LANE_INDEX].beat.ports), \
+    .ecn_mark               (lane_s2[LANE_INDEX].ecn_mark), \
+    .ecn_drop               (lane_s2[LANE_INDEX].ecn_drop), \
+    .chances                (lane_s2[LANE_INDEX].chances), \
+    .ecn                    (lane_s2[LANE_INDEX].beat.setting.ecn), \
+    .lossless               (lane_s2[LANE_INDEX].beat.setting.lossless), \
+    .q_min                  (lane_s2[LANE_INDEX].beat.setting.q_min), \
+    .q_alpha                (lane_s2[LANE_INDEX].beat.setting.q_alpha), \
+    .g_alpha                (lane_s2[LANE_INDEX].beat.setting.g_alpha), \
+    .g_headroom_size        (lane_s2[LANE_INDEX].beat.setting.g_headroom), \
+    .egress_pool            (lane_s2[LANE_INDEX].beat.setting.egress_pool), \
+    .ingress_pool           (lane_s2[LANE_INDEX].beat.setting.ingress_pool), \
+    .charge_egress          (lane_charge_egress[LANE_INDEX]), \
+    .q_resv_all             (u_counters.q_resv), \
+    .q_shared_all           (u_counters.q_shared), \
+    .g_shared_now           (u_counters.g_shared[lane_charge_group[LANE_INDEX]]), \
+    .g_headroom_now         (u_counters.g_headroom[lane_charge_group[LANE_INDEX]]), \
+    .egress_use             (u_counters.egress_total), \
+    .ingress_use            (ingress_use), \
+    .lfsr                   (lfsr), \
+    .charge_group           (lane_charge_group[LANE_INDEX]), \
+    .charge_ids             (lane_charge_ids[LANE_INDEX]), \
+    .charge_id_headroom     (lane_charge_id_headroom[LANE_INDEX]), \
+    .id_limit               (lane_s2[LANE_INDEX].beat.setting.id_limit), \
+    .id_headroom_size       (lane_s2[LANE_INDEX].beat.setting.id_headroom), \
+    .id_pool                (lane_s2[LANE_INDEX].beat.setting.id_pool), \
+    .shared_ids             (u_ids.shared_ids), \
+    .headroom_ids           (u_ids.headroom_ids), \
+    .ids_used               (u_ids.pool_used), \
+    .id_pop_valid           (u_ids.pop_valid), \
+    .id_pop_group           (u_ids.pop_group), \
+    .lane_enq_valid         (enq_valid), \
+    .lane_enq_ready         (enq_ready), \
+    .s2_ready               (s2_ready), \
+    .lane_s2_valid          (lane_s2_valid), \
+    .lane_s2                (lane_s2), \
+    .lane_decided           (decided), \
+    .lane_charge_valid      (lane_charge_valid), \
+    .lane_charge_group      (lane_charge_group), \
+    .lane_charge_resv       (lane_charge_resv), \
+    .lane_charge_over       (lane_charge_over), \
+    .lane_charge_ports      (lane_charge_ports), \
+    .lane_charge_class      (lane_charge_class), \
+    .lane_charge_headroom   (lane_charge_headroom), \
+    .lane_charge_egress     (lane_charge_egress), \
+    .lane_charge_ids        (lane_charge_ids), \
+    .lane_charge_id_headroom(lane_charge_id_headroom), \
+    .lane_event             (cfg.adm_event), \
+    .lane_failure_held      (failure_held), \
+    .lane_reverse_valid     (lane_reverse_valid), \
+    .lane_reverse_group     (lane_reverse_group), \
+    .lane_reverse_ids       (lane_reverse_ids), \
+    .lane_reserve_valid     (replica.reserve_valid), \
+    .lane_reserve_count     (replica.reserve_count) \
 );
+
+`LTM_ADM_LANE_CHECK(0, u_admission_check)
+`ifdef LTM_TWO_LANE
+`LTM_ADM_LANE_CHECK(1, u_admission_check_1)
+`endif
+`undef LTM_ADM_LANE_CHECK
+
+// Cover points of every lane in the two-lane build. The one-lane build binds its own
+// instance beside the other cover points. A lane's departures are its egress release lane
+// and its internal one.
+`ifdef LTM_TWO_LANE
+`define LTM_ADM_LANE_COVER(LANE_INDEX, NAME) \
+bind ltm_admission ltm_adm_cover NAME ( \
+    .clk               (clk), \
+    .rst_n             (rst_n), \
+    .commit            (commit), \
+    .beat_valid        (lane_s2_valid[LANE_INDEX]), \
+    .beat_sop          (lane_s2[LANE_INDEX].beat.sop), \
+    .drop_event        (lane_s2[LANE_INDEX].beat.drop_event), \
+    .ports             (lane_s2[LANE_INDEX].beat.ports), \
+    .down              (lane_s2[LANE_INDEX].beat.down), \
+    .storm_ports       (lane_s2[LANE_INDEX].beat.ports & lane_s2[LANE_INDEX].storm), \
+    .mcast             (lane_s2[LANE_INDEX].beat.mcast), \
+    .lossless          (lane_s2[LANE_INDEX].beat.setting.lossless), \
+    .fits              (decided[LANE_INDEX].fits), \
+    .group_fits        (decided[LANE_INDEX].group_fits), \
+    .queue_ok          (lane_s2[LANE_INDEX].queue_ok), \
+    .replica_fits      (lane_s2[LANE_INDEX].replica_fits), \
+    .ect               (lane_s2[LANE_INDEX].beat.ect), \
+    .ecn               (lane_s2[LANE_INDEX].beat.setting.ecn), \
+    .chances           (lane_s2[LANE_INDEX].chances), \
+    .ecn_mark          (lane_s2[LANE_INDEX].ecn_mark), \
+    .ecn_drop          (lane_s2[LANE_INDEX].ecn_drop), \
+    .id_room           (id_room[LANE_INDEX]), \
+    .id_headroom_room  (id_headroom_room[LANE_INDEX]), \
+    .available         (replica.available), \
+    .charge_valid      (lane_charge_valid[LANE_INDEX]), \
+    .charge_ports      (lane_charge_ports[LANE_INDEX]), \
+    .charge_headroom   (lane_charge_headroom[LANE_INDEX]), \
+    .charge_resv       (lane_charge_resv[LANE_INDEX]), \
+    .charge_over       (lane_charge_over[LANE_INDEX]), \
+    .charge_ids        (lane_charge_ids[LANE_INDEX]), \
+    .charge_id_headroom(lane_charge_id_headroom[LANE_INDEX]), \
+    .reverse_valid     (lane_reverse_valid[LANE_INDEX]), \
+    .reverse_group     (lane_reverse_group[LANE_INDEX]), \
+    .reverse_ids       (lane_reverse_ids[LANE_INDEX]), \
+    .fail_waiting      (failure_held[LANE_INDEX]), \
+    .g_headroom        (u_counters.g_headroom), \
+    .discharge_valid   ({discharge.valid[LANES+LANE_INDEX], discharge.valid[LANE_INDEX]}), \
+    .egress_group      ({discharge.tag[LANE_INDEX].src_port, discharge.tag[LANE_INDEX].pri}), \
+    .internal_group    ({discharge.tag[LANES+LANE_INDEX].src_port, \
+                         discharge.tag[LANES+LANE_INDEX].pri}), \
+    .thresh_commit     (thresh.commit) \
+);
+
+`LTM_ADM_LANE_COVER(0, u_adm_cover)
+`LTM_ADM_LANE_COVER(1, u_adm_cover_1)
+`undef LTM_ADM_LANE_COVER
 `endif
 
 bind ltm_adm_decide ltm_adm_decide_check u_decide_check (
