@@ -264,7 +264,7 @@ The ingress group checks (shared limit, headroom and XOFF) need no such term, be
 
 The egress pool's departures are summed over two pops and two reversals, which does not fit in front of the compares or of the pool's adder at 384 MHz. So the counters take them off the pool's use E one cycle late, and the egress pool-free check of both lanes leaves out the cycle's own departures, as the dynamic limits do in both builds. A packet can therefore be refused by at most the shared cells that leave the egress pool in two cycles, and only near the pool's end. E, and the register that reads it, runs above the sum of the queues' shared counts by the last cycle's departures. The ingress pool-free check, the reserved split and headroom stay exact.
 
-Both lanes move together once a beat is accepted. Either lane's stall holds both lanes' second and third stages and lowers both ``enq_ready`` bits, and a lane takes a beat only while every lane's input skid has room, so appends keep their fixed latency and their lane order. These are all the stalls:
+Both lanes move together once a beat is accepted. Either lane's stall holds both lanes' second and third stages and lowers both ``enq_ready`` bits, and a lane takes a beat only while every lane's input skid has room, so appends keep their fixed latency and their lane order. The input skids and first stages hold rows rather than single beats. Whenever any lane offers a beat, every lane's skid takes a row, an empty one where its own lane has none, so the rows of both lanes always sit in the same stage and two beats accepted in one cycle are decided in one cycle. Without the empty rows, a lane whose first stage was empty during a stall would move a later beat up beside the other lane's earlier one. These are all the stalls:
 
 * A lane drops a beat while its drop hand-off to the cell pool is full.
 * A lane fails an admitted packet while its failed-packet hand-off is full. A failed packet goes to the maintenance walker of a half that took its cell links, its own lane's half where it can. When both lanes hand one to the same half in one cycle, lane 0's goes first and lane 1's waits in its hand-off.
@@ -275,6 +275,8 @@ Line-rate unicast, multicast within the id rules and overload in which every arr
 Each of the eight ECN LFSRs steps twice per cycle. Lane 0 compares with the first new value and lane 1 with the second, so two packets to one port decided in the same cycle draw independently.
 
 Two pops (one per half), two reversals (one per lane) and four discharge slots (two egress release lanes and two internal ones) reach the counters in one cycle. A reversal and a pop of one queue, or two reversals of one queue, leave the egress pool together from that queue's shared count, and every release to one group in a cycle leaves headroom first together, as in the one-lane build. Replica ids are reserved and cancelled per lane, and lane 1's decision compares its count with the free ids less lane 0's largest id count. Each lane reports its own PFC arrival and its own per-queue counter events and event pulses.
+
+The queue and group watermarks are compared one cycle late in the two-lane build, because the counts after both lanes' charges come too late in the decision cycle for a compare. Each watermark register takes the larger of itself and its counter registers in the next cycle, with the clear strobe delayed by the same cycle, and the statistics read takes the larger of the watermark register and the current count, or the count alone in the cycle after a clear. So the read value is the one the one-lane rule gives, in every cycle.
 
 The in-flight term of the buffer partition counts both lanes: two input skids and first stages, two drop hand-offs and two failed-packet hand-offs, and the addresses held by both allocation streams. The reset value of ``INGRESS_POOL`` scales with the lanes accordingly, ``NUM_CELLS`` - 2 x (32 + 9 + 12 x 36), which is 15,438 cells in the full two-lane build and 1,102 in the reduced one.
 
