@@ -22,19 +22,11 @@ module ltm_admission
     input  logic                [LANES-1:0][NUM_PORTS-1:0] enq_port_mask,
     input  logic                [LANES-1:0]                enq_ect,
     input  logic                [LANES-1:0]                enq_discard,
-`ifdef LTM_TWO_LANE
            ltm_link_if.src                                 link         [ LANES],
            ltm_release_if.src                              drop_rel     [ LANES],
            ltm_chain_if.src                                chain        [HALVES],
            ltm_queue_if.adm                                queue        [HALVES],
            ltm_qevent_if.adm                               qevent       [ LANES],
-`else
-           ltm_link_if.src                                 link,
-           ltm_release_if.src                              drop_rel,
-           ltm_chain_if.src                                chain,
-           ltm_queue_if.adm                                queue,
-           ltm_qevent_if.adm                               qevent,
-`endif
            ltm_discharge_if.adm                            discharge,
            ltm_port_if.adm                                 port,
            ltm_thresh_if.adm                               thresh,
@@ -192,7 +184,7 @@ module ltm_admission
   replica_count_t [    LANES-1:0]                  hold_pair_ids;
   logic           [    LANES-1:0][  NUM_PORTS-1:0] busy_ports;
   logic           [    LANES-1:0][     HALVES-1:0] chain_halves;
-  // Read only by the bound checkers, which see lane 0 in the two-lane build
+  // Read only by the bound checkers
   /* verilator lint_off UNUSEDSIGNAL */
 `pragma diagnostic push
 `pragma diagnostic ignore="-Wunused-but-set-variable"
@@ -515,7 +507,6 @@ module ltm_admission
   end
 
   // Lane and half interfaces
-`ifdef LTM_TWO_LANE
   for (genvar h = 0; h < HALVES; h++) begin : g_half
     assign pop_valid[h] = queue[h].done_valid;
     assign pop_queue[h] = queue[h].done_queue;
@@ -616,53 +607,9 @@ module ltm_admission
 
     assign half_chain_ready[h] = chain[h].ready;
   end
-`else
-  assign pop_valid               = queue.done_valid;
-  assign pop_queue               = queue.done_queue;
-  assign pop_len                 = queue.done_desc.len;
-  assign pop_mcast               = queue.done_desc.mcast;
-  assign pop_group               = {queue.done_desc.src_port, queue.done_desc.pri};
 
-  assign link.link_valid         = lane_link[0].link_valid;
-  assign link.link_cell          = lane_link[0].link_cell;
-  assign link.link_next          = lane_link[0].link_next;
-  assign link.link_halves        = lane_link[0].link_halves;
-  assign link.app_valid          = lane_link[0].app_valid;
-  assign link.app_queue          = lane_link[0].app_queue;
-  assign link.app_node           = lane_link[0].app_node;
-  assign link.app_desc           = lane_link[0].app_desc;
-  assign link.app_mask           = lane_link[0].app_mask;
-  assign link.app_marks          = lane_link[0].app_marks;
-  assign drop_rel.valid          = lane_drop[0].valid;
-  assign drop_rel.ptr            = lane_drop[0].ptr;
-  assign drop_rel.tag            = lane_drop[0].tag;
-  assign drop_rel.charged        = lane_drop[0].charged;
-  assign lane_drop[0].ready      = drop_rel.ready;
-  assign lane_drop[0].mcast_hold = drop_rel.mcast_hold;
-  assign chain.valid             = lane_chain[0].valid;
-  assign chain.head              = lane_chain[0].head;
-  assign chain.cells             = lane_chain[0].cells;
-  assign chain.tag               = lane_chain[0].tag;
-  assign chain.lane              = lane_chain[0].lane;
-  assign lane_chain[0].ready     = chain.ready;
-  assign qevent.dec_valid        = lane_qevent[0].dec_valid;
-  assign qevent.dec_class        = lane_qevent[0].dec_class;
-  assign qevent.dec_kept         = lane_qevent[0].dec_kept;
-  assign qevent.dec_threshold    = lane_qevent[0].dec_threshold;
-  assign qevent.dec_lossless     = lane_qevent[0].dec_lossless;
-  assign qevent.dec_stream       = lane_qevent[0].dec_stream;
-  assign qevent.dec_down         = lane_qevent[0].dec_down;
-  assign qevent.dec_storm        = lane_qevent[0].dec_storm;
-  assign qevent.dec_len          = lane_qevent[0].dec_len;
-  assign qevent.dec_ce           = lane_qevent[0].dec_ce;
-  assign qevent.fail_valid       = lane_qevent[0].fail_valid;
-  assign qevent.fail_class       = lane_qevent[0].fail_class;
-  assign qevent.fail_ports       = lane_qevent[0].fail_ports;
-  assign qevent.fail_len         = lane_qevent[0].fail_len;
-`endif
-
-  // Lane 0's stages by their one-lane names, which the bound checkers and proofs read. In the
-  // two-lane build no checker is bound to them yet.
+  // Lane 0's stages by their one-lane names, which the one-lane cover points and the proof
+  // harness read
   /* verilator lint_off UNUSEDSIGNAL */
 `pragma diagnostic push
 `pragma diagnostic ignore="-Wunused-but-set-variable"

@@ -137,19 +137,11 @@ module ltm_top
       .enq_port_mask(enq_port_mask),
       .enq_ect      (enq_ect),
       .enq_discard  (enq_discard),
-`ifdef LTM_TWO_LANE
       .link         (adm_link),
       .drop_rel     (drop_rel),
       .chain        (chain),
       .queue        (queue),
       .qevent       (qevent),
-`else
-      .link         (adm_link[0].src),
-      .drop_rel     (drop_rel[0]),
-      .chain        (chain[0].src),
-      .queue        (queue[0].adm),
-      .qevent       (qevent[0].adm),
-`endif
       .discharge    (discharge.adm),
       .port         (port[MERGED].adm),
       .thresh       (thresh.adm),
