@@ -272,7 +272,7 @@ Both lanes move together once a beat is accepted. Either lane's stall holds both
 
 Line-rate unicast, multicast within the id rules and overload in which every arriving cell is dropped never stall either lane.
 
-Each of the eight ECN LFSRs steps twice per cycle. Lane 0's packet draws the value that the LFSR holds in its decision cycle, as in the one-lane build, and lane 1's packet the next value of the sequence, so two packets to one port decided in the same cycle draw independently. The compares are made in the second stage, a cycle ahead, with the register stepped two and three times.
+Each of the eight ECN LFSRs steps twice per cycle. Lane 0 compares with the first new value and lane 1 with the second, so two packets to one port decided in the same cycle draw independently.
 
 Two pops (one per half), two reversals (one per lane) and four discharge slots (two egress release lanes and two internal ones) reach the counters in one cycle. A reversal and a pop of one queue, or two reversals of one queue, leave the egress pool together from that queue's shared count, and every release to one group in a cycle leaves headroom first together, as in the one-lane build. Replica ids are reserved and cancelled per lane, and lane 1's decision compares its count with the free ids less lane 0's largest id count. Each lane reports its own PFC arrival and its own per-queue counter events and event pulses.
 

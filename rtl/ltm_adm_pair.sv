@@ -157,11 +157,9 @@ module ltm_adm_pair
     end
   end
 
-  // ECN draws. Each LFSR steps once per lane and cycle. The draws are made a cycle before the
-  // decision, so lane 0 compares with the value that the LFSR holds in the decision cycle and
-  // lane 1 with the step after it.
+  // ECN draws. Each LFSR steps once per lane and cycle, and lane l compares with step l + 1,
+  // so the two beats of one cycle draw apart.
   prob_t [LANES-1:0][NUM_PORTS-1:0] draw;
-  prob_t [NUM_PORTS-1:0] lfsr_next;
 
   function automatic prob_t step(input prob_t value);
     return {1'b0, value[PROB_W-1:1]} ^ (value[0] ? LFSR_TAPS : '0);
@@ -173,11 +171,7 @@ module ltm_adm_pair
       value = lfsr[p];
       for (int unsigned l = 0; l < LANES; l++) begin
         value = step(value);
-      end
-      lfsr_next[p] = value;
-      for (int unsigned l = 0; l < LANES; l++) begin
         draw[l][p] = value;
-        value = step(value);
       end
     end
   end
@@ -186,7 +180,7 @@ module ltm_adm_pair
     if (!rst_n) begin
       lfsr <= LFSR_SEEDS;
     end else begin
-      lfsr <= lfsr_next;
+      lfsr <= draw[LANES-1];
     end
   end
 
