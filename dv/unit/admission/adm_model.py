@@ -45,7 +45,7 @@ TRACE_GROUP = int(os.environ["ADM_TRACE_GROUP"]) if os.environ.get("ADM_TRACE_GR
 
 # ECN draws: Galois LFSR x -> (x >> 1) ^ (0xB400 if x & 1), 0x0001 in the first cycle after
 # reset, one lane per egress port, lane p 8,192 steps ahead of lane 0. The two-lane build steps
-# every LFSR twice per cycle, and its lane 1 decisions take the second value.
+# every LFSR twice per cycle, lane 0's decisions take the first new value and lane 1's the second.
 LFSR_TAPS = 0xB400
 LFSR_PERIOD = 65535
 LFSR_LANE_STEP = 8192
@@ -193,6 +193,8 @@ class CycleLog:
     reversal_lane1: Charge = None
     ahead: Ahead = None
     egress_for_limit: int = None
+    # Shared cells that left the egress pool in this cycle's commit
+    egress_departed: int = 0
     ingress_for_limit: int = None
     queue_counts: list = None
     group_counts: tuple = None
@@ -240,6 +242,9 @@ class AdmissionModel:
         self.lfsr_origin = None
         self.draws_used = 0
         self.id_returns = deque()
+        # Cycle whose queue counts the ECN ramps take in place of the accept cycle's, for a
+        # first beat that entered the first stage late
+        self.ramp_cycle = None
 
     # State
 
@@ -263,6 +268,7 @@ class AdmissionModel:
         self.q_resv[queue] -= cells - from_shared
         if self.q_resv[queue] < 0:
             raise ModelError(f"queue {queue} count below zero")
+        return from_shared
 
     def _group_depart(self, group, resv, cells):
         self.g_resv[group] -= resv
@@ -296,13 +302,14 @@ class AdmissionModel:
         egress_before, ingress_before = self.egress_used(), self.ingress_used()
         group_before = (list(self.g_shared), list(self.g_headroom))
         view_shared, view_headroom = list(self.id_shared), list(self.id_headroom)
+        departed = 0
         for reversal in reversals:
             for queue in reversal.queues:
-                self._queue_depart(queue, reversal.cells)
+                departed += self._queue_depart(queue, reversal.cells)
             self._group_depart(reversal.group, reversal.resv, reversal.cells)
         pops = self.log.get(cycle - POP_DELAY) or CycleLog()
         for queue, desc in pops.pops:
-            self._queue_depart(queue, cells_of_len(desc["len"]))
+            departed += self._queue_depart(queue, cells_of_len(desc["len"]))
             if desc["mcast"]:
                 self.id_returns.append((cycle - POP_DELAY, group_of(desc["src_port"], desc["pri"])))
         releases = self.log.get(cycle - RELEASE_DELAY) or CycleLog()
@@ -342,6 +349,12 @@ class AdmissionModel:
         self.view_shared, self.view_headroom = view_shared, view_headroom
         # The dynamic limits of the next decision count the cells leaving here as still used
         entry.egress_for_limit = egress_before + egress_charge
+        entry.egress_departed = departed
+        if self.lanes > 1:
+            # The two-lane pool count takes departures off one cycle late, so the next
+            # decision's egress free count still holds those of the cycle before too
+            previous = self.log.get(cycle - 1)
+            entry.egress_for_limit += previous.egress_departed if previous is not None else 0
         entry.ingress_for_limit = ingress_before + ingress_charge
         entry.group_counts = group_before
         if TRACE_GROUP is not None:
@@ -387,7 +400,10 @@ class AdmissionModel:
         """ECN draw of a packet to a port decided in a cycle, or None before the origin is known."""
         if self.lfsr_origin is None:
             return None
-        step = (cycle - self.lfsr_origin) * self.lanes + self.lane
+        # Cycle 0 of the interface is the one after the origin. In its cycle k the one-lane
+        # build draws step k + 1, and the two-lane build steps 2k + 1 and 2k + 2.
+        k = cycle - self.lfsr_origin - 1
+        step = self.lanes * k + 1 + self.lane
         return LFSR_VALUES[(step + LFSR_LANE_STEP * port) % LFSR_PERIOD]
 
     def decide(self, beat, context, decision_cycle, accept_cycle, storm_state):
@@ -402,7 +418,7 @@ class AdmissionModel:
                            stream=beat.mask & context.port_up & 0xFF)
         if self.lane == 0:
             verdict = self._decide(beat, context, decision_cycle, accept_cycle, storm_state)
-            self.entry(decision_cycle).ahead = self.largest_charge(beat, context, storm_state, verdict)
+            self.entry(decision_cycle).ahead = self.largest_charge(beat, context, verdict)
             return verdict
         entry = self.log.get(decision_cycle)
         ahead = entry.ahead if entry is not None else None
@@ -428,23 +444,22 @@ class AdmissionModel:
             if previous is not None:
                 previous.egress_for_limit, previous.ingress_for_limit = limits
 
-    def largest_charge(self, beat, context, storm_state, verdict):
-        """Lane 0's packet at the largest charge it can take: every queue left after the first
-        stage's checks at its shared cells, the reserved part only when it was admitted, and
-        the replica ids of all its candidate ports."""
+    def largest_charge(self, beat, context, verdict):
+        """Lane 0's packet at the largest charge it can take: all its cells as shared on every
+        queue of a port that is up and in both pools, its reserved part as decided, and the
+        replica ids of those ports. A packet dropped for its own fields or its ports' enables
+        counts nothing, while ports whose queue is in a pause storm still count."""
         ahead = Ahead(group=group_of(beat.src_port, beat.pri))
         up = beat.mask & context.port_up & 0xFF
         if beat.length == 0 or beat.length > MAX_PKT_BYTES or not up or beat.discard:
             return ahead
-        left = [port for port in ports_of(up) if not (storm_state >> queue_of(port, beat.tc)) & 1]
-        if not left:
-            return ahead
+        left = ports_of(up)
         cells = cells_of_len(beat.length)
         if bin(up).count("1") == 1:
             queue = queue_of(left[0], beat.tc)
             resv = min(cells, max(0, context.settings.q_min[queue] - self.q_resv[queue]))
-            ahead.queues = {queue: cells - resv}
-            ahead.ingress = cells - resv
+            ahead.queues = {queue: cells}
+            ahead.ingress = cells
             if verdict.charge is not None:
                 ahead.resv_queue, ahead.resv = queue, resv
             return ahead
@@ -512,6 +527,9 @@ class AdmissionModel:
             egress_free = max(0, settings.egress_pool - self.egress_used())
             ingress_free = max(0, settings.ingress_pool - self.ingress_used())
             egress_limit, ingress_limit = self.pool_free_for_limits(settings, decision_cycle)
+            if self.lanes > 1:
+                # The two-lane egress free check takes the count the limits use
+                egress_free = egress_limit
             verdict.limit_used = (egress_limit, ingress_limit)
             queue_ok = self._queue_check(settings, queue, shared, egress_free, egress_limit)
             group_ok = self._group_check(settings, group, shared, ingress_free, ingress_limit)
@@ -535,7 +553,7 @@ class AdmissionModel:
     def _ecn_hit(self, settings, queue, decision_cycle, accept_cycle):
         """The queue's ramp at the count of the first stage against its port's draw of the
         decision cycle."""
-        entry = self.log.get(accept_cycle)
+        entry = self.log.get(accept_cycle if self.ramp_cycle is None else self.ramp_cycle)
         if entry is not None and entry.queue_counts is not None:
             count = entry.queue_counts[queue]
         else:
