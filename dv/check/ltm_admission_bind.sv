@@ -151,7 +151,7 @@ bind ltm_admission ltm_adm_cover NAME ( \
     .ecn_drop          (lane_s2[LANE_INDEX].ecn_drop), \
     .id_room           (id_room[LANE_INDEX]), \
     .id_headroom_room  (id_headroom_room[LANE_INDEX]), \
-    .available         (replica.available), \
+    .available         (u_pair.g_decide[LANE_INDEX].available), \
     .charge_valid      (lane_charge_valid[LANE_INDEX]), \
     .charge_ports      (lane_charge_ports[LANE_INDEX]), \
     .charge_headroom   (lane_charge_headroom[LANE_INDEX]), \

@@ -5,7 +5,8 @@ module ltm_admission_check
   import ltm_pkg::*;
   import ltm_adm_pkg::*;
 #(
-    parameter int unsigned LANE = 0
+    parameter int unsigned LANE        = 0,
+    parameter int unsigned AVAILABLE_W = $clog2(LANES * NUM_PORTS + 1)
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -37,11 +38,11 @@ module ltm_admission_check
     input logic  [  NUM_PORTS-1:0] app_marks,
 
     // Replica reservations
-    input logic       reserve_valid,
-    input logic [3:0] reserve_count,
-    input logic       cancel_valid,
-    input logic [3:0] cancel_count,
-    input logic [3:0] available,
+    input logic                   reserve_valid,
+    input logic [            3:0] reserve_count,
+    input logic                   cancel_valid,
+    input logic [            3:0] cancel_count,
+    input logic [AVAILABLE_W-1:0] available,
 
     // Per-queue counter events, and the mask of the first beat in the decision stage
     input logic                 dec_valid,

@@ -1,7 +1,9 @@
 // Admission with its interfaces flattened for the cocotb testbench, one or two lanes
 module tb_admission
   import ltm_pkg::*;
-(
+#(
+    parameter int unsigned AVAILABLE_W = $clog2(LANES * NUM_PORTS + 1)
+) (
     input logic clk,
     input logic rst_n,
 
@@ -101,11 +103,11 @@ module tb_admission
     input logic [TS_W-1:0] age_now,
 
     // Replica ids
-    input  logic [3:0] replica_available,
-    output logic       reserve_valid,
-    output logic [3:0] reserve_count,
-    output logic       cancel_valid,
-    output logic [3:0] cancel_count,
+    input  logic [AVAILABLE_W-1:0] replica_available,
+    output logic                   reserve_valid,
+    output logic [            3:0] reserve_count,
+    output logic                   cancel_valid,
+    output logic [            3:0] cancel_count,
 
     // Per-queue events
     output logic                 dec_valid,
