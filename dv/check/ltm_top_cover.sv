@@ -6,7 +6,8 @@ module ltm_top_cover
     localparam int unsigned QUEUE_COUNT_W = $clog2(NUM_NODES + 1),
     localparam int unsigned SIDE_COUNT_W  = $clog2(NUM_REPLICAS / 2 + 1),
     localparam int unsigned LOCAL_W       = $clog2(HALF_QUEUES),
-    localparam int unsigned TIER_W        = $bits(tier_e)
+    localparam int unsigned TIER_W        = $bits(tier_e),
+    localparam int unsigned AVAILABLE_W   = $clog2(LANES * NUM_PORTS + 1)
 ) (
     input logic clk,
     input logic rst_n,
@@ -91,17 +92,17 @@ module ltm_top_cover
     input logic [LANES-1:0][ ADM_EV_W-1:0] adm_event,
 
     // Replicators, per lane
-    input logic   [LANES-1:0]                   adm_app_valid,
-    input logic   [LANES-1:0][   NUM_PORTS-1:0] adm_app_mask,
-    input logic   [LANES-1:0]                   link_app_valid,
-    input queue_t [LANES-1:0]                   link_app_queue,
-    input logic   [      3:0]                   available,
-    input logic   [LANES-1:0]                   side_empty,
-    input logic   [LANES-1:0]                   side_pop,
-    input logic   [LANES-1:0]                   side_bypass,
-    input logic   [LANES-1:0]                   ram_read,
-    input logic   [LANES-1:0]                   ram_write,
-    input logic   [LANES-1:0][SIDE_COUNT_W-1:0] ram_count,
+    input logic   [      LANES-1:0]                   adm_app_valid,
+    input logic   [      LANES-1:0][   NUM_PORTS-1:0] adm_app_mask,
+    input logic   [      LANES-1:0]                   link_app_valid,
+    input queue_t [      LANES-1:0]                   link_app_queue,
+    input logic   [AVAILABLE_W-1:0]                   available,
+    input logic   [      LANES-1:0]                   side_empty,
+    input logic   [      LANES-1:0]                   side_pop,
+    input logic   [      LANES-1:0]                   side_bypass,
+    input logic   [      LANES-1:0]                   ram_read,
+    input logic   [      LANES-1:0]                   ram_write,
+    input logic   [      LANES-1:0][SIDE_COUNT_W-1:0] ram_count,
 
     // Queue link managers and schedulers of each half, in local queue numbers
     input logic [QUEUE_COUNT_W-1:0]                  queue_count[HALVES][LANES][HALF_QUEUES],
