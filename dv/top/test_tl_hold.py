@@ -10,7 +10,7 @@ from ltm_env.params import (MODE_4X100G, MODE_8X50G, NUM_PORTS, Tag, half_of_por
 from ltm_env.scoreboard import ScoreboardError
 from ltm_env.thresholds import hold_classes
 from ltm_env.traffic import PacketFactory
-from test_maint_release import (FLUSH_SLACK, HOLD_SLACK, LINK_READ_CYCLES, MAINT_POP_SLOTS, RELEASE_CYCLES,
+from test_maint_release import (FLUSH_SLACK, HOLD_SLACK, LINK_READ_CYCLES, LONG_HOLD, MAINT_POP_SLOTS, RELEASE_CYCLES,
                                 ReleaseStream, Work, check_all_back, stop_stream, wait_maintenance)
 
 # Bound on a waiting release at credit depth 16, that is 24 + M with M at most the depths
@@ -49,14 +49,16 @@ def is_multicast(tag):
 class BurstReturns:
     """Our egress side reads every cell at once and keeps its address until it returns it,
     with the port's credit in the same cycle or later, so no address comes back after its
-    credit. It lets multicast addresses build up, then returns two in every cycle, one on
-    each release lane, so both walkers' counted releases lose to them. Unicast addresses go
-    back between bursts. In prompt mode everything goes back as soon as a lane is free."""
+    credit. It lets multicast addresses build up, then returns one in every cycle on each
+    of its burst lanes, so the counted releases of the walkers of those halves lose to them.
+    Unicast addresses go back on the other lanes and between bursts. In prompt mode
+    everything goes back as soon as a lane is free."""
 
     def __init__(self, env, multicast_ports):
         self.env = env
         self.multicast_ports = multicast_ports
         self.prompt = True
+        self.lanes = tuple(range(HALVES))
         self.bursting = False
         self.since = 0
         self.bursts = 0
@@ -65,7 +67,8 @@ class BurstReturns:
         self.burst_at = int(BURST_SHARE * CREDIT_DEPTH * len(self.multicast_ports))
         env.egress.drive = self.drive
 
-    def start(self):
+    def start(self, lanes):
+        self.lanes = tuple(lanes)
         self.prompt = False
         self.bursting = False
         self.bursts = 0
@@ -74,7 +77,7 @@ class BurstReturns:
     def stop(self):
         self.prompt = True
 
-    def _pick(self, wanted, fullest=False):
+    def _pick(self, wanted, count, fullest=False):
         """Round robin over the ports, or the ports with the most cells outstanding first,
         oldest matching entry of each port first."""
         egress = self.env.egress
@@ -84,7 +87,7 @@ class BurstReturns:
         if fullest:
             order.sort(key=lambda port: -egress.ports[port].outstanding)
         for port in order + order:
-            if len(picked) == 2:
+            if len(picked) == count:
                 break
             fifo = egress.ports[port].fifo
             skip = taken.get(port, 0)
@@ -104,7 +107,7 @@ class BurstReturns:
         egress = self.env.egress
         held = sum(1 for state in egress.ports for entry in state.fifo if is_multicast(entry[1]))
         if self.bursting:
-            if held < 2 or cycle - self.since >= BURST_MAX:
+            if held < len(self.lanes) or cycle - self.since >= BURST_MAX:
                 self.bursting = False
                 self.since = cycle
         else:
@@ -121,16 +124,21 @@ class BurstReturns:
         egress.releasing_set = set()
 
         # Returns
+        lanes = list(range(HALVES))
         if self.prompt:
-            picked = self._pick(lambda entry: True)
+            picked = self._pick(lambda entry: True, HALVES)
         else:
             self._mode(cycle)
-            multicast = self.bursting
-            picked = self._pick(lambda entry: is_multicast(entry[1]) == multicast, fullest=multicast)
-            if multicast and len(picked) < 2:
-                picked = []
+            picked = []
+            if self.bursting:
+                picked = self._pick(lambda entry: is_multicast(entry[1]), len(self.lanes), fullest=True)
+                if len(picked) < len(self.lanes):
+                    picked = []
+                lanes = list(self.lanes) + [lane for lane in lanes if lane not in self.lanes]
+            if len(picked) < HALVES and not (self.bursting and len(self.lanes) == HALVES):
+                picked += self._pick(lambda entry: not is_multicast(entry[1]), HALVES - len(picked))
         slots = [None] * HALVES
-        for lane, (port, entry) in enumerate(picked):
+        for lane, (port, entry) in zip(lanes, picked):
             cell, tag, signature, _ = entry
             egress.ports[port].fifo.remove(entry)
             seen = env.sram.read(cell)
@@ -250,9 +258,10 @@ def flushed_packets(factory, tc):
     return plans
 
 
-async def flush_under_bursts(env, stream, returns, watch, mode, queues, what):
-    """Flush the queues under bursts of multicast returns on both lanes. FLUSH_DONE of each
-    must come within the walker bound, and the hold must be seen in both halves."""
+async def flush_under_bursts(env, stream, returns, watch, mode, queues, what, lanes=(0, 1), held=True):
+    """Flush the queues under bursts of multicast returns on the given release lanes.
+    FLUSH_DONE of each must come within the walker bound, and the hold must be seen in both
+    halves, or in neither when held is False."""
     model = env.model
     ports = ports_of_mode(mode)
     spacing = ports // HALVES * MAINT_POP_SLOTS
@@ -261,7 +270,7 @@ async def flush_under_bursts(env, stream, returns, watch, mode, queues, what):
     pops = {queue: sum(1 for entry in model.pending[queue] if isinstance(entry, Replica)) for queue in queues}
     if any(pops[queue] != FLUSHED_PACKETS for queue in queues):
         raise ScoreboardError(f"{what}: replicas waiting {pops}, expected {FLUSHED_PACKETS} in each queue")
-    returns.start()
+    returns.start(lanes)
     await env.cycles(2 * BURST_MAX)
     works = []
     for queue in queues:
@@ -298,10 +307,13 @@ async def flush_under_bursts(env, stream, returns, watch, mode, queues, what):
         if work.finished - work.started > table_bound:
             problems.append(f"{work.what} after {work.finished - work.started} cycles, table bound {table_bound}")
 
-    # The hold in each half, and never in one half alone
+    # The hold in each half, and never in one half alone. With one burst lane the ports run
+    # out of credit, and a credit coming back is seen a few cycles before its cell, so we
+    # take only runs that a hold of a walker caught in a burst would reach.
+    shortest = HOLD_MIN if len(lanes) == HALVES else LONG_HOLD
     seen = []
     for half in range(HALVES):
-        runs = watch.holds(half, first, last)
+        runs = [run for run in watch.holds(half, first, last) if run[1] >= shortest]
         env.log.info("%s: half %d sent no multicast cell while one waited with credit in %s", what, half, runs[:16])
         seen.append(runs)
         other = 1 - half
@@ -311,7 +323,9 @@ async def flush_under_bursts(env, stream, returns, watch, mode, queues, what):
             if inside:
                 problems.append(f"half {half} held multicast from cycle {start} for {length} cycles while half "
                                 f"{other} sent multicast cells in cycles {inside[:8]}")
-    if not all(seen):
+    if not held and any(seen):
+        problems.append(f"{what}: the hold rose with no multicast return on the release lane of the walker's half")
+    elif held and not all(seen):
         problems.append(f"{what}: the hold was not seen in both halves (runs per half {[len(runs) for runs in seen]}, "
                         f"{returns.bursts} bursts), so the case was not reached")
     if problems:
@@ -383,10 +397,12 @@ async def hold_by_each_walker_8x50g(dut):
     """8x50G: multicast to ports 0 to 5 and unicast to ports 6 and 7, while the egress side
     returns multicast addresses in bursts on both release lanes. Paused multicast queues on
     port 0 (half 0) and port 1 (half 1) are flushed, first one, then the other, then a second
-    pair together, so each walker alone and both at once raise the hold. Every hold stops the
-    multicast cells of both halves, keeps within M + 8 with M within the table's, and lets
-    unicast through. FLUSH_DONE comes within the walker bound, and every cell comes back."""
-    classes = (0, 4)
+    pair together, so each walker alone and both at once raise the hold. A third pair is
+    flushed one by one under bursts on lane 1 alone, which hold the walker of half 1 and
+    not that of half 0. Every hold stops the multicast cells of both halves, keeps within
+    M + 8 with M within the table's, and lets unicast through. FLUSH_DONE comes within the
+    walker bound, and every cell comes back."""
+    classes = (0, 4, 5)
     env, multicast, stream, returns, watch = await setup(dut, 651, MODE_8X50G, classes)
     name = mode_name(MODE_8X50G, HALVES)
     await flush_under_bursts(env, stream, returns, watch, MODE_8X50G, [queue_of(0, 0)],
@@ -395,6 +411,12 @@ async def hold_by_each_walker_8x50g(dut):
                              f"{name}, walker of half 1")
     await flush_under_bursts(env, stream, returns, watch, MODE_8X50G, [queue_of(0, 4), queue_of(1, 4)],
                              f"{name}, both walkers")
+
+    # Bursts on lane 1 alone hold the walker of half 1 and leave that of half 0 free
+    await flush_under_bursts(env, stream, returns, watch, MODE_8X50G, [queue_of(0, 5)],
+                             f"{name}, walker of half 0, bursts on lane 1", lanes=(1,), held=False)
+    await flush_under_bursts(env, stream, returns, watch, MODE_8X50G, [queue_of(1, 5)],
+                             f"{name}, walker of half 1, bursts on lane 1", lanes=(1,))
     await finish(env, multicast, classes)
 
 
