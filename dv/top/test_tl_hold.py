@@ -162,7 +162,6 @@ class BurstReturns:
         egress.credit.set(credits)
 
 
-
 class HalfWatch:
     """Per half, the cycles in which it sent a multicast cell and those in which one of its
     multicast ports had credit and a replica to send, and the same for the unicast ports
@@ -300,6 +299,9 @@ async def flush_under_bursts(env, stream, returns, watch, mode, queues, what, la
         if unicast == 0:
             problems.append(f"hold from cycle {start} of {length} cycles sent no unicast cell while a unicast port "
                             f"had a packet and credit")
+    if held and all(hold[3] is None for hold in holds):
+        problems.append(f"{what}: no unicast port had a packet and credit through a whole hold, so unicast beside "
+                        f"the hold was not checked")
     for work in works:
         table_bound = work.pops * work.spacing + work.cells * (table + LINK_READ_CYCLES) + FLUSH_SLACK
         env.log.info("%s after %d cycles, %d cells, bound from the table %d", work.what,
