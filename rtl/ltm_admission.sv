@@ -551,7 +551,8 @@ module ltm_admission
 
   // Failed packets to the walker of a half that took their cell links. A lane keeps its own
   // half where it can, so the lanes rarely meet, and where they do lane 0 goes first and lane
-  // 1 waits in its hand-off.
+  // 1 waits in its hand-off. A lane whose offer was refused keeps the half until it is taken,
+  // so the offer stays stable.
   logic   [ LANES-1:0]             lane_chain_valid;
   cell_t  [ LANES-1:0]             lane_chain_head;
   cells_t [ LANES-1:0]             lane_chain_cells;
@@ -561,6 +562,8 @@ module ltm_admission
   half_t  [ LANES-1:0]             chain_target;
   logic   [ LANES-1:0][HALVES-1:0] chain_grant;
   logic   [HALVES-1:0]             half_chain_ready;
+  logic   [HALVES-1:0]             chain_waiting;
+  logic   [HALVES-1:0][ LANES-1:0] chain_owner;
 
   for (genvar l = 0; l < LANES; l++) begin : g_lane_chain
     assign lane_chain_valid[l] = lane_chain[l].valid;
@@ -579,7 +582,8 @@ module ltm_admission
       logic taken;
       taken = 1'b0;
       for (int unsigned l = 0; l < LANES; l++) begin
-        chain_grant[l][h] = !taken && lane_chain_valid[l] && chain_target[l] == half_t'(h);
+        chain_grant[l][h] = !taken && lane_chain_valid[l] && chain_target[l] == half_t'(h)
+            && (!chain_waiting[h] || chain_owner[h][l]);
         taken = taken || chain_grant[l][h];
       end
     end
@@ -607,6 +611,32 @@ module ltm_admission
     end
 
     assign half_chain_ready[h] = chain[h].ready;
+  end
+
+  if (LANES > 1) begin : g_chain_hold
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        chain_waiting <= '0;
+      end else begin
+        for (int unsigned h = 0; h < HALVES; h++) begin
+          chain_waiting[h] <= 1'b0;
+          for (int unsigned l = 0; l < LANES; l++) begin
+            if (chain_grant[l][h] && !half_chain_ready[h]) chain_waiting[h] <= 1'b1;
+          end
+        end
+      end
+    end
+
+    always_ff @(posedge clk) begin
+      for (int unsigned h = 0; h < HALVES; h++) begin
+        for (int unsigned l = 0; l < LANES; l++) begin
+          chain_owner[h][l] <= chain_grant[l][h];
+        end
+      end
+    end
+  end else begin : g_chain_single
+    assign chain_waiting = '0;
+    assign chain_owner   = '1;
   end
 
   // Lane 0's stages by their one-lane names, which the one-lane cover points and the proof
