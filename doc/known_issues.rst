@@ -6,9 +6,7 @@ Each entry gives one line and its reason. An entry of the Failing tests section 
 Failing tests
 -------------
 
-- ``top-tl.test_tl_multicast.last_port_down_mid_replication``: fails for the same reason as the next entry.
-- ``top-tl.test_tl_multicast.multicast_across_halves``: a lane-1 multicast packet decided in the cycle of a lane-0 multicast packet is dropped as a multicast drop with thousands of ids free (for example two 8-port packets from ingress ports 3 and 4 in one cycle: lane 1's is dropped, ``CNT_MCAST`` counts one). The count of free unreserved ids that admission sees saturates at 8, so lane 1 can take at most 8 - C0 ids beside a lane-0 packet of C0 ports, while the interface document (Two-lane build) lets it take what is free after C0. A fix that saturates the count at 16 in the two-lane build made both cases of this module pass but broke the replicator's two-lane unit case and the two-lane id proof, so it was taken back until those are brought along.
-- ``unit-tl.admission``: 8 of the 14 two-lane cases of admission's testbench pass, and the ECN case and the five random profiles fail against the testbench's own model, which was written from the documents before the RTL existed and has not been reconciled with it. The first mismatches are a lane-1 unicast packet marked where the model draws no mark (ECN case, cycle 16794), a packet to a port whose queue is in a pause storm dropped as a threshold drop where the model keeps it and sends no PFC arrival (random unicast, cycle 29885), and PFC arrival limits one or two cells below the model's (alpha 5, pool 40). Each needs a decision between the RTL and the model from the interface document.
+None at present.
 
 Checks not in CI yet
 --------------------
@@ -18,25 +16,30 @@ Checks not in CI yet
 - The gate-level top-level test (``make gls``) runs the netlist in two-state simulation from a random start state, because four-state simulation with cocotb runs about one cycle a second on 400,000 cells. The four-state check from unknown values is the reset testbench of ``make gls-reset``.
 - The fast corner's extra unconditional XOR and XNOR arcs are skipped by the timer. The conditional arcs of those cells are still timed for hold.
 - The top-level tests run on the full build in CI. A run on the reduced build needs ``FULL_F=rtl/ltm_reduced.f`` and writes the same log and results file as the full-build run. ``test_random_traffic`` holds its packets back at the partition limit so it also passes on the reduced build, where it filled the pool before.
-- The equivalence proofs of mutants M26, M29, M37, M40, M41 and M45 take about 24, 14, 5, 4, 4 and 1 minutes, so ``make mutant-proofs`` runs them outside CI, and CI reports the six rows as skipped. On the current RTL M29, M37, M40, M41 and M45 were proved equivalent again, and the proof of M26 ran past the run's 15-minute limit on a loaded machine, so M26 was last proved on the RTL of release 1.0. The proof of M45 compares the decision stage through a view that passes the append queue only with its valid, as every consumer reads it, and holds for inputs in which a passing queue check implies that one replica fits the egress pool. ``formal.adm.fits`` (``make formal``) proves that of the second stage from the third cycle after reset, with every input of admission free, and no beat is valid before it.
+- The equivalence proofs of mutants M26, M29, M37, M40, M41, M45 and M56 take about 24, 14, 5, 4, 4, 1 and 6 minutes, so ``make mutant-proofs`` runs them outside CI, and CI reports the seven rows as skipped. On the current RTL M29, M37 and M56 were proved equivalent, M40, M41 and M45 PROOFS_ADM, and the proof of M26 ran past the run's 15-minute limit on a loaded machine, so M26 was last proved on the RTL of release 1.0. The proof of M45 compares the decision stage through a view that passes the append queue only with its valid, as every consumer reads it, and holds for inputs in which a passing queue check implies that one replica fits the egress pool. ``formal.adm.fits`` (``make formal``) proves that of the second stage from the third cycle after reset, with every input of admission free, and no beat is valid before it.
 - Mutants M20 and M31 survive their unit tests and are waived, the two waivers the mutant rules allow, each with its reason in ``dv/mutants/<id>.waiver``. Neither can be seen from outside the block: M20 changes the reset value of a storm flag that the counters never use while every port is down after reset, and M31 leaves the token buckets empty until the first commit, which every shaped rate needs and which fills them. A proof of M20 at depth 5 did not finish in 15 minutes, and M31 is not equivalent at the scheduler's own boundary, where the live rates are free inputs. CI reports the two rows as skipped.
 - ``.ci/run`` took 37 minutes on 8 cores on a clean clone with an empty HOME, with the two-lane checks included and a mutant proof and a planted-fault run sharing the machine, over the half hour aimed at. That run found four coverage exclusions pointing at package lines that had moved and counted one known failing test as a failure because its known-issues entry named two tests in one line. Both were fixed in those files alone, and the coverage gate and the summary rerun on that run's data give 387 passed, 0 failed, 20 skipped, with three known failures. The long pole is the Verilator model's build with coverage and the longest top-level modules.
 - The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1 make top-test_sched_share`` (about 19 minutes of simulation), not in CI. CI reports it as skipped.
 
-- Proofs, mutants, line and branch coverage and the layout of the two-lane build are later work. Its RTL is checked in CI by lint and the synthesis front end on both two-lane builds, the two-lane cases of the unit testbenches and the two-lane top-level modules, with every bound checker that fits the two-lane hierarchy on. In the two-lane build the admission port checker and the cover points of the top and of admission are not bound yet, because they take one lane and index the queues of one half.
-- The two-lane unit cases and top-level modules run on the full two-lane build and on the simulator only. The reduced two-lane build is only linted and read by the synthesis front end in CI, and its unit cases were run once by hand (cell pool, queue link, replicator, port calendar, scheduler, register block, PFC generator and watchdog, all passing).
-- The mutant rows M02, M03, M05 to M10 left the table because the two-lane work rewrote their lines, and no replacement rows have been drawn yet. The next draw should cover the two-lane code, which the one-lane tests cannot reach.
+- Proofs, mutants, line and branch coverage and the layout of the two-lane build are later work. Its RTL is checked in CI by lint and the synthesis front end on both two-lane builds, the two-lane cases of the unit testbenches and the two-lane top-level modules, with every bound checker on. Admission's cover points of the decision stage (``ltm_adm_cover``) are bound in the one-lane build only, and admission still carries lane 0's stages under their one-lane names for them and for the admission proof harness.
+- The two-lane build's cover points are counted only by a Verilator run outside CI (see the test plan, Two-lane build). In the one run made, 57 of 145 were not hit over the ten modules of that time, among them the multicast hold's four points (the hold case of ``test_tl_maintenance`` never raises it, which ``test_tl_hold`` now does), the shapers holding, the replica id and side FIFO depths, several event causes and PFC bins, and the eight 2x100G bins, which the two-lane build cannot reach (its modes 4x100G and 8x50G land in the bins named 4x50G and 8x25G).
+- The two-lane unit cases and top-level modules run in CI on the full two-lane build and on the simulator only. ``make check-tl-extra`` runs them on the reduced two-lane build, outside CI, with its results in ``build/results-tl-extra``. It leaves out ``test_tl_incast``, whose 1 km case needs 2,520 cells of headroom where the reduced build has 1,454, and ``test_tl_ecn``, which holds 1,240 packets in a paused queue, more than the reduced build's reset ingress pool of 1,102. RESULT_TL_EXTRA
+- ``test_tl_incast`` runs 1 m, 100 m, 1 km and the longest cable that fits (8 km) in CI. Every kilometre from 1 km to 8 km runs with ``LTM_LONG=1 make top-tl-test_tl_incast`` (about 8 minutes of simulation), and CI reports that case as skipped. Both passed on the current RTL.
+- The mutant rows M02, M03, M05 to M10 left the table because the two-lane work rewrote their lines, and eight rows drawn from the current RTL by the table's rules took their place (M48 to M52 and M54 to M56, where M56 replaced M53, which did not build). None of the drawn lines is code of the two-lane build only, and the mutant runner runs the one-lane tests, so the two-lane code has no mutant rows yet.
 
 Weaknesses
 ----------
 
-- Two-lane build: lane 1's multicast packet can take at most 8 - C0 replica ids beside a lane-0 multicast packet of C0 ports, because the count of free unreserved ids that admission sees saturates at 8. With ids to spare a lane-1 packet can still be dropped for ids; the replicator's unit testbench saw such drops.
-- Two-lane build: the full two-lane build meets 384 MHz in synthesis with 83 ps (``make synth-two_lane``, 699,173 cells), but the layout estimate of the same run misses by 10 ps, on the path from admission's second stage into the group watermarks, which compare the counts after both lanes' charges in the decision cycle. Registering the count before the watermark compare would take it off; it has not been done yet.
+- Two-lane build: admission's unit testbench drives at most 8 free replica ids, so lane 1's view of up to 16 free ids is exercised only by the top-level tests. The two-lane id proof runs with 8 ids, so the count's saturation at 16 is checked in simulation only.
+- Two-lane build: the full two-lane build meets 384 MHz in synthesis with 103.4 ps and its layout estimate with 29.3 ps (``make synth-two_lane``, 671,153 cells), on admission's second stage into the egress pool count. That margin is small, and the estimate of one path moves by tens of picoseconds with changes elsewhere. The layout of the two-lane build has not been run.
 - Two-lane build: the egress pool count takes pops off one cycle late and its check leaves out the cycle's own departures, so ``EGRESS_USED`` reads high by one cycle of pops and a lossy packet near the end of the egress pool can be refused where an exact count would take it.
-- Two-lane build: two failed packets of one cycle bound for the same half's walker stall both lanes for a cycle (lane 1 waits behind lane 0).
+- Two-lane build: of two failed packets of one cycle bound for the same half's walker, lane 1's waits in its hand-off behind lane 0's, and admission stalls only when that hand-off is already full. ``test_tl_failures`` saw ``enq_ready`` low in about half the cycles of bursts of 35-cell failures on both lanes to one half, which only logs it.
 - Two-lane build: a released address is offered again from t + 5, one cycle later than in the one-lane build.
 - Two-lane build: the ownership model runs at 2 cells with one maintenance walker, no multicast hold, and the rest of the block paused while a counted release is in the pipeline; the queue link model runs at 1 queue and 6 nodes with one descriptor value. Larger sizes did not finish within five minutes.
-- Two-lane build: the top-level model leaves a lane-1 decision open where lane 0's packet of the same cycle was dropped before the threshold rules, and settles it from what the ports show later, because the interface does not define lane 0's largest charge for such a packet beyond its cells.
+- Two-lane build: the top-level model's largest charge of lane 0's packet leaves out lane 0's reserved cells and a lane-0 packet that fails at its own first beat, both of which the interface counts for lane 1, so near the egress pool's end the model can admit a lane-1 packet that the block drops. A probe with ``EGRESS_POOL`` 10 saw both. The admission unit testbench models the interface's rule exactly, and ``test_tl_failures`` corrects the first-beat failure in its own module.
+- Two-lane build: while admission stalls, a first beat can wait in its lane's input skid, and its ECN ramp count o is then that of a cycle between t + 1 and D - 2, which the admission testbench accepts as a window rather than one cycle.
+- Two-lane build: admission's lane-1 threshold assertions add lane 0's exact charge, which is weaker than the RTL's largest-charge rule that only the unit model checks, and the order checks follow at most 8 beats per lane. ``ltm_cell_link_check`` runs only at the top of the two-lane build, because the queue link unit testbench reads a half's own stale copy on purpose.
+- Two-lane build: ``test_tl_hold`` ends each hold with the end of its own burst of returns, so the longest hold seen (34 cycles) stays well below M + 8, and it raises the hold by flushes only, with multicast ports at the reset credit depth of 16.
 
 - The top-level model takes a release off the ingress view at once, while a decision sees it five cycles later (interface, Admission thresholds), so a lossy decision within about two cells of the ingress pool's edge can differ from the block. The random traffic test stays a jumbo packet away from the edge.
 - The reset ``INGRESS_POOL`` keeps the buffer partition only for an ingress side that holds at most 32 addresses. One that holds more must lower the pool before it sends traffic.
