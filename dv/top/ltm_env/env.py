@@ -46,6 +46,7 @@ class LtmEnv:
         self.cell_width = len(dut.alloc_cell) // self.lanes
         self.num_cells = 1 << self.cell_width
         self.model = RefModel(self.num_cells, self.lanes)
+        self.model.release_clock = lambda: self.cycle
         self.sram = PacketSram()
         self.apb = ApbAgent(dut)
         self.link = LinkPartner(self)

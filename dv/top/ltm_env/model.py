@@ -5,6 +5,7 @@ enqueue beats, emitted cells, releases, register writes). It has no simulator
 dependency, so it can be exercised on its own.
 """
 from collections import Counter, deque
+from contextlib import contextmanager
 from dataclasses import dataclass, field, replace
 
 from . import regs
@@ -27,6 +28,9 @@ WRONG_LANE = "WRONG_LANE"
 
 # Probability units of the ECN ramp, and the value that always marks
 ECN_ONE = 65536
+
+# A first beat accepted in cycle t is decided with the releases on rel_valid up to t - 2
+RELEASE_SEEN_AFTER = 2
 
 
 # Status bits of INT_STATUS
@@ -335,6 +339,9 @@ class RefModel:
         self.lenient = {}
         # Likewise ECN outcomes of counts within this many cells of a ramp edge
         self.ecn_margin = None
+        # Cycle of the transaction at hand, set by a testbench that runs the block. Without
+        # it every release is seen by the next decision.
+        self.release_clock = None
         self.reset()
 
     def reset(self):
@@ -356,6 +363,8 @@ class RefModel:
         self.overlay = None
         self.wrong_lane_status = False
         self.occ = Occupancy()
+        # Recent releases on rel_valid as (cycle, group, shared cells, headroom cells)
+        self.recent_releases = deque()
         self.events = Counter()
         self.status = 0
         self.rel_early = 0
@@ -707,8 +716,11 @@ class RefModel:
         In the two-lane build the beats of a cycle come lane 0 first, with their cycle, so
         that lane 1's decision sees lane 0's packet of the same cycle at its largest charge.
         """
+        if cycle is None and self.release_clock is not None:
+            cycle = self.release_clock()
         if self.lanes > 1:
             return self._lane_beat(beat, serial, lane, cycle)
+        self.beat_cycle = cycle
         return self._beat(beat, serial)
 
     def _lane_beat(self, beat, serial, lane, cycle):
@@ -762,7 +774,8 @@ class RefModel:
                 self.open = None
             decision = self.lane_check(beat)
             if decision is None:
-                decision = self.decide(beat)
+                with self.decision_counts():
+                    decision = self.decide(beat)
             self.last_decision = decision
             events.append(decision)
             self.open = OpenPacket(decision=decision, expected=cells_of_len(beat.length))
@@ -920,9 +933,42 @@ class RefModel:
         self._take(cell, "egress", None)
         if isinstance(tag, int):
             tag = Tag.unpack(tag)
-        group = group_of(tag.src_port, tag.pri)
-        self.occ.group_depart(group, tag.resv, 1)
+        self._released(group_of(tag.src_port, tag.pri), tag.resv)
         self._xoff_changed()
+
+    def _released(self, group, resv):
+        """One cell of a release on rel_valid leaves its group. The counts change at once,
+        split on the counts before the charges of later decisions, and the decisions of the
+        next two cycles still count it as held."""
+        occ = self.occ
+        shared, headroom = occ.group_shared[group], occ.group_headroom[group]
+        occ.group_depart(group, resv, 1)
+        if self.release_clock is not None:
+            self.recent_releases.append((self.release_clock(), group, shared - occ.group_shared[group],
+                                         headroom - occ.group_headroom[group]))
+
+    @contextmanager
+    def decision_counts(self):
+        """The group counts as a decision of the beat at hand sees them, without the
+        releases it cannot see yet."""
+        recent = self.recent_releases
+        cycle = self.beat_cycle
+        if cycle is None or not recent:
+            yield
+            return
+        while recent and recent[0][0] <= cycle - RELEASE_SEEN_AFTER:
+            recent.popleft()
+        unseen = [entry for entry in recent if entry[0] <= cycle]
+        occ = self.occ
+        for _, group, shared, headroom in unseen:
+            occ.group_shared[group] += shared
+            occ.group_headroom[group] += headroom
+        try:
+            yield
+        finally:
+            for _, group, shared, headroom in unseen:
+                occ.group_shared[group] -= shared
+                occ.group_headroom[group] -= headroom
 
     # Queue flush and port down
 

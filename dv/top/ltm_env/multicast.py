@@ -965,17 +965,21 @@ class McastModel(RefModel):
         if tag != packet.tag(index):
             raise ModelError(f"cell {cell} released with tag {tag}, sent with {packet.tag(index)}")
         packet.at_egress[index] -= 1
-        self._count_release(packet, index)
+        self._count_release(packet, index, returned=True)
 
-    def _count_release(self, packet, index):
-        """One release of a multicast cell; the R-th frees it and takes it off its group."""
+    def _count_release(self, packet, index, returned=False):
+        """One release of a multicast cell; the R-th frees it and takes it off its group.
+        returned: the release came on rel_valid."""
         packet.releases[index] += 1
         if packet.releases[index] > packet.rcount:
             raise ModelError(f"cell {packet.cells[index]} released {packet.releases[index]} times, "
                              f"R = {packet.rcount}")
         if packet.releases[index] == packet.rcount:
             self._take(packet.cells[index], ("packet", packet.pid), None)
-            self.occ.group_depart(packet.group, 0, 1)
+            if returned:
+                self._released(packet.group, 0)
+            else:
+                self.occ.group_depart(packet.group, 0, 1)
             self._xoff_changed()
             if all(count == packet.rcount for count in packet.releases):
                 self.mcast_stats["freed"] += 1
@@ -1086,6 +1090,7 @@ class Multicast:
     def __init__(self, env):
         self.env = env
         env.model = McastModel(env.num_cells, clock=lambda: env.cycle, lanes=env.lanes)
+        env.model.release_clock = env.model.clock
         self.model = env.model
         self.model.queue_frozen = self.queue_frozen
         self.pause_changed = {}
