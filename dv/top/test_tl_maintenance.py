@@ -9,7 +9,7 @@ from ltm_env.counters import QueueCounters, wd_bit
 from ltm_env.env import LtmEnv
 from ltm_env.maintenance import (FreedEarly, free_queue, poll, start_flush, wait_drained,
                                  wait_flush_done)
-from ltm_env.multicast import start_multicast
+from ltm_env.multicast import send_within_egress_pool, start_multicast
 from ltm_env.params import Mode, queue_of
 from ltm_env.scoreboard import ScoreboardError
 from ltm_env.sched_model import SchedSettings
@@ -243,11 +243,13 @@ async def multicast_hold_both_walkers(dut):
     await env.wait_until(env.ingress.idle, 10_000, "held multicast sent")
     await multicast.held()
 
+    # On the reduced build the stream waits for room in the egress pool. Its backlog does not
+    # fit there, and at the pool's edge lossy multicast keeps replicas by pops the model sees late.
     stream = []
     for _ in range(120):
-        stream += factory.packet(rng.choice([256, 4096, 9216]), port_mask=0xF0, tc=1, src_port=rng.randrange(8),
-                                 pri=1)
-    env.ingress.send(stream)
+        stream.append(factory.packet(rng.choice([256, 4096, 9216]), port_mask=0xF0, tc=1,
+                                     src_port=rng.randrange(8), pri=1))
+    gate = send_within_egress_pool(env, stream)
     await env.cycles(500)
     for queue in held:
         await env.flush_queue(queue)
@@ -257,5 +259,7 @@ async def multicast_hold_both_walkers(dut):
                  env.cycle - start_cycle)
     hold_classes(env, [2, 3], on=False, classes=[3])
     await multicast.quiet()
+    if gate is not None:
+        env.log.info("stream held back for room in the egress pool in %d calls", gate.held_back)
     if env.model.mcast:
         raise ScoreboardError(f"multicast packets still held: {[packet.serial for packet in env.model.mcast.values()]}")

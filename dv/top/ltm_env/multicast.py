@@ -1443,6 +1443,59 @@ class Saturating:
         return self.factory.packet(64, port=port, tc=self.tc, src_port=src_port, pri=0)
 
 
+
+class EgressPoolGate:
+    """Packets in their order, each handed to the ingress agent only while all its replicas
+    and those of the packets still waiting for their first beat fit in the egress pool, as
+    the model counts it.
+
+    The model learns of a pop only when the replica starts to leave, so at the pool's edge
+    a lossy multicast packet can keep more replicas in the block than in the model. Tests
+    that are not about that edge use this to stay clear of it on a small build."""
+
+    def __init__(self, env, packets):
+        self.env = env
+        self.packets = deque(packets)
+        self.held_back = 0
+
+    @staticmethod
+    def cells(plans):
+        first = plans[0]
+        return cells_of_len(first.length) * bin(first.port_mask).count("1")
+
+    def _waiting(self):
+        ingress = self.env.ingress
+        plans = list(ingress.plans)
+        plans += [entry[0] for entry in getattr(ingress, "currents", [ingress.current]) if entry is not None]
+        return sum(self.cells([plan]) for plan in plans if plan.sop)
+
+    def __iter__(self):
+        return self
+
+    def __next__(self):
+        if not self.packets:
+            raise StopIteration
+        model = self.env.model
+        if model.occ.egress_used() + self._waiting() + self.cells(self.packets[0]) > model.config.egress_pool:
+            self.held_back += 1
+            return []
+        return self.packets.popleft()
+
+
+def send_within_egress_pool(env, packets):
+    """Packets (each a list of plans) sent at once when all their replicas fit in the
+    egress pool beside what it holds, otherwise through an EgressPoolGate, which is
+    returned."""
+    total = sum(EgressPoolGate.cells(plans) for plans in packets)
+    if env.model.occ.egress_used() + total <= env.model.config.egress_pool:
+        for plans in packets:
+            env.ingress.send(plans)
+        return None
+    gate = EgressPoolGate(env, packets)
+    env.ingress.source = gate
+    return gate
+
+
 async def start_multicast(dut, seed, mode, max_cycles=150_000):
     """Environment with the multicast model, initialised, every port of a mode enabled."""
     env = LtmEnv(dut, seed=seed, max_cycles=max_cycles)
