@@ -95,10 +95,15 @@ async def pointer_exhaustion_with_headroom(dut):
     if env.model.group_counts(group)[2] == 0:
         raise ScoreboardError(f"setup: no headroom in use, group counts {env.model.group_counts(group)}")
 
+    # Lossy jumbos stop at the egress pool, which on the reduced build leaves exactly the 32
+    # addresses the ingress side holds. Four lossless jumbos, which skip that check, are spread
+    # over the fill, so there the last one takes the last addresses.
     env.ingress.stats.clear()
-    for index in range(env.num_cells // 36 + 8):
+    jumbos = env.num_cells // 36 + 8
+    lossless_every = min(100, jumbos // 4)
+    for index in range(jumbos):
         env.ingress.send(factory.packet(MAX_PKT_BYTES, port=1, tc=index % 8, src_port=index % 6, pri=0))
-        if index % 100 == 99:
+        if index % lossless_every == lossless_every - 1:
             env.ingress.send(factory.packet(MAX_PKT_BYTES, port=0, tc=3, src_port=src_port, pri=pri))
     await env.wait_until(lambda: env.ingress.stats.alloc_idle > 200, 60_000, "pointer exhaustion")
     env.model.set_status("POOL_EXHAUSTED")
