@@ -160,6 +160,22 @@ def test_open_lane_zero_charge_is_left_to_the_ports():
     assert [packet.pending_drop for packet in model.packets.values()] == [Event.THRESHOLD]
 
 
+
+def test_release_seen_two_cycles_later():
+    """The counts drop at the release, while a first beat accepted in cycle t is decided
+    with the releases up to t - 2."""
+    model = _model()
+    model.config.ingress_pool = 4
+    lanes = Lanes(model)
+    model.release_clock = lambda: lanes.cycle
+    lanes.run([beat for _ in range(4) for beat in lanes.packet(256)])
+    packet = model.start_packet(0, 0)
+    model.emit_cell(0, packet.cells[0])
+    model.on_release(packet.cells[0], packet.tag(0).pack())
+    assert model.occ.group_shared[0] == 3
+    outcomes = [lanes.run(lanes.packet(256, src_port=2))[0] for _ in range(3)]
+    assert outcomes == [[Event.THRESHOLD], [Event.THRESHOLD], [Event.ADMIT]], outcomes
+
 def test_wrong_lane():
     model = _model()
     lanes = Lanes(model)
@@ -674,7 +690,7 @@ TESTS = [test_modes_and_calendars, test_lane_one_counts_lane_zero_at_largest_cha
          test_wrong_lane_counts_stream_drops, test_multicast_on_a_stub_block,
          test_stub_freeing_at_first_release_is_caught, test_lane_one_multicast_beside_open_lane_zero_charge,
          test_stub_reoffering_early_is_caught, test_port_receiving_on_either_lane,
-         test_lane_one_arrival_counts_lane_zero_for_xoff]
+         test_lane_one_arrival_counts_lane_zero_for_xoff, test_release_seen_two_cycles_later]
 
 
 def run_all():
