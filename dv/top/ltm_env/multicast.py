@@ -965,17 +965,21 @@ class McastModel(RefModel):
         if tag != packet.tag(index):
             raise ModelError(f"cell {cell} released with tag {tag}, sent with {packet.tag(index)}")
         packet.at_egress[index] -= 1
-        self._count_release(packet, index)
+        self._count_release(packet, index, returned=True)
 
-    def _count_release(self, packet, index):
-        """One release of a multicast cell; the R-th frees it and takes it off its group."""
+    def _count_release(self, packet, index, returned=False):
+        """One release of a multicast cell; the R-th frees it and takes it off its group.
+        returned: the release came on rel_valid."""
         packet.releases[index] += 1
         if packet.releases[index] > packet.rcount:
             raise ModelError(f"cell {packet.cells[index]} released {packet.releases[index]} times, "
                              f"R = {packet.rcount}")
         if packet.releases[index] == packet.rcount:
             self._take(packet.cells[index], ("packet", packet.pid), None)
-            self.occ.group_depart(packet.group, 0, 1)
+            if returned:
+                self._released(packet.group, 0)
+            else:
+                self.occ.group_depart(packet.group, 0, 1)
             self._xoff_changed()
             if all(count == packet.rcount for count in packet.releases):
                 self.mcast_stats["freed"] += 1
@@ -1086,6 +1090,7 @@ class Multicast:
     def __init__(self, env):
         self.env = env
         env.model = McastModel(env.num_cells, clock=lambda: env.cycle, lanes=env.lanes)
+        env.model.release_clock = env.model.clock
         self.model = env.model
         self.model.queue_frozen = self.queue_frozen
         self.pause_changed = {}
@@ -1436,6 +1441,59 @@ class Saturating:
         src_port = port if self.lanes == 1 else port - port % self.lanes + self.count % self.lanes
         self.count += 1
         return self.factory.packet(64, port=port, tc=self.tc, src_port=src_port, pri=0)
+
+
+
+class EgressPoolGate:
+    """Packets in their order, each handed to the ingress agent only while all its replicas
+    and those of the packets still waiting for their first beat fit in the egress pool, as
+    the model counts it.
+
+    The model learns of a pop only when the replica starts to leave, so at the pool's edge
+    a lossy multicast packet can keep more replicas in the block than in the model. Tests
+    that are not about that edge use this to stay clear of it on a small build."""
+
+    def __init__(self, env, packets):
+        self.env = env
+        self.packets = deque(packets)
+        self.held_back = 0
+
+    @staticmethod
+    def cells(plans):
+        first = plans[0]
+        return cells_of_len(first.length) * bin(first.port_mask).count("1")
+
+    def _waiting(self):
+        ingress = self.env.ingress
+        plans = list(ingress.plans)
+        plans += [entry[0] for entry in getattr(ingress, "currents", [ingress.current]) if entry is not None]
+        return sum(self.cells([plan]) for plan in plans if plan.sop)
+
+    def __iter__(self):
+        return self
+
+    def __next__(self):
+        if not self.packets:
+            raise StopIteration
+        model = self.env.model
+        if model.occ.egress_used() + self._waiting() + self.cells(self.packets[0]) > model.config.egress_pool:
+            self.held_back += 1
+            return []
+        return self.packets.popleft()
+
+
+def send_within_egress_pool(env, packets):
+    """Packets (each a list of plans) sent at once when all their replicas fit in the
+    egress pool beside what it holds, otherwise through an EgressPoolGate, which is
+    returned."""
+    total = sum(EgressPoolGate.cells(plans) for plans in packets)
+    if env.model.occ.egress_used() + total <= env.model.config.egress_pool:
+        for plans in packets:
+            env.ingress.send(plans)
+        return None
+    gate = EgressPoolGate(env, packets)
+    env.ingress.source = gate
+    return gate
 
 
 async def start_multicast(dut, seed, mode, max_cycles=150_000):
