@@ -442,7 +442,7 @@ Each free list of the two-lane build holds 1,024 words of four 12-bit ids in the
 Counters and watchdog
 ~~~~~~~~~~~~~~~~~~~~~
 
-Admission reports each decision one cycle after it, with its length, its kept ports, the kept ports whose packet or replica is marked, and one port mask per drop cause, so every port of the packet's mask counts the packet exactly once. The per-queue counters keep eleven 48-bit counts per queue in two rows of a 128 x 288-bit RAM tiled from five register-file macros, the first six counts in the queue's even row and the other five in its odd row. One row of 528 bits per queue would take nine macros and leave half of every macro empty. A packet removed by a maintenance pop is classed by the state its queue had when the scheduler sampled the drain request, two cycles before the pop: aged, port down (from the register block's own port enables and mode), storm, or a flush that is not counted. Each event is added to a small delta register of its queue, and a pass folds one row per cycle into the RAM by read-modify-write with forwarding of the row written the cycle before, while a counter read takes the pass's slot for the row of its counter and returns the fold's sum after three wait states (DR-5). A fold clears only the delta fields of its own row. The pass visits every row in 128 cycles, and reads, which come at most once in five cycles, can stretch that to 160, so the deltas are sized for 160 cycles of events. Compared with one row per queue, this costs one more bit in each of the two byte fields of every delta (128 flops) and a written flag per row instead of per queue (64 flops). Queue and group watermarks are flops beside admission's counters, updated from the counters' next values.
+Admission reports each decision one cycle after it, with its length, its kept ports, the kept ports whose packet or replica is marked, and one port mask per drop cause, so every port of the packet's mask counts the packet exactly once. The per-queue counters keep eleven 48-bit counts per queue in two rows of a 128 x 288-bit RAM tiled from five register-file macros, the first six counts in the queue's even row and the other five in its odd row. One row of 528 bits per queue would take nine macros and leave half of every macro empty. A packet removed by a maintenance pop is classed by the state its queue had when the scheduler sampled the drain request, two cycles before the pop: aged, port down (from the register block's own port enables and mode), storm, or a flush that is not counted. Each event is added to a small delta register of its queue, and a pass folds one row per cycle into the RAM by read-modify-write with forwarding of the row written the cycle before, while a counter read takes the pass's slot for the row of its counter and returns the fold's sum after three wait states (DR-5). A fold clears only the delta fields of its own row. The pass visits every row in 128 cycles, and reads, which come at most once in five cycles, can stretch that to 160, so the deltas are sized for 160 cycles of events. Compared with one row per queue, this costs one more bit in each of the two byte fields of every delta (128 flops) and a written flag per row instead of per queue (64 flops). Queue and group watermarks are flops beside admission's counters, updated from the counters' next values in the one-lane build (the two-lane build compares them a cycle later, see Admission in the two-lane build).
 
 The two-lane build reports a decision and a failure per lane and a removal per dequeue half, all in the same cycle, and the counters add them in that cycle, so a read sees both lanes' packets of a cycle together. A queue belongs to one half, so only that half can remove from it, and two decisions and two failures can reach one queue in a cycle (two ingress ports on different lanes sending to the same queue). The fold and the RAM are unchanged, one row per cycle, and the deltas grow by one bit per field. The widths follow from 160 cycles of the worst case, with lengths up to 16,383 bytes because a bad length is counted as dropped bytes too:
 
