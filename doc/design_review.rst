@@ -197,11 +197,11 @@ The plan of the two-lane build was reviewed once before its RTL, by reading it a
      - Lane 0's one-cell packet fails the open packet of its lane while the failed-packet hand-off is full, so it waits inside admission. Lane 1's packet of the same flow, already decided, ends a cycle later and is appended first, and the flow is reordered.
      - high
      - Once a beat is accepted both lanes of admission advance together. A stall of either lane holds both and lowers both ``enq_ready``, so appends keep their fixed latency and lane order. The interface lists every such stall. Ingress ports are bound to lanes, so a flow stays on one lane.
-     - ``unit-tl.admission`` (stall cases), the lane lockstep assertions of ``ltm_admission_check``, ``top-tl.test_tl_same_queue``
+     - ``unit-tl.admission`` (stall cases and the decision-order case), the lockstep and acceptance-order assertions of ``ltm_admission_check``, ``top-tl.test_tl_same_queue``, ``top-tl.test_tl_failures``
    * - TL-2
      - Two exact decisions per cycle form a dependency loop that no extra stage removes, and a lossy multicast packet on lane 0 has nine possible egress charges, each multiplying lane 1's compares on the path that was already the tightest in the block.
      - high
-     - Ingress port p uses lane p mod 2, so the pair of one cycle never shares a priority group and the group checks stay exact. For the shared counts lane 1 counts lane 0's packet at its largest charge, with the reserved split exact by a select that is registered as the beats enter the second stage. The deciding stage was timed alone at the slow corner before the rest of the two-lane RTL (+181.4 ps for admission alone after the changes described in the specification, Admission in the two-lane build, ``make -f syn/adm_timing.mk ADM_BUILD_F=rtl/ltm_two_lane.f``).
+     - Ingress port p uses lane p mod 2, so the pair of one cycle never shares a priority group and the group checks stay exact. For the shared counts lane 1 counts lane 0's packet at its largest charge, with the reserved split exact by a select that is registered as the beats enter the second stage. The deciding stage was timed alone at the slow corner before the rest of the two-lane RTL (+181.4 ps for admission alone after the changes described in the specification, Admission in the two-lane build, and +196.7 ps on the current RTL, ``make -f syn/adm_timing.mk ADM_BUILD_F=rtl/ltm_two_lane.f``). The full two-lane build meets the clock with +103.4 ps in synthesis and +29.3 ps in its layout estimate (``make synth-two_lane``).
      - ``unit-tl.admission`` (shared-count and reserved-split cases), ``make -f syn/adm_timing.mk``, ``make synth-two_lane``
    * - TL-3
      - In 4x100G at line rate, an ingress side that fills lane 0 every cycle leaves it no idle append cycle, so a multicast packet in its side FIFO is never appended and later multicast is dropped for lack of ids.
