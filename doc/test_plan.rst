@@ -147,7 +147,7 @@ The two-lane build runs its own checks. Lint and the synthesis front end cover t
    * - ``unit-tl.csr``, ``unit-tl.pfc_gen``, ``unit-tl.watchdog``
      - Mode codes, the wrong-lane status, counter and interrupt, two decisions per cycle into one queue's counters, two arrivals per cycle into the PFC generator, and pops from both halves.
    * - ``unit-tl.admission``
-     - Fourteen cases against the testbench's own model: decisions in acceptance order with lane 1's rule for the shared counts and the exact reserved split, wrong-lane drops, stalls holding both lanes, two ECN draws per cycle, two pops and four releases per cycle, replica ids per lane, PFC arrivals per lane, and five random profiles.
+     - Seventeen cases against the testbench's own model: decisions in acceptance order with lane 1's rule for the shared counts and the exact reserved split, lane-0 packets dropped before the threshold rules and their multicast id counts beside lane 1, wrong-lane drops, stalls holding both lanes, decisions in acceptance order while drops and failed packets stall admission, two ECN draws per cycle, two pops and four releases per cycle, replica ids per lane, PFC arrivals per lane, and five random profiles.
 
 .. list-table::
    :header-rows: 1
@@ -173,6 +173,8 @@ The two-lane build runs its own checks. Lint and the synthesis front end cover t
      - The five corner cases of the requirements in the two-lane build.
    * - ``test_tl_incast``
      - 7:1 incast into one lossless class in 8x50G with no lossless drop, at 1 m, 100 m, 1 km and the longest whole kilometre whose headroom fits the buffer (8 km in the full build). Every kilometre between them runs with ``LTM_LONG=1``, outside CI.
+   * - ``test_tl_hold``
+     - The multicast hold raised by each half's walker alone and by both, flushes of multicast queues under an unbroken stream of multicast returns on both release lanes: no multicast cell while a half holds, each hold within M + 8, flush done within the two-lane bound per cell, unicast flowing, and every address back at the end.
    * - ``test_tl_failures``
      - Stream failures on each lane after two or more linked cells, unicast to both halves and multicast whose links reached both halves, two failures in one cycle to one half and to both, lane 1's reserved split beside a lane-0 packet that fails at its own first beat, and a queue's surviving packets in append order beside failures on the other lane. Every case ends with every address back in the pool and each taken once from the allocation streams.
    * - ``test_tl_fairness``
