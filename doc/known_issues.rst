@@ -18,7 +18,7 @@ Checks not in CI yet
 - The top-level tests run on the full build in CI. A run on the reduced build needs ``FULL_F=rtl/ltm_reduced.f`` and writes the same log and results file as the full-build run. ``test_random_traffic`` holds its packets back at the partition limit so it also passes on the reduced build, where it filled the pool before.
 - The equivalence proofs of mutants M26, M29, M37, M40, M41, M45 and M56 take about 24, 14, 5, 4, 4, 1 and 6 minutes, so ``make mutant-proofs`` runs them outside CI, and CI reports the seven rows as skipped. On the current RTL M29, M37 and M56 were proved equivalent, M40, M41 and M45 were proved again after the last admission change, and the proof of M26 ran past the run's 15-minute limit on a loaded machine, so M26 was last proved on the RTL of release 1.0. The proof of M45 compares the decision stage through a view that passes the append queue only with its valid, as every consumer reads it, and holds for inputs in which a passing queue check implies that one replica fits the egress pool. ``formal.adm.fits`` (``make formal``) proves that of the second stage from the third cycle after reset, with every input of admission free, and no beat is valid before it.
 - Mutants M20 and M31 survive their unit tests and are waived, the two waivers the mutant rules allow, each with its reason in ``dv/mutants/<id>.waiver``. Neither can be seen from outside the block: M20 changes the reset value of a storm flag that the counters never use while every port is down after reset, and M31 leaves the token buckets empty until the first commit, which every shaped rate needs and which fills them. A proof of M20 at depth 5 did not finish in 15 minutes, and M31 is not equivalent at the scheduler's own boundary, where the live rates are free inputs. CI reports the two rows as skipped.
-- ``.ci/run`` took 37 minutes on 8 cores on a clean clone with an empty HOME, with the two-lane checks included and a mutant proof and a planted-fault run sharing the machine, over the half hour aimed at. That run found four coverage exclusions pointing at package lines that had moved and counted one known failing test as a failure because its known-issues entry named two tests in one line. Both were fixed in those files alone, and the coverage gate and the summary rerun on that run's data give 387 passed, 0 failed, 20 skipped, with three known failures. The long pole is the Verilator model's build with coverage and the longest top-level modules.
+- ``.ci/run`` took 37 minutes on 8 cores on a clean clone with an empty HOME and ended 404 passed, 0 failed, 22 skipped, with ``make check-tl-extra`` sharing the machine for its first ten minutes, over the half hour aimed at. The long pole is the Verilator model's build with coverage and the longest top-level modules. The two-lane incast now runs four cables in CI (about 3 minutes) instead of eleven (about 13).
 - The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1 make top-test_sched_share`` (about 19 minutes of simulation), not in CI. CI reports it as skipped.
 
 - Proofs, mutants, line and branch coverage and the layout of the two-lane build are later work. Its RTL is checked in CI by lint and the synthesis front end on both two-lane builds, the two-lane cases of the unit testbenches and the two-lane top-level modules, with every bound checker on. Admission's cover points of the decision stage (``ltm_adm_cover``) are bound in the one-lane build only, and admission still carries lane 0's stages under their one-lane names for them and for the admission proof harness.
