@@ -57,9 +57,9 @@ bind ltm_admission ltm_formal_adm u_formal_adm (
     .s1_valid      (lane_s1_valid[0]),
     .s1_cells      (lane_s1[0].cells),
     .s1_one_replica(lane_s1[0].replica_cells[0]),
-    .s2_valid      (s2_valid),
-    .s2_cells      (s2.beat.cells),
-    .s2_one_replica(s2.beat.replica_cells[0]),
-    .s2_queue_ok   (s2.queue_ok),
-    .s2_one_fits   (s2.replica_fits[0])
+    .s2_valid      (lane_s2_valid[0]),
+    .s2_cells      (lane_s2[0].beat.cells),
+    .s2_one_replica(lane_s2[0].beat.replica_cells[0]),
+    .s2_queue_ok   (lane_s2[0].queue_ok),
+    .s2_one_fits   (lane_s2[0].replica_fits[0])
 );

@@ -113,19 +113,6 @@ package ltm_adm_pkg;
     logic [NUM_PORTS-1:0] ecn_drop;
   } checked_beat_t;
 
-  // Lane 0's decided beat in the fields of the one-lane pipeline, for the bound checkers
-  typedef struct packed {
-    parsed_beat_t         beat;
-    chances_t             chances;
-    logic                 fits;
-    logic                 group_fits;
-    logic [NUM_PORTS-1:0] queue_ok;
-    logic [NUM_PORTS-1:0] replica_fits;
-    logic [NUM_PORTS-1:0] storm;
-    logic [NUM_PORTS-1:0] ecn_mark;
-    logic [NUM_PORTS-1:0] ecn_drop;
-  } one_lane_beat_t;
-
   // Below KMIN wins over at or above KMAX, so a KMAX under KMIN makes a step at KMIN
   function automatic ramp_t ramp_of(input occ_t count, input occ_t kmin, input occ_t kmax);
     ramp_of.below  = count < kmin;
