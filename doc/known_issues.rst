@@ -21,7 +21,7 @@ Checks not in CI yet
 - ``.ci/run`` took 37 minutes on 8 cores on a clean clone with an empty HOME and ended 404 passed, 0 failed, 22 skipped, with ``make check-tl-extra`` sharing the machine for its first ten minutes, over the half hour aimed at. The long pole is the Verilator model's build with coverage and the longest top-level modules. The two-lane incast now runs four cables in CI (about 3 minutes) instead of eleven (about 13).
 - The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1 make top-test_sched_share`` (about 19 minutes of simulation), not in CI. CI reports it as skipped.
 
-- Proofs, mutants, line and branch coverage and the layout of the two-lane build are later work. Its RTL is checked in CI by lint and the synthesis front end on both two-lane builds, the two-lane cases of the unit testbenches and the two-lane top-level modules, with every bound checker on. Admission's cover points of the decision stage (``ltm_adm_cover``) are bound in the one-lane build only.
+- Proofs, mutants, line and branch coverage and the layout of the two-lane build are later work. Its RTL is checked in CI by lint and the synthesis front end on both two-lane builds, the two-lane cases of the unit testbenches and the two-lane top-level modules, with every bound checker on. Admission's cover points of the decision stage (``ltm_adm_cover``) are bound once per lane, and lane 1's points are counted apart from lane 0's (see the test plan, Two-lane build).
 - The two-lane build's cover points are counted only by a Verilator run outside CI (see the test plan, Two-lane build). In the one run made, 57 of 145 were not hit over the ten modules of that time, among them the multicast hold's four points (the hold case of ``test_tl_maintenance`` never raises it, which ``test_tl_hold`` now does), the shapers holding, the replica id and side FIFO depths, several event causes and PFC bins, and the eight 2x100G bins, which the two-lane build cannot reach (its modes 4x100G and 8x50G land in the bins named 4x50G and 8x25G).
 - The two-lane unit cases and top-level modules run in CI on the full two-lane build and on the simulator only. ``make check-tl-extra`` runs them on the reduced two-lane build, outside CI, with its results in ``build/results-tl-extra``. It leaves out ``test_tl_incast``, whose 1 km case needs 2,520 cells of headroom where the reduced build has 1,454, and ``test_tl_ecn``, which holds 1,240 packets in a paused queue, more than the reduced build's reset ingress pool of 1,102. On the current RTL it gave 40 passed and 0 failed (nine unit testbenches and 31 top-level cases in ten modules).
 - ``test_tl_incast`` runs 1 m, 100 m, 1 km and the longest cable that fits (8 km) in CI. Every kilometre from 1 km to 8 km runs with ``LTM_LONG=1 make top-tl-test_tl_incast`` (about 8 minutes of simulation), and CI reports that case as skipped. Both passed on the current RTL.

@@ -180,7 +180,7 @@ The two-lane build runs its own checks. Lint and the synthesis front end cover t
    * - ``test_tl_fairness``
      - Guarantee plus weighted share of the excess within 2% over 50 rounds, one loaded port in each half, in 4x100G and 8x50G.
 
-Beside the one-lane checkers, the two-lane build binds checks of its own: equal ``enq_ready`` bits, the popped lane of the watched packet, each lane's PFC arrival against the XOFF and XON rule, and ``ltm_cell_link_check``, which asserts at the top that every walker read in either half returns the link that the packet's lane wrote last. ``ltm_top_cover`` is bound in both builds and adds ten cover points of the two-lane build (two appends to one queue, the same with a pop, a merge between two heads, both halves emitting, both allocation streams taken, the last offer on stream 0, one cell released on both lanes, two PFC arrivals, two decisions on one port, a wrong-lane packet). The two-lane build's cover points are counted only by a Verilator run outside CI (``VL_BUILD=build/top-verilator-tl FULL_F=rtl/ltm_two_lane.f VL_COVERAGE=--coverage-user`` with the ``top-vl-<module>`` targets of the two-lane modules).
+Beside the one-lane checkers, the two-lane build binds checks of its own: equal ``enq_ready`` bits, the popped lane of the watched packet, each lane's PFC arrival against the XOFF and XON rule, and ``ltm_cell_link_check``, which asserts at the top that every walker read in either half returns the link that the packet's lane wrote last. ``ltm_top_cover`` is bound in both builds and adds ten cover points of the two-lane build (two appends to one queue, the same with a pop, a merge between two heads, both halves emitting, both allocation streams taken, the last offer on stream 0, one cell released on both lanes, two PFC arrivals, two decisions on one port, a wrong-lane packet). ``ltm_adm_cover`` is bound once per lane, each instance on its own lane's decision stage. Lane 0's instance keeps the names of the one-lane build. Lane 1's instance takes the parameter ``LANE`` = 1, so Verilator reports its cover properties under the module name ``ltm_adm_cover__L1`` (for example ``ltm_adm_cover__L1.c_row_admitted``) and its replica counts as the covergroup ``cg_replicas_lane1``, 44 points in all (37 cover properties and seven bins). The two-lane build's cover points are counted only by a Verilator run outside CI (``VL_BUILD=build/top-verilator-tl FULL_F=rtl/ltm_two_lane.f VL_COVERAGE=--coverage-user`` with the ``top-vl-<module>`` targets of the two-lane modules).
 
 Planned tests
 -------------

@@ -3,7 +3,9 @@
 module ltm_adm_cover
   import ltm_pkg::*;
   import ltm_adm_pkg::*;
-(
+#(
+    parameter int unsigned LANE = 0
+) (
     input logic clk,
     input logic rst_n,
 
@@ -171,20 +173,37 @@ module ltm_adm_cover
   c_commit_meets_decision :
   cover property (thresh_commit && decide);
 
-  // Replicas kept by an admitted multicast packet. Lint takes the members added to every
-  // covergroup for unused signals, and each sample argument for one that hides itself.
+  // Replicas kept by an admitted multicast packet. The coverage data names a covergroup's
+  // bins by its type alone, so lane 1 samples a type of its own. Lint takes the members added
+  // to every covergroup for unused signals, and each sample argument for one that hides itself.
   /* verilator lint_off UNUSEDSIGNAL */
   /* verilator lint_off VARHIDDEN */
   covergroup cg_replicas with function sample (int unsigned count);
     cp_count: coverpoint count {bins kept[] = {[2 : 8]};}
   endgroup
+
+  covergroup cg_replicas_lane1 with function sample (int unsigned count);
+    cp_count: coverpoint count {bins kept[] = {[2 : 8]};}
+  endgroup
   /* verilator lint_on VARHIDDEN */
   /* verilator lint_on UNUSEDSIGNAL */
 
-  cg_replicas u_replicas = new();
+  logic replicas_kept;
 
-  always_ff @(posedge clk) begin
-    if (rst_n && commit && charge_valid && charge_ids != '0) u_replicas.sample(32'(charge_ids));
+  assign replicas_kept = rst_n && commit && charge_valid && charge_ids != '0;
+
+  if (LANE == 0) begin : g_first
+    cg_replicas u_replicas = new();
+
+    always_ff @(posedge clk) begin
+      if (replicas_kept) u_replicas.sample(32'(charge_ids));
+    end
+  end else begin : g_second
+    cg_replicas_lane1 u_replicas = new();
+
+    always_ff @(posedge clk) begin
+      if (replicas_kept) u_replicas.sample(32'(charge_ids));
+    end
   end
 
   c_ids_to_headroom :

@@ -123,59 +123,6 @@ bind ltm_admission ltm_admission_check #( \
 `endif
 `undef LTM_ADM_LANE_CHECK
 
-// Cover points of every lane in the two-lane build. The one-lane build binds its own
-// instance beside the other cover points. A lane's departures are its egress release lane
-// and its internal one.
-`ifdef LTM_TWO_LANE
-`define LTM_ADM_LANE_COVER(LANE_INDEX, NAME) \
-bind ltm_admission ltm_adm_cover NAME ( \
-    .clk               (clk), \
-    .rst_n             (rst_n), \
-    .commit            (commit), \
-    .beat_valid        (lane_s2_valid[LANE_INDEX]), \
-    .beat_sop          (lane_s2[LANE_INDEX].beat.sop), \
-    .drop_event        (lane_s2[LANE_INDEX].beat.drop_event), \
-    .ports             (lane_s2[LANE_INDEX].beat.ports), \
-    .down              (lane_s2[LANE_INDEX].beat.down), \
-    .storm_ports       (lane_s2[LANE_INDEX].beat.ports & lane_s2[LANE_INDEX].storm), \
-    .mcast             (lane_s2[LANE_INDEX].beat.mcast), \
-    .lossless          (lane_s2[LANE_INDEX].beat.setting.lossless), \
-    .fits              (decided[LANE_INDEX].fits), \
-    .group_fits        (decided[LANE_INDEX].group_fits), \
-    .queue_ok          (lane_s2[LANE_INDEX].queue_ok), \
-    .replica_fits      (lane_s2[LANE_INDEX].replica_fits), \
-    .ect               (lane_s2[LANE_INDEX].beat.ect), \
-    .ecn               (lane_s2[LANE_INDEX].beat.setting.ecn), \
-    .chances           (lane_s2[LANE_INDEX].chances), \
-    .ecn_mark          (lane_s2[LANE_INDEX].ecn_mark), \
-    .ecn_drop          (lane_s2[LANE_INDEX].ecn_drop), \
-    .id_room           (id_room[LANE_INDEX]), \
-    .id_headroom_room  (id_headroom_room[LANE_INDEX]), \
-    .available         (u_pair.g_decide[LANE_INDEX].available), \
-    .charge_valid      (lane_charge_valid[LANE_INDEX]), \
-    .charge_ports      (lane_charge_ports[LANE_INDEX]), \
-    .charge_headroom   (lane_charge_headroom[LANE_INDEX]), \
-    .charge_resv       (lane_charge_resv[LANE_INDEX]), \
-    .charge_over       (lane_charge_over[LANE_INDEX]), \
-    .charge_ids        (lane_charge_ids[LANE_INDEX]), \
-    .charge_id_headroom(lane_charge_id_headroom[LANE_INDEX]), \
-    .reverse_valid     (lane_reverse_valid[LANE_INDEX]), \
-    .reverse_group     (lane_reverse_group[LANE_INDEX]), \
-    .reverse_ids       (lane_reverse_ids[LANE_INDEX]), \
-    .fail_waiting      (failure_held[LANE_INDEX]), \
-    .g_headroom        (u_counters.g_headroom), \
-    .discharge_valid   ({discharge.valid[LANES+LANE_INDEX], discharge.valid[LANE_INDEX]}), \
-    .egress_group      ({discharge.tag[LANE_INDEX].src_port, discharge.tag[LANE_INDEX].pri}), \
-    .internal_group    ({discharge.tag[LANES+LANE_INDEX].src_port, \
-                         discharge.tag[LANES+LANE_INDEX].pri}), \
-    .thresh_commit     (thresh.commit) \
-);
-
-`LTM_ADM_LANE_COVER(0, u_adm_cover)
-`LTM_ADM_LANE_COVER(1, u_adm_cover_1)
-`undef LTM_ADM_LANE_COVER
-`endif
-
 bind ltm_adm_decide ltm_adm_decide_check u_decide_check (
     .clk          (clk),
     .rst_n        (rst_n),

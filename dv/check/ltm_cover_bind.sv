@@ -190,47 +190,57 @@ bind ltm_top ltm_top_cover u_top_cover (
 );
 `endif
 
-// The admission cover points take one lane, so they are bound in the one-lane build only
-`ifndef LTM_TWO_LANE
-bind ltm_admission ltm_adm_cover u_adm_cover (
-    .clk               (clk),
-    .rst_n             (rst_n),
-    .commit            (commit),
-    .beat_valid        (lane_s2_valid[0]),
-    .beat_sop          (lane_s2[0].beat.sop),
-    .drop_event        (lane_s2[0].beat.drop_event),
-    .ports             (lane_s2[0].beat.ports),
-    .down              (lane_s2[0].beat.down),
-    .storm_ports       (lane_s2[0].beat.ports & lane_s2[0].storm),
-    .mcast             (lane_s2[0].beat.mcast),
-    .lossless          (lane_s2[0].beat.setting.lossless),
-    .fits              (decided[0].fits),
-    .group_fits        (decided[0].group_fits),
-    .queue_ok          (lane_s2[0].queue_ok),
-    .replica_fits      (lane_s2[0].replica_fits),
-    .ect               (lane_s2[0].beat.ect),
-    .ecn               (lane_s2[0].beat.setting.ecn),
-    .chances           (lane_s2[0].chances),
-    .ecn_mark          (lane_s2[0].ecn_mark),
-    .ecn_drop          (lane_s2[0].ecn_drop),
-    .id_room           (id_room[0]),
-    .id_headroom_room  (id_headroom_room[0]),
-    .available         (replica.available),
-    .charge_valid      (lane_charge_valid[0]),
-    .charge_ports      (lane_charge_ports[0]),
-    .charge_headroom   (lane_charge_headroom[0]),
-    .charge_resv       (lane_charge_resv[0]),
-    .charge_over       (lane_charge_over[0]),
-    .charge_ids        (lane_charge_ids[0]),
-    .charge_id_headroom(lane_charge_id_headroom[0]),
-    .reverse_valid     (lane_reverse_valid[0]),
-    .reverse_group     (lane_reverse_group[0]),
-    .reverse_ids       (lane_reverse_ids[0]),
-    .fail_waiting      (failure_held[0]),
-    .g_headroom        (u_counters.g_headroom),
-    .discharge_valid   (discharge.valid),
-    .egress_group      ({discharge.tag[0].src_port, discharge.tag[0].pri}),
-    .internal_group    ({discharge.tag[1].src_port, discharge.tag[1].pri}),
-    .thresh_commit     (thresh.commit)
+// Admission's decision stage, one instance per lane with that lane's stages. Lane 1's
+// instance takes LANE 1, so its points are counted apart from lane 0's. A lane's departures
+// are its egress release lane and its internal one.
+`define LTM_ADM_LANE_COVER(LANE_INDEX, NAME) \
+bind ltm_admission ltm_adm_cover #( \
+    .LANE(LANE_INDEX) \
+) NAME ( \
+    .clk               (clk), \
+    .rst_n             (rst_n), \
+    .commit            (commit), \
+    .beat_valid        (lane_s2_valid[LANE_INDEX]), \
+    .beat_sop          (lane_s2[LANE_INDEX].beat.sop), \
+    .drop_event        (lane_s2[LANE_INDEX].beat.drop_event), \
+    .ports             (lane_s2[LANE_INDEX].beat.ports), \
+    .down              (lane_s2[LANE_INDEX].beat.down), \
+    .storm_ports       (lane_s2[LANE_INDEX].beat.ports & lane_s2[LANE_INDEX].storm), \
+    .mcast             (lane_s2[LANE_INDEX].beat.mcast), \
+    .lossless          (lane_s2[LANE_INDEX].beat.setting.lossless), \
+    .fits              (decided[LANE_INDEX].fits), \
+    .group_fits        (decided[LANE_INDEX].group_fits), \
+    .queue_ok          (lane_s2[LANE_INDEX].queue_ok), \
+    .replica_fits      (lane_s2[LANE_INDEX].replica_fits), \
+    .ect               (lane_s2[LANE_INDEX].beat.ect), \
+    .ecn               (lane_s2[LANE_INDEX].beat.setting.ecn), \
+    .chances           (lane_s2[LANE_INDEX].chances), \
+    .ecn_mark          (lane_s2[LANE_INDEX].ecn_mark), \
+    .ecn_drop          (lane_s2[LANE_INDEX].ecn_drop), \
+    .id_room           (id_room[LANE_INDEX]), \
+    .id_headroom_room  (id_headroom_room[LANE_INDEX]), \
+    .available         (u_pair.g_decide[LANE_INDEX].available), \
+    .charge_valid      (lane_charge_valid[LANE_INDEX]), \
+    .charge_ports      (lane_charge_ports[LANE_INDEX]), \
+    .charge_headroom   (lane_charge_headroom[LANE_INDEX]), \
+    .charge_resv       (lane_charge_resv[LANE_INDEX]), \
+    .charge_over       (lane_charge_over[LANE_INDEX]), \
+    .charge_ids        (lane_charge_ids[LANE_INDEX]), \
+    .charge_id_headroom(lane_charge_id_headroom[LANE_INDEX]), \
+    .reverse_valid     (lane_reverse_valid[LANE_INDEX]), \
+    .reverse_group     (lane_reverse_group[LANE_INDEX]), \
+    .reverse_ids       (lane_reverse_ids[LANE_INDEX]), \
+    .fail_waiting      (failure_held[LANE_INDEX]), \
+    .g_headroom        (u_counters.g_headroom), \
+    .discharge_valid   ({discharge.valid[LANES+LANE_INDEX], discharge.valid[LANE_INDEX]}), \
+    .egress_group      ({discharge.tag[LANE_INDEX].src_port, discharge.tag[LANE_INDEX].pri}), \
+    .internal_group    ({discharge.tag[LANES+LANE_INDEX].src_port, \
+                         discharge.tag[LANES+LANE_INDEX].pri}), \
+    .thresh_commit     (thresh.commit) \
 );
+
+`LTM_ADM_LANE_COVER(0, u_adm_cover)
+`ifdef LTM_TWO_LANE
+`LTM_ADM_LANE_COVER(1, u_adm_cover_1)
 `endif
+`undef LTM_ADM_LANE_COVER
