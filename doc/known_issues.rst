@@ -31,7 +31,7 @@ Weaknesses
 ----------
 
 - Two-lane build: admission's unit testbench drives at most 8 free replica ids, so lane 1's view of up to 16 free ids is exercised only by the top-level tests. The two-lane id proof runs with 8 ids, so the count's saturation at 16 is checked in simulation only.
-- Two-lane build: the full two-lane build meets 384 MHz in synthesis with 103.4 ps and its layout estimate with 29.3 ps (``make synth-two_lane``, 671,153 cells), on admission's second stage into the egress pool count. That margin is small, and the estimate of one path moves by tens of picoseconds with changes elsewhere. The layout of the two-lane build has not been run.
+- Two-lane build: the full two-lane build meets 384 MHz in synthesis with 135.7 ps and its layout estimate with 98.0 ps (``SYNTH_THREADS=2 make synth-two_lane``, 671,951 cells), on a group headroom count of admission into its second stage. An earlier RTL gave 103.4 ps and 29.3 ps (671,153 cells) on the second stage into the egress pool count, so the estimate of one path moves by tens of picoseconds with changes elsewhere. The layout of the two-lane build has not been run.
 - Two-lane build: the egress pool count takes pops off one cycle late and its check leaves out the cycle's own departures, so ``EGRESS_USED`` reads high by one cycle of pops and a lossy packet near the end of the egress pool can be refused where an exact count would take it.
 - Two-lane build: of two failed packets of one cycle bound for the same half's walker, lane 1's waits in its hand-off behind lane 0's, and admission stalls only when that hand-off is already full. ``test_tl_failures`` saw ``enq_ready`` low in about half the cycles of bursts of 35-cell failures on both lanes to one half, which only logs it.
 - Two-lane build: a released address is offered again from t + 5, one cycle later than in the one-lane build.
