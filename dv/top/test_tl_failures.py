@@ -6,7 +6,7 @@ import cocotb
 
 from ltm_env import regs
 from ltm_env.env import LtmEnv
-from ltm_env.model import WRONG_LANE, Packet
+from ltm_env.model import WRONG_LANE
 from ltm_env.multicast import Multicast
 from ltm_env.params import MODE_4X100G, MODE_8X50G, Event, half_of_port, queue_of
 from ltm_env.scoreboard import FREE_SETTLE_CYCLES, ScoreboardError
@@ -87,50 +87,11 @@ def background(factory, rng, lane, count, multicast=False):
     return plans
 
 
-class NeverCharged:
-    """A packet that fails at its own first beat is never charged (interface, Enqueue), but
-    the model charges it at its decision and takes the charge back by the departure rules,
-    which moves cells between reserved and shared once the queue holds shared cells or the
-    group holds headroom. We take a unicast packet's charge back exactly instead."""
-
-    def __init__(self, model):
-        self.model = model
-        self.in_beat = False
-        self.packet_beat = model._packet_beat
-        self.fail = model._fail
-        model._packet_beat = self._beat
-        model._fail = self._failed
-
-    def _beat(self, beat):
-        self.in_beat = True
-        try:
-            return self.packet_beat(beat)
-        finally:
-            self.in_beat = False
-
-    def _failed(self, open_packet):
-        packet = open_packet.packet
-        if not (self.in_beat and open_packet.beats == 1 and type(packet) is Packet):
-            return self.fail(open_packet)
-        model = self.model
-        occ = model.occ
-        occ.queue_resv[packet.queue] -= packet.queue_resv
-        occ.queue_shared[packet.queue] -= packet.queue_shared
-        occ.group_resv[packet.group] -= packet.group_resv
-        occ.group_shared[packet.group] -= packet.group_shared
-        occ.group_headroom[packet.group] -= packet.group_headroom
-        for cell in packet.cells:
-            model._take(cell, ("packet", packet.pid), None)
-        del model.packets[packet.pid]
-        model._xoff_changed()
-
-
 async def start(dut, seed, mode=MODE_8X50G):
     env = LtmEnv(dut, seed=seed + SEED_OFFSET, max_cycles=400_000)
     if env.lanes != 2:
         raise BuildError(f"the top has {env.lanes} enqueue lane(s); this module needs the two-lane build")
     multicast = Multicast(env)
-    NeverCharged(env.model)
     await env.start_and_init()
     env.scoreboard.keep_logs = True
     await env.bring_up(mode)

@@ -5,7 +5,7 @@ from dataclasses import replace
 
 from . import regs
 from .hooks import CycleHooks, DirectApb
-from .model import ECN_DROP, ECN_MARK, LOSSLESS_DROP, WRONG_LANE
+from .model import BEFORE_STORM, ECN_DROP, ECN_MARK, LOSSLESS_DROP, WRONG_LANE
 from .params import MAX_PKT_BYTES, NUM_CLASSES, NUM_GROUPS, NUM_PORTS, NUM_QUEUES, Event, queue_of
 from .regs import (CNT_WD_DROP, INT_STORM, QUEUE_COUNTER_NAMES, WD_MAX, WD_RESTORE, WD_STATUS_HI, WD_STATUS_LO,
                    WD_TIMEOUT, g_watermark, q_watermark, queue_counter)
@@ -48,8 +48,6 @@ CAUSE = {
     Event.PORT_DOWN: Q_DROP_PORT_DOWN,
     WD_DROP: Q_DROP_STORM,
 }
-# Decisions made before ports in a storm leave the mask
-BEFORE_STORM = (Event.BAD_LEN, Event.EMPTY_MASK, Event.PORT_DOWN, Event.DISCARD, WRONG_LANE)
 
 
 class QueueCounters:
@@ -201,6 +199,7 @@ class QueueCounters:
         def beating(beat, serial=None, **lane_and_cycle):
             if beat.sop:
                 self.first = beat
+                model.first_mask = beat.port_mask
                 beat = self._without_storm_ports(beat)
             return on_beat(beat, serial, **lane_and_cycle)
 

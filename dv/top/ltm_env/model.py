@@ -25,6 +25,8 @@ ECN_MARK = "ECN_MARK"
 ECN_DROP = "ECN_DROP"
 # A packet on the enqueue lane of the other parity of its source port (two-lane build)
 WRONG_LANE = "WRONG_LANE"
+# Decisions made before the pause-storm rule
+BEFORE_STORM = (Event.BAD_LEN, Event.EMPTY_MASK, Event.PORT_DOWN, Event.DISCARD, WRONG_LANE)
 
 # Probability units of the ECN ramp, and the value that always marks
 ECN_ONE = 65536
@@ -87,6 +89,12 @@ def alpha_limit(code, free):
     if code == regs.ALPHA_NO_LIMIT:
         return None
     return (free << code) >> 7
+
+
+def fails_at_first_beat(beat):
+    """A single beat whose length needs more cells, or a one-cell first beat without eop."""
+    cells = cells_of_len(beat.length)
+    return bool((beat.eop and cells > 1) or (not beat.eop and cells == 1))
 
 
 def ecn_probability(occupancy, kmin, kmax, pmax, slope):
@@ -216,6 +224,8 @@ class Packet:
     # Enqueue lane and acceptance cycle of the first beat
     lane: int = 0
     first_cycle: int = None
+    # False for a packet that fails at its own first beat
+    charged: bool = True
 
     @property
     def ncells(self):
@@ -255,29 +265,38 @@ class Verdict:
     # A drop the block may have made instead, for decisions too close to call
     maybe_drop: str = None
     ecn_near: bool = False
-    queue: int = None
+
+
+@dataclass
+class LaneCounts:
+    """The counts both lanes share, as the model holds them."""
+    queue_shared: list
+    queue_resv: list
+    ingress: int
+    ids_used: int = 0
+    ids_held: int = 0
 
 
 @dataclass
 class LaneOverlay:
-    """What lane 1's decision adds to the shared counts for lane 0's packet of its cycle,
-    beyond the exact charge already applied. An uncertain overlay is an upper bound, for a
-    lane-0 packet that never reached the threshold rules."""
-    queue: int = None
-    queue_cells: int = 0
+    """What lane 1's decision adds to the model's counts for lane 0's beat of its cycle.
+    Lane 0's first beat counts at its largest charge in place of the exact one the model
+    applied, except for the reserved split, and a reversal lane 0 made in that cycle is not
+    seen yet."""
+    # Shared and reserved cells per queue
+    queues: dict = field(default_factory=dict)
+    resv: dict = field(default_factory=dict)
     egress: int = 0
     ingress: int = 0
-    certain: bool = True
-    # Multicast lane-0 packet: extra shared cells per queue of its mask, and its replica ids
-    # beyond those charged, in the shared ids of all groups and in every id held
-    queues: dict = None
+    # Replica ids, in the shared ids of all groups and in every id held
     ids_used: int = 0
     ids_held: int = 0
 
     def queue_extra(self, queue):
-        if self.queues is not None:
-            return self.queues.get(queue, 0)
-        return self.queue_cells if queue == self.queue else 0
+        return self.queues.get(queue, 0)
+
+    def resv_extra(self, queue):
+        return self.resv.get(queue, 0)
 
 
 @dataclass
@@ -359,6 +378,11 @@ class RefModel:
         self.lane = 0
         self.lane0_first = None
         self.last_decision = None
+        # Arriving mask of the first beat at hand, when a hook took ports out of it
+        self.first_mask = None
+        self.first_fails = False
+        # (queue, reserved cells) of the unicast charge made by the beat at hand
+        self.lane_resv = None
         self.beat_cycle = None
         self.overlay = None
         self.wrong_lane_status = False
@@ -490,12 +514,11 @@ class RefModel:
         occ = self.occ
         group = group_of(beat.src_port, beat.pri)
         cells = cells_of_len(beat.length)
-        resv = min(cells, max(0, config.queue_min[queue] - occ.queue_resv[queue]))
+        resv_seen = occ.queue_resv[queue] + (self.overlay.resv_extra(queue) if self.overlay else 0)
+        resv = min(cells, max(0, config.queue_min[queue] - resv_seen))
         shared = cells - resv
         lossless = config.is_lossless(beat.src_port, beat.pri)
-        if self.overlay is not None and not self.overlay.certain:
-            return self._bounded_admission(beat, queue)
-        verdict = Verdict(decision=Event.ADMIT, resv=resv, shared=shared, lossless=lossless, queue=queue)
+        verdict = Verdict(decision=Event.ADMIT, resv=resv, shared=shared, lossless=lossless)
 
         if shared:
             overlay = self.overlay
@@ -551,25 +574,6 @@ class RefModel:
             elif outcome is None:
                 verdict.maybe_drop = ECN_DROP
         return verdict
-
-    def _bounded_admission(self, beat, queue):
-        """Lane 1 beside a lane-0 packet whose charge the documents leave open: decided
-        without it and with its upper bound, and a difference is left to the ports."""
-        overlay = self.overlay
-        try:
-            self.overlay = None
-            low = self.admission(beat, queue)
-            self.overlay = replace(overlay, certain=True)
-            high = self.admission(beat, queue)
-        finally:
-            self.overlay = overlay
-        if low.decision == high.decision and low.headroom == high.headroom:
-            return high
-        if low.decision == Event.ADMIT and high.decision != Event.ADMIT and low.maybe_drop is None:
-            low.maybe_drop = high.decision
-            return low
-        raise ModelError(f"lane 1 packet to queue {queue}: outcome {low.decision} or {high.decision}, "
-                         f"headroom {low.headroom} or {high.headroom}, beside an open lane-0 charge")
 
     def _ecn_certain(self, kind, probability, packet, near=False):
         """True or False when the outcome is known, None when a draw decides it or the
@@ -718,45 +722,70 @@ class RefModel:
         """
         if cycle is None and self.release_clock is not None:
             cycle = self.release_clock()
+        mask = self.first_mask if self.first_mask is not None else beat.port_mask
+        self.first_mask = None
         if self.lanes > 1:
-            return self._lane_beat(beat, serial, lane, cycle)
+            return self._lane_beat(beat, serial, lane, cycle, mask)
         self.beat_cycle = cycle
         return self._beat(beat, serial)
 
-    def _lane_beat(self, beat, serial, lane, cycle):
+    def _lane_beat(self, beat, serial, lane, cycle, mask):
         if not 0 <= lane < self.lanes:
             raise ModelError(f"beat on lane {lane}")
         self.lane = lane
         self.beat_cycle = cycle
         self.last_decision = None
         self.verdict = None
+        self.lane_resv = None
         same_cycle = self.lane0_first is not None and self.lane0_first[0] == cycle
         if lane == 1 and same_cycle:
             self.overlay = self.lane0_first[1]
+        before = self.lane_counts() if lane == 0 else None
         try:
             events = self._beat(beat, serial)
         finally:
             self.overlay = None
             self.lane = 0
-        if lane == 0 and self.last_decision is not None:
-            self.lane0_first = (cycle, self._largest_charge(beat, self.last_decision))
+        if lane == 0:
+            self.lane0_first = (cycle, self._lane_zero_overlay(beat, mask, before))
         return events
 
-    def _largest_charge(self, beat, decision):
-        """Lane 0's packet as lane 1 of the same cycle counts it: at the shared charge it
-        would take if admitted, whatever lane 0 decided. Its reserved cells count exactly."""
-        verdict = self.verdict
-        if verdict is not None and verdict.queue is not None:
-            if decision == Event.ADMIT:
-                return LaneOverlay(ingress=verdict.shared if verdict.headroom else 0)
-            return LaneOverlay(queue=verdict.queue, queue_cells=verdict.shared, egress=verdict.shared,
-                               ingress=verdict.shared)
-        # Dropped before the threshold rules: bounded by the largest packet
-        cells = cells_of_len(beat.length) if 0 < beat.length <= MAX_PKT_BYTES else MAX_PKT_CELLS
-        queue = None
-        if beat.port_mask and not beat.port_mask & (beat.port_mask - 1):
-            queue = queue_of(beat.port_mask.bit_length() - 1, beat.tc)
-        return LaneOverlay(queue=queue, queue_cells=cells, egress=cells, ingress=cells, certain=False)
+    def lane_counts(self):
+        occ = self.occ
+        return LaneCounts(list(occ.queue_shared), list(occ.queue_resv), occ.ingress_used())
+
+    def _lane_zero_overlay(self, beat, mask, before):
+        """Lane 1's view of lane 0's beat, against the counts before and after the model took
+        it. Lane 0's exact reserved charge stays, because the block selects the split on lane
+        0's outcome."""
+        after = self.lane_counts()
+        queues, egress, ingress, ids = self._largest_charge(beat, mask)
+        overlay = LaneOverlay(egress=egress - (sum(after.queue_shared) - sum(before.queue_shared)),
+                              ingress=ingress - (after.ingress - before.ingress),
+                              ids_used=ids - (after.ids_used - before.ids_used),
+                              ids_held=ids - (after.ids_held - before.ids_held))
+        for queue in range(NUM_QUEUES):
+            shared = queues.get(queue, 0) - (after.queue_shared[queue] - before.queue_shared[queue])
+            charged = self.lane_resv[1] if self.lane_resv is not None and self.lane_resv[0] == queue else 0
+            resv = before.queue_resv[queue] + charged - after.queue_resv[queue]
+            if shared:
+                overlay.queues[queue] = shared
+            if resv:
+                overlay.resv[queue] = resv
+        return overlay
+
+    def _largest_charge(self, beat, mask):
+        """Lane 0's first beat at the largest charge it can take, as (shared cells per queue,
+        egress pool cells, ingress pool cells, replica ids). Its ports are those of the
+        arriving mask that are up, storm or not. A beat dropped before the storm rule, or
+        one that is no first beat, counts nothing."""
+        if not beat.sop or self.last_decision in BEFORE_STORM:
+            return {}, 0, 0, 0
+        ports = [port for port in range(NUM_PORTS) if mask >> port & 1 and self.config.port_up(port)]
+        cells = cells_of_len(beat.length)
+        queues = {queue_of(port, beat.tc): cells for port in ports}
+        ids = len(ports) if len(ports) > 1 else 0
+        return queues, cells * len(ports), cells, ids
 
     def _beat(self, beat, serial):
         events = []
@@ -780,7 +809,11 @@ class RefModel:
             events.append(decision)
             self.open = OpenPacket(decision=decision, expected=cells_of_len(beat.length))
             if decision == Event.ADMIT:
-                self.open.packet = self._admit(beat)
+                self.first_fails = fails_at_first_beat(beat)
+                try:
+                    self.open.packet = self._admit(beat)
+                finally:
+                    self.first_fails = False
                 self.open.packet.serial = serial
                 self.open.packet.lane = self.lane
                 self.open.packet.first_cycle = self.beat_cycle
@@ -832,8 +865,12 @@ class RefModel:
         verdict = self.verdict
         packet.lossless = verdict.lossless
         ingress_free = self.pool_free()[1]
-        self._charge(packet, verdict)
-        self._xoff_admitted(packet.group, ingress_free)
+        if self.first_fails:
+            # Failing at its own first beat, it is never charged nor reported to the PFC generator
+            packet.charged = False
+        else:
+            self._charge(packet, verdict)
+            self._xoff_admitted(packet.group, ingress_free)
         packet.pending_drop = verdict.maybe_drop
         packet.probability = verdict.probability
         if verdict.ecn == ECN_MARK:
@@ -856,6 +893,7 @@ class RefModel:
         packet.queue_resv = resv
         packet.queue_shared = shared
         packet.group_resv = resv
+        self.lane_resv = (packet.queue, resv)
         occ.queue_resv[packet.queue] += resv
         occ.queue_shared[packet.queue] += shared
         occ.group_resv[packet.group] += resv
@@ -871,8 +909,9 @@ class RefModel:
     def _fail(self, open_packet):
         """Reverse the whole charge by cell total and free the cells uncharged (DR-6)."""
         packet = open_packet.packet
-        self.occ.queue_depart(packet.queue, packet.ncells)
-        self.occ.group_depart(packet.group, packet.group_resv, packet.ncells)
+        if packet.charged:
+            self.occ.queue_depart(packet.queue, packet.ncells)
+            self.occ.group_depart(packet.group, packet.group_resv, packet.ncells)
         for cell in packet.cells:
             self._take(cell, ("packet", packet.pid), None)
         del self.packets[packet.pid]

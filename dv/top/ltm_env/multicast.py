@@ -3,8 +3,8 @@ from collections import Counter, deque
 from dataclasses import dataclass, field, replace
 
 from . import regs
-from .model import (ECN_DROP, ECN_MARK, ECN_ONE, LOSSLESS_DROP, LaneOverlay, ModelError, Packet, RefModel,
-                    ShadowRegisters, alpha_limit, ecn_probability)
+from .model import (ECN_DROP, ECN_MARK, ECN_ONE, LOSSLESS_DROP, ModelError, Packet, RefModel, ShadowRegisters,
+                    alpha_limit, ecn_probability)
 from .egress import FRAME_OVERHEAD_BYTES
 from .env import LtmEnv
 from .params import (MAX_PKT_BYTES, NUM_CLASSES, NUM_GROUPS, NUM_PORTS, Event, Tag, cells_of_len,
@@ -108,6 +108,8 @@ class McastPacket:
     ecn_pending: tuple = None
     dropped: bool = False
     mark_counted: bool = False
+    # False for a packet that fails at its own first beat
+    charged: bool = True
 
     @property
     def ncells(self):
@@ -261,8 +263,6 @@ class McastModel(RefModel):
         self._apply_id_settings()
         self.mcast = {}
         self.mverdict = None
-        # The last multicast verdict, kept past its admission for lane 1 of the same cycle
-        self.lane_verdict = None
         self.start_cell = None
         # Cycles with a unicast append, per enqueue lane
         self.unicast_appends = [set() for _ in range(self.lanes)]
@@ -460,30 +460,15 @@ class McastModel(RefModel):
             if len(ports) == 1:
                 beat = replace(beat, port_mask=1 << ports[0])
                 self.mcast_stats["one_port_left"] += 1
-        if beat.sop:
-            self.lane_verdict = None
         return super().on_beat(beat, serial, lane, cycle)
 
-    def _largest_charge(self, beat, decision):
-        """A multicast lane-0 packet counts its cells in the ingress pool, its cells in each
-        queue of its mask, its cells times its mask's ports in the egress pool and one id per
-        port of its mask. Ports that are down have left the mask by then."""
-        verdict = self.lane_verdict
-        if verdict is None or not (0 < beat.length <= MAX_PKT_BYTES) or not self._multi_mask(beat):
-            return super()._largest_charge(beat, decision)
-        cells = cells_of_len(beat.length)
-        ports = self._up_ports(beat.port_mask)
-        kept = set(verdict.queues) if decision == Event.ADMIT else set()
-        queues = {queue_of(port, beat.tc): 0 if queue_of(port, beat.tc) in kept else cells for port in ports}
-        ingress = cells if decision != Event.ADMIT or verdict.headroom else 0
-        charged = len(kept) if decision == Event.ADMIT and len(kept) >= 2 else 0
-        shared_ids = charged if verdict.id_charge == SHARED_IDS else 0
-        return LaneOverlay(queues=queues, egress=sum(queues.values()), ingress=ingress,
-                           ids_used=len(ports) - shared_ids, ids_held=len(ports) - charged)
+    def lane_counts(self):
+        counts = super().lane_counts()
+        counts.ids_used, counts.ids_held = self.ids_used(), self.ids_held()
+        return counts
 
     def decide(self, beat):
         self.mverdict = None
-        self.lane_verdict = None
         if beat.length == 0 or beat.length > MAX_PKT_BYTES or not self._multi_mask(beat):
             return super().decide(beat)
         ports = self._up_ports(beat.port_mask)
@@ -491,11 +476,7 @@ class McastModel(RefModel):
             return Event.PORT_DOWN
         if beat.discard:
             return Event.DISCARD
-        if self.overlay is not None and not self.overlay.certain:
-            self.mverdict = self._bounded_mcast_admission(beat, ports)
-        else:
-            self.mverdict = self.mcast_admission(beat, ports)
-        self.lane_verdict = self.mverdict
+        self.mverdict = self.mcast_admission(beat, ports)
         return self.mverdict.decision
 
     def mcast_admission(self, beat, ports):
@@ -538,29 +519,6 @@ class McastModel(RefModel):
         elif len(verdict.queues) >= 2:
             self.id_decision(group, len(verdict.queues), lossless, verdict)
         return verdict
-
-    def _bounded_mcast_admission(self, beat, ports):
-        """Lane 1 beside a lane-0 packet whose charge the documents leave open: decided
-        without it and with its upper bound. A packet admitted by one and dropped by the
-        other is left to the ports, like a packet short of ids."""
-        overlay = self.overlay
-        try:
-            self.overlay = None
-            low = self.mcast_admission(beat, ports)
-            self.overlay = replace(overlay, certain=True)
-            high = self.mcast_admission(beat, ports)
-        finally:
-            self.overlay = overlay
-        if (low.decision, low.queues, low.headroom) == (high.decision, high.queues, high.headroom):
-            return high
-        if (low.decision == Event.ADMIT and high.decision != Event.ADMIT and not low.maybe_dropped
-                and len(low.queues) >= 2):
-            low.maybe_dropped = True
-            low.drop_kind = high.decision
-            self.mcast_stats["lane_one_open"] += 1
-            return low
-        raise ModelError(f"lane 1 multicast packet: outcome {low.decision} to {low.queues} or {high.decision} to "
-                         f"{high.queues}, beside an open lane-0 charge")
 
     def _replica_ecn(self, beat, lossless, verdict):
         """Each kept replica on its own queue's ramp: an ECN-capable one may be marked, and a
@@ -658,10 +616,13 @@ class McastModel(RefModel):
             self.next_pid += 1
             self.packets[packet.pid] = packet
             packet.lossless = verdict.lossless
-            packet.queue_shared = cells
-            occ.queue_shared[packet.queue] += cells
-            self._charge_group(packet.group, cells, verdict.headroom, packet)
-            self._xoff_admitted(packet.group, ingress_free)
+            if self.first_fails:
+                packet.charged = False
+            else:
+                packet.queue_shared = cells
+                occ.queue_shared[packet.queue] += cells
+                self._charge_group(packet.group, cells, verdict.headroom, packet)
+                self._xoff_admitted(packet.group, ingress_free)
             self._count_ecn_drops(verdict)
             if packet.queue in verdict.marks:
                 self._replica_mark(packet, verdict.marks[packet.queue])
@@ -678,16 +639,23 @@ class McastModel(RefModel):
         packet.replicas = [Replica(packet, queue) for queue in packet.queues]
         self.mcast[packet.pid] = packet
         self.decisions.append(packet)
-        for queue in packet.queues:
-            occ.queue_shared[queue] += cells
-        self._charge_group(packet.group, cells, verdict.headroom, None)
-        self._charge_ids(packet.group, packet.rcount, verdict.id_charge)
-        if verdict.id_split_unsure:
-            self.id_split_unsure.add(packet.group)
-            self.mcast_stats["id_split_unsure"] += 1
-        if verdict.id_charge == HEADROOM_IDS:
-            self.mcast_stats["id_headroom"] += 1
-        self._xoff_admitted(packet.group, ingress_free)
+        if self.first_fails:
+            # Never charged, and it takes no replica ids
+            packet.charged = False
+            packet.ids_held = 0
+            for replica in packet.replicas:
+                replica.id_held = False
+        else:
+            for queue in packet.queues:
+                occ.queue_shared[queue] += cells
+            self._charge_group(packet.group, cells, verdict.headroom, None)
+            self._charge_ids(packet.group, packet.rcount, verdict.id_charge)
+            if verdict.id_split_unsure:
+                self.id_split_unsure.add(packet.group)
+                self.mcast_stats["id_split_unsure"] += 1
+            if verdict.id_charge == HEADROOM_IDS:
+                self.mcast_stats["id_headroom"] += 1
+            self._xoff_admitted(packet.group, ingress_free)
         self._count_ecn_drops(verdict)
         for replica in packet.replicas:
             if replica.queue in verdict.marks:
@@ -761,16 +729,18 @@ class McastModel(RefModel):
         self._unadmit(packet)
         # Every id at once, by the return rule, and seen by the next decision
         held, packet.ids_held = packet.ids_held, 0
-        self._return_ids(packet.group, held, seen_late=False)
+        if held:
+            self._return_ids(packet.group, held, seen_late=False)
         self.mcast_stats["failed"] += 1
         self._xoff_changed()
 
     def _unadmit(self, packet):
         cells = packet.ncells
-        for replica in packet.replicas:
-            if not replica.popped:
-                self.occ.queue_depart(replica.queue, cells)
-        self.occ.group_depart(packet.group, 0, cells)
+        if packet.charged:
+            for replica in packet.replicas:
+                if not replica.popped:
+                    self.occ.queue_depart(replica.queue, cells)
+            self.occ.group_depart(packet.group, 0, cells)
         for cell in packet.cells:
             self._take(cell, ("packet", packet.pid), None)
         for replica in packet.replicas:

@@ -147,19 +147,93 @@ def test_headroom_counts_in_ingress_pool_for_lane_one():
     assert model.group_counts(0) == (0, 0, 6)
 
 
-def test_open_lane_zero_charge_is_left_to_the_ports():
-    """A lane-0 packet dropped for its length has no charge in the documents, so a lane-1
-    decision that it could change stays open."""
+def test_lane_zero_dropped_before_storm_counts_nothing():
+    """A lane-0 first beat dropped for its length, its discard bit, its ports or its lane
+    leaves lane 1 decided as if lane 0 had no first beat."""
+    for fields in (dict(length=0), dict(length=12 * 256, discard=1), dict(length=12 * 256, port_mask=0b10000),
+                   dict(length=12 * 256, src_port=1)):
+        model = _model()
+        model.config.egress_pool = 10
+        lanes = Lanes(model)
+        length = fields.pop("length")
+        fields.setdefault("src_port", 0)
+        first = lanes.packet(length, **fields)
+        events = lanes.run(first[:1], lanes.packet(10 * 256, src_port=1, tc=1)[:1])
+        assert events[1] == [Event.ADMIT], (fields, events)
+        assert all(packet.pending_drop is None for packet in model.packets.values())
+
+
+def test_lane_zero_reserved_cells_count_for_lane_one():
+    """Lane 0's cells that its queue minimum takes still count in the egress and ingress
+    pools for lane 1, while lane 1's own split sees them as reserved."""
+    model = _model()
+    model.config.queue_min[0] = 4
+    model.config.egress_pool = 10
+    lanes = Lanes(model)
+    events = lanes.run(lanes.packet(4 * 256, src_port=0), lanes.packet(7 * 256, src_port=1, tc=1))
+    assert events == ([Event.ADMIT], [Event.THRESHOLD]), events
+    events = lanes.run((), lanes.packet(7 * 256, src_port=1, tc=1))
+    assert events == ([], [Event.ADMIT]), events
+
+    model = _model()
+    model.config.queue_min[0] = 4
+    model.config.ingress_pool = 10
+    lanes = Lanes(model)
+    events = lanes.run(lanes.packet(4 * 256, src_port=0), lanes.packet(7 * 256, src_port=1, tc=1))
+    assert events == ([Event.ADMIT], [Event.THRESHOLD]), events
+
+    # Same queue: lane 1's queue count sees all four as shared, its split sees them reserved
+    model = _model()
+    model.config.queue_min[0] = 5
+    model.config.queue_alpha[0] = 7
+    model.config.egress_pool = 10
+    lanes = Lanes(model)
+    events = lanes.run(lanes.packet(4 * 256, src_port=0), lanes.packet(4 * 256, src_port=1))
+    # Lane 1: 1 reserved and 3 shared, 4 + 3 > limit 10 - 4
+    assert events == ([Event.ADMIT], [Event.THRESHOLD]), events
+    assert model.queue_counts(0) == (4, 0)
+
+
+def test_lane_zero_first_beat_failure_counts_for_lane_one():
+    """A lane-0 packet that fails at its own first beat is never charged, yet lane 1 of its
+    cycle counts it at its largest charge and takes the reserved cells it left."""
     model = _model()
     model.config.egress_pool = 10
     lanes = Lanes(model)
-    bad = lanes.packet(0, src_port=0)
-    near = lanes.packet(6 * 256, src_port=1, tc=1)
-    events = lanes.run(bad, near)
-    assert events[0] == [Event.BAD_LEN] and events[1] == [Event.ADMIT], events
-    assert [packet.pending_drop for packet in model.packets.values()] == [Event.THRESHOLD]
+    single = [Beat(cell=lanes.cells(1)[0], sop=1, eop=1, length=5 * 256, src_port=0)]
+    events = lanes.run(single, lanes.packet(6 * 256, src_port=1, tc=1))
+    assert events == ([Event.ADMIT, Event.CELL_COUNT], [Event.THRESHOLD]), events
+    assert model.occ.egress_used() == 0 and model.occ.ingress_used() == 0 and not model.owner
+
+    model = _model()
+    model.config.queue_min[0] = 3
+    model.config.queue_min[1] = 3
+    lanes = Lanes(model)
+    lanes.run((), lanes.packet(5 * 256, src_port=1, tc=1))
+    model.config.queue_min[1] = 6
+    lone = [Beat(cell=lanes.cells(1)[0], sop=1, eop=1, length=512, src_port=2, tc=1)]
+    lanes.run(lone)
+    assert model.queue_counts(1) == (3, 2)
+    first = [Beat(cell=lanes.cells(1)[0], sop=1, eop=1, length=512, src_port=0)]
+    events = lanes.run(first, lanes.packet(512, src_port=1))
+    assert events == ([Event.ADMIT, Event.CELL_COUNT], [Event.ADMIT]), events
+    assert model.queue_counts(0) == (2, 0)
 
 
+def test_lane_one_does_not_see_lane_zero_reversal():
+    """A sop inside on lane 0 reverses its open packet in the cycle of lane 1's decision,
+    which still counts the reversed cells."""
+    model = _model()
+    model.config.egress_pool = 12
+    lanes = Lanes(model)
+    failing = lanes.packet(6 * 256, src_port=0)
+    lanes.run(failing[:2])
+    closer = lanes.packet(256, src_port=2)
+    events = lanes.run(closer, lanes.packet(6 * 256, src_port=1, tc=1))
+    assert events == ([Event.SOP_INSIDE, Event.ADMIT], [Event.THRESHOLD]), events
+    assert model.occ.egress_used() == 1
+    events = lanes.run((), lanes.packet(6 * 256, src_port=1, tc=1))
+    assert events == ([], [Event.ADMIT]), events
 
 def test_release_seen_two_cycles_later():
     """The counts drop at the release, while a first beat accepted in cycle t is decided
@@ -602,18 +676,28 @@ def test_stub_freeing_at_first_release_is_caught():
     raise AssertionError("a multicast cell freed at its first release went unnoticed")
 
 
-def test_lane_one_multicast_beside_open_lane_zero_charge():
-    """Lane 0's bad length leaves its charge open, so a lane-1 multicast packet that only
-    its upper bound would drop is admitted in doubt and settled by the ports."""
+def test_lane_one_multicast_beside_lane_zero_bad_length():
+    """Lane 0's bad length counts nothing, so a lane-1 multicast packet that fills the
+    egress pool keeps both its replicas."""
     lanes = McastLanes()
     model = lanes.model
     model.config.egress_pool = 6
     events = lanes.run(lanes.packet(0, src_port=0), lanes.packet(3 * 256, port_mask=0b0011, src_port=1))
     assert events == ([Event.BAD_LEN], [Event.ADMIT]), events
     (packet,) = model.mcast.values()
-    assert packet.maybe_dropped and packet.drop_kind == Event.THRESHOLD
-    lanes.emit(0, 0, packet.cells)
-    assert not packet.maybe_dropped and model.events[Event.ADMIT] == 1
+    assert not packet.maybe_dropped and packet.queues == [0, 8]
+
+
+def test_lane_one_counts_lane_zero_storm_ports_and_first_beat_failure():
+    """A lane-0 multicast packet that fails at its own first beat takes no ids and no cells,
+    yet lane 1 counts one id per port of its mask."""
+    lanes = McastLanes()
+    model = lanes.model
+    model.config.mc_id_pool = 5
+    single = [Beat(cell=lanes.cells(1)[0], sop=1, eop=1, length=512, port_mask=0b1111, src_port=0)]
+    events = lanes.run(single, lanes.packet(256, port_mask=0b0011, src_port=1, tc=1))
+    assert events == ([Event.ADMIT, Event.CELL_COUNT], [Event.MCAST]), events
+    assert model.ids_used() == 0 and model.occ.egress_used() == 0 and not model.mcast
 
 
 def test_stub_reoffering_early_is_caught():
@@ -680,7 +764,9 @@ def test_lane_one_arrival_counts_lane_zero_for_xoff():
 
 TESTS = [test_modes_and_calendars, test_lane_one_counts_lane_zero_at_largest_charge,
          test_admitted_lane_zero_counts_exactly, test_reserved_split_is_exact, test_queue_limit_of_same_queue,
-         test_headroom_counts_in_ingress_pool_for_lane_one, test_open_lane_zero_charge_is_left_to_the_ports,
+         test_headroom_counts_in_ingress_pool_for_lane_one, test_lane_zero_dropped_before_storm_counts_nothing,
+         test_lane_zero_reserved_cells_count_for_lane_one, test_lane_zero_first_beat_failure_counts_for_lane_one,
+         test_lane_one_does_not_see_lane_zero_reversal,
          test_wrong_lane, test_lanes_keep_their_own_packets, test_append_order, test_one_lane_signature_unchanged,
          test_two_lane_draws, test_agents_on_a_stub_block,
          test_stub_with_lane_order_swapped_is_caught, test_lane_one_counts_lane_zero_replica_ids,
@@ -688,7 +774,8 @@ TESTS = [test_modes_and_calendars, test_lane_one_counts_lane_zero_at_largest_cha
          test_lane_one_queue_limit_beside_lane_zero_multicast, test_replicators_per_lane, test_spare_cycles_per_lane,
          test_same_cycle_unicast_and_replica, test_same_cell_released_on_both_lanes, test_two_lane_reset_values,
          test_wrong_lane_counts_stream_drops, test_multicast_on_a_stub_block,
-         test_stub_freeing_at_first_release_is_caught, test_lane_one_multicast_beside_open_lane_zero_charge,
+         test_stub_freeing_at_first_release_is_caught, test_lane_one_multicast_beside_lane_zero_bad_length,
+         test_lane_one_counts_lane_zero_storm_ports_and_first_beat_failure,
          test_stub_reoffering_early_is_caught, test_port_receiving_on_either_lane,
          test_lane_one_arrival_counts_lane_zero_for_xoff, test_release_seen_two_cycles_later]
 
