@@ -10,7 +10,7 @@ from cocotb.clock import Clock
 from cocotb.triggers import FallingEdge, ReadOnly
 from cocotb.utils import get_sim_time
 
-from adm_model import (EV_CELL_COUNT, EV_NO_SOP, EV_SOP_INSIDE,
+from adm_model import (EV_CELL_COUNT, EV_NO_SOP, EV_SOP_INSIDE, IDS_SEEN,
                        EVENT_NAMES, NUM_EVENTS, AdmissionModel, Context, FirstBeat, ModelError,
                        Settings, ports_of)
 from ltm_env.model import alpha_limit
@@ -342,7 +342,8 @@ class AdmissionBench:
         while self.id_changes and self.id_changes[0][0] <= cycle:
             self.free_ids += self.id_changes.popleft()[1]
         free = self.free_ids if self.id_cap is None else min(self.free_ids, self.id_cap)
-        available = min(8, max(0, free)) if self.available_override is None else self.available_override
+        counted = IDS_SEEN * self.model.lanes
+        available = min(counted, max(0, free)) if self.available_override is None else self.available_override
         drive["replica_available"].set(available)
         self.contexts[cycle] = Context(self.live, self.port_up, self.storm, available)
         self.contexts.pop(cycle - 64, None)

@@ -46,6 +46,10 @@ TRACE_GROUP = int(os.environ["ADM_TRACE_GROUP"]) if os.environ.get("ADM_TRACE_GR
 # ECN draws: Galois LFSR x -> (x >> 1) ^ (0xB400 if x & 1), 0x0001 in the first cycle after
 # reset, one lane per egress port, lane p 8,192 steps ahead of lane 0. The two-lane build steps
 # every LFSR twice per cycle, lane 0's decisions take the first new value and lane 1's the second.
+# Free replica ids each lane's decision sees at most. The two-lane build counts up to twice as
+# many, and lane 1 sees them less lane 0's candidates of the same cycle.
+IDS_SEEN = 8
+
 LFSR_TAPS = 0xB400
 LFSR_PERIOD = 65535
 LFSR_LANE_STEP = 8192
@@ -416,6 +420,8 @@ class AdmissionModel:
         if beat.src_port % self.lanes != self.lane:
             return Verdict(events=[EV_WRONG_LANE], down=beat.mask & ~context.port_up & 0xFF,
                            stream=beat.mask & context.port_up & 0xFF)
+        counted = context.available
+        context = replace(context, available=min(IDS_SEEN, counted))
         if self.lane == 0:
             verdict = self._decide(beat, context, decision_cycle, accept_cycle, storm_state)
             self.entry(decision_cycle).ahead = self.largest_charge(beat, context, verdict)
@@ -437,7 +443,7 @@ class AdmissionModel:
             previous.egress_for_limit += ahead.egress
             previous.ingress_for_limit += ahead.ingress
         try:
-            return self._decide(beat, replace(context, available=max(0, context.available - ahead.ids)),
+            return self._decide(beat, replace(context, available=min(IDS_SEEN, max(0, counted - ahead.ids))),
                                 decision_cycle, accept_cycle, storm_state)
         finally:
             self.q_shared, self.q_resv, self.g_shared, self.view_shared = saved

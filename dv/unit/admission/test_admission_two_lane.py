@@ -382,6 +382,39 @@ async def test_tl_replica_ids_per_lane(dut):
     await finish(bench)
 
 
+def id_edge_cases(free):
+    """(lane 1's replicas, passes) at the edge of the free-id rule beside a lane-0 packet to
+    eight ports, with the free ids counted up to 16."""
+    room = min(16 if free is None else free, 16) - 8
+    if room >= 8:
+        return [(8, True)]
+    if room < 2:
+        return [(2, False)]
+    return [(room, True), (room + 1, False)]
+
+
+@cocotb.test()
+async def test_tl_free_ids_up_to_16(dut):
+    """The free ids counted up to 16: lane 1's multicast packet beside lane 0's to all eight
+    ports passes the free-id rule when both fit in the count, on each side of the edge, as the
+    count crosses 16 and stays there. Below 8, lane 0 is dropped and still counts."""
+    bench = await bring_up(dut, name="tl_free_ids_up_to_16")
+    lane_zero = dict(length=64, src_port=0, mask=0xFF, tc=1)
+    for free in (7, 8, 10, 12, 13, 15, 16, 17, 24, None):
+        bench.id_cap = free
+        await bench.cycles(2)
+        first = ["ADMIT"] if free is None or free >= 8 else ["MCAST"]
+        for replicas, passes in id_edge_cases(free):
+            await pair(bench, [first, ["ADMIT"] if passes else ["MCAST"]],
+                       [dict(lane_zero), dict(length=64, src_port=1, mask=(1 << replicas) - 1, tc=2)],
+                       note=f"{free} free ids, lane 1 to {replicas} ports")
+            await bench.empty_queues()
+    bench.id_cap = None
+    if bench.stats["mcast_kept8"] < 8:
+        bench.error("too few lane-0 packets kept eight replicas, so the case did not test what it names")
+    await finish(bench)
+
+
 @cocotb.test()
 async def test_tl_pfc_arrivals(dut):
     """Lossless packets of two groups in one cycle report each group on its own lane, into
