@@ -57,6 +57,10 @@ PAIRS = [
 ]
 
 
+def names(events):
+    return [getattr(event, "name", event) for event in events]
+
+
 def model_events(env, serial):
     return [event for _, plan, _, events in env.scoreboard.beat_log if plan.serial == serial for event in events]
 
@@ -86,12 +90,12 @@ async def lane_one_beside_lane_zero(dut):
             problems.append(f"{name}: first beats accepted in cycles {starts}, the case needs one cycle")
         seen = [model_events(env, plan[0].serial) for plan in plans]
         if seen != [expected_first, expected_second]:
-            problems.append(f"{name}: the model decides {[[str(e) for e in events] for events in seen]}, the "
-                            f"interface document {[[str(e) for e in events] for events in (expected_first, expected_second)]}")
+            problems.append(f"{name}: the model decides {names(seen[0])} and {names(seen[1])}, the interface "
+                            f"document {names(expected_first)} and {names(expected_second)}")
         if env.model.unresolved():
             problems.append(f"{name}: {len(env.model.unresolved())} decisions left open by the model")
-        env.log.info("%s: lane 0 %s, lane 1 %s, EGRESS_USED %d", name, [str(e) for e in seen[0]],
-                     [str(e) for e in seen[1]], env.model.occ.egress_used())
+        env.log.info("%s: lane 0 %s, lane 1 %s, EGRESS_USED %d", name, names(seen[0]), names(seen[1]),
+                     env.model.occ.egress_used())
         hold_classes(env, PORTS, on=False)
         await env.wait_until(lambda: env.model.idle() and env.egress.idle(), 5_000, f"{name}: drained")
         hold_classes(env, PORTS)
