@@ -10,7 +10,7 @@ from dataclasses import dataclass, field, replace
 
 from . import regs
 from .partition import reset_ingress_pool
-from .params import (MAX_PKT_BYTES, MAX_PKT_CELLS, NUM_GROUPS, NUM_PORTS, NUM_PRIS, NUM_QUEUES,
+from .params import (MAX_PKT_BYTES, NUM_GROUPS, NUM_PORTS, NUM_PRIS, NUM_QUEUES,
                      RESET_CREDIT_DEPTH, MIN_QUANTUM, Event, Mode, Tag,
                      cells_of_len, group_of, lane_of_port, ports_of_mode, queue_of, reset_mode)
 
