@@ -30,18 +30,19 @@ Checks not in CI yet
 Weaknesses
 ----------
 
-- Two-lane build: admission's unit testbench drives at most 8 free replica ids, so lane 1's view of up to 16 free ids is exercised only by the top-level tests. The two-lane id proof runs with 8 ids, so the count's saturation at 16 is checked in simulation only.
+- Two-lane build: the two-lane id proof runs with 8 ids, so the free id count's saturation at 16 is checked in simulation only.
 - Two-lane build: the full two-lane build meets 384 MHz in synthesis with 103.4 ps and its layout estimate with 29.3 ps (``make synth-two_lane``, 671,153 cells), on admission's second stage into the egress pool count. That margin is small, and the estimate of one path moves by tens of picoseconds with changes elsewhere. The layout of the two-lane build has not been run.
 - Two-lane build: the egress pool count takes pops off one cycle late and its check leaves out the cycle's own departures, so ``EGRESS_USED`` reads high by one cycle of pops and a lossy packet near the end of the egress pool can be refused where an exact count would take it.
 - Two-lane build: of two failed packets of one cycle bound for the same half's walker, lane 1's waits in its hand-off behind lane 0's, and admission stalls only when that hand-off is already full. ``test_tl_failures`` saw ``enq_ready`` low in about half the cycles of bursts of 35-cell failures on both lanes to one half, which only logs it.
 - Two-lane build: a released address is offered again from t + 5, one cycle later than in the one-lane build.
 - Two-lane build: the ownership model runs at 2 cells with one maintenance walker, no multicast hold, and the rest of the block paused while a counted release is in the pipeline; the queue link model runs at 1 queue and 6 nodes with one descriptor value. Larger sizes did not finish within five minutes.
-- Two-lane build: the top-level model's largest charge of lane 0's packet leaves out lane 0's reserved cells and a lane-0 packet that fails at its own first beat, both of which the interface counts for lane 1, so near the egress pool's end the model can admit a lane-1 packet that the block drops. A probe with ``EGRESS_POOL`` 10 saw both. The admission unit testbench models the interface's rule exactly, and ``test_tl_failures`` corrects the first-beat failure in its own module.
 - Two-lane build: while admission stalls, a first beat can wait in its lane's input skid, and its ECN ramp count o is then that of a cycle between t + 1 and D - 2, which the admission testbench accepts as a window rather than one cycle.
-- Two-lane build: admission's lane-1 threshold assertions add lane 0's exact charge, which is weaker than the RTL's largest-charge rule that only the unit model checks, and the order checks follow at most 8 beats per lane. ``ltm_cell_link_check`` runs only at the top of the two-lane build, because the queue link unit testbench reads a half's own stale copy on purpose.
+- Two-lane build: admission's lane-1 threshold assertions add lane 0's exact charge, which is weaker than the RTL's largest-charge rule that the unit model and the top-level model check, and the order checks follow at most 8 beats per lane. ``ltm_cell_link_check`` runs only at the top of the two-lane build, because the queue link unit testbench reads a half's own stale copy on purpose.
 - Two-lane build: ``test_tl_hold`` ends each hold with the end of its own burst of returns, so the longest hold seen (34 cycles) stays well below M + 8, and it raises the hold by flushes only, with multicast ports at the reset credit depth of 16.
 
 - The top-level model takes a release off the ingress view at once, while a decision sees it five cycles later (interface, Admission thresholds), so a lossy decision within about two cells of the ingress pool's edge can differ from the block. The random traffic test stays a jumbo packet away from the edge.
+- The top-level model takes a decision's ECN ramp count o with every decision before it, where the interface leaves out those of the two cycles before and, in the two-lane build, lane 0's packet of the same cycle for lane 1. A top-level check of a mark or drop on a ramp that changes over the last few packets of a queue must allow for it.
+- The top-level model gives back the replica ids of a packet that fails at the next packet's first beat (sop inside) before that packet's decision, where the interface gives them back only after it. At a replica id limit the model can then admit a packet that the block drops.
 - The reset ``INGRESS_POOL`` keeps the buffer partition only for an ingress side that holds at most 32 addresses. One that holds more must lower the pool before it sends traffic.
 - The synthesized full build meets 384 MHz with 197 ps, and the layout estimate of the same run leaves 83 ps (3.2% of the period), on the decision record into admission's second stage (``make synth``). Synthesis repeats exactly for the same RTL, but the estimate of one path moves a lot with changes elsewhere. The unicast free check into the second stage came out between 18 and 90 ps over four runs whose RTL differed only in the replica id counts, so none of the second stage's paths has a wide margin for layout.
 - The 48-bit counter wrap and a latched high half that is not zero are tested only in the register block's unit testbench, which presets a counter row through the RAM model.

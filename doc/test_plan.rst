@@ -147,7 +147,7 @@ The two-lane build runs its own checks. Lint and the synthesis front end cover t
    * - ``unit-tl.csr``, ``unit-tl.pfc_gen``, ``unit-tl.watchdog``
      - Mode codes, the wrong-lane status, counter and interrupt, two decisions per cycle into one queue's counters, two arrivals per cycle into the PFC generator, and pops from both halves.
    * - ``unit-tl.admission``
-     - Seventeen cases against the testbench's own model: decisions in acceptance order with lane 1's rule for the shared counts and the exact reserved split, lane-0 packets dropped before the threshold rules and their multicast id counts beside lane 1, wrong-lane drops, stalls holding both lanes, decisions in acceptance order while drops and failed packets stall admission, two ECN draws per cycle, two pops and four releases per cycle, replica ids per lane, PFC arrivals per lane, and five random profiles.
+     - Eighteen cases against the testbench's own model: decisions in acceptance order with lane 1's rule for the shared counts and the exact reserved split, lane-0 packets dropped before the threshold rules and their multicast id counts beside lane 1, wrong-lane drops, stalls holding both lanes, decisions in acceptance order while drops and failed packets stall admission, two ECN draws per cycle, two pops and four releases per cycle, replica ids per lane, lane 1's free-id rule on each side of its edge beside a lane-0 packet to eight ports with 7 to 24 free ids (the count stops at 16), PFC arrivals per lane, and five random profiles. The testbench drives the free id count up to 16.
 
 .. list-table::
    :header-rows: 1
@@ -177,6 +177,8 @@ The two-lane build runs its own checks. Lint and the synthesis front end cover t
      - The multicast hold raised by each half's walker alone and by both, flushes of multicast queues under an unbroken stream of multicast returns on both release lanes: no multicast cell while a half holds, each hold within M + 8, flush done within the two-lane bound per cell, unicast flowing, and every address back at the end.
    * - ``test_tl_failures``
      - Stream failures on each lane after two or more linked cells, unicast to both halves and multicast whose links reached both halves, two failures in one cycle to one half and to both, lane 1's reserved split beside a lane-0 packet that fails at its own first beat, and a queue's surviving packets in append order beside failures on the other lane. Every case ends with every address back in the pool and each taken once from the allocation streams.
+   * - ``test_tl_lane_rule``
+     - Sixteen pairs of first beats in one cycle with ``EGRESS_POOL`` at 10 cells and every port held, each decision against the model and the model against the outcomes the interface gives: different queues and one queue with a dynamic limit, lane 0 admitted, dropped at the pool, discarded, failing at its own first beat, and with all or part of its cells reserved by a queue minimum, lane 1 at one cell on each side of the edge.
    * - ``test_tl_fairness``
      - Guarantee plus weighted share of the excess within 2% over 50 rounds, one loaded port in each half, in 4x100G and 8x50G.
 
