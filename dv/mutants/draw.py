@@ -33,6 +33,9 @@ UNITS = {
                   "rtl/ltm_adm_ids.sv"],
 }
 
+# Draws restricted to the two-lane work (--since) also take the pair stage of admission and the top
+SINCE_UNITS = dict(UNITS, admission=UNITS["admission"] + ["rtl/ltm_adm_pair.sv"], top=["rtl/ltm_top.sv"])
+
 # Test a drawn row names until it is set by hand: a unit testbench, or top.MODULE[.CASE]
 DEFAULT_TEST = {"sched_guar": "scheduler", "sched_shaper": "scheduler", "dequeue": "top.test_flush",
                 "aging": "top.test_aging"}
@@ -64,6 +67,9 @@ VALUES = re.compile(
 )
 FIRST = ("cell_pool", "queue_link", "port_calendar")
 DATAPATH_OF = {unit: DATAPATH if unit in FIRST else VALUES for unit in UNITS}
+SINCE_DATAPATH = dict(DATAPATH_OF, top=VALUES)
+SINCE_TEST = {"admission": "unit-tl.admission", "cell_pool": "unit-tl.cell_pool", "queue_link": "unit-tl.queue_link",
+              "csr": "unit-tl.csr", "top": "top-tl.test_tl_random"}
 
 SWAP = {"==": "!=", "!=": "==", "<": "<=", "<=": "<", ">": ">=", ">=": ">", "&&": "||", "||": "&&"}
 
@@ -185,6 +191,36 @@ def faults(name, revision, datapath=DATAPATH):
             yield number, line, found
 
 
+LANES_IF = re.compile(r"^if\s*\(LANES\s*(?P<op>>|==)\s*1\)\s*begin\b")
+
+
+def two_lane_lines(name, revision, since):
+    """Numbers of the lines of a file that the two-lane work wrote or that only the two-lane build
+    uses: lines that git blame puts after commit since, and every line of a LANES > 1 generate
+    branch (the if of LANES > 1 or the else of LANES == 1)."""
+    blame = subprocess.run(["git", "blame", "-s", "-l", f"{since}..{revision}", "--", name], cwd=ROOT,
+                           capture_output=True, text=True, check=True).stdout.splitlines()
+    wanted = {number for number, line in enumerate(blame, 1) if not line.startswith("^")}
+
+    # Branches open as (depth, lanes) entries and close at the end that returns to their depth
+    depth, branches = 0, []
+    for number, line in enumerate(source(name, revision).splitlines(), 1):
+        text = line.split("//")[0].strip()
+        inside = any(lanes == "two" for _, lanes in branches)
+        match = LANES_IF.match(text)
+        if match:
+            branches.append((depth, "two" if match.group("op") == ">" else "one"))
+        for word in re.finditer(r"\b(begin|end)\b", text):
+            depth += 1 if word.group(1) == "begin" else -1
+            if word.group(1) == "end" and branches and depth == branches[-1][0]:
+                _, lanes = branches.pop()
+                if lanes == "one" and re.match(r"\s*else\s+begin\b", text[word.end():]):
+                    branches.append((depth, "two"))
+        if inside or any(lanes == "two" for _, lanes in branches):
+            wanted.add(number)
+    return wanted
+
+
 def logic_lines(files, revision):
     count = 0
     for name in files:
@@ -245,17 +281,47 @@ def next_number(header, rows):
     return max(used, default=0) + 1
 
 
+def since_logic_lines(files, revision, since):
+    """Lines of logic of the files that the --since rule takes."""
+    count = 0
+    for name in files:
+        wanted = two_lane_lines(name, revision, since)
+        for number, line in enumerate(source(name, revision).splitlines(), 1):
+            if number in wanted and line.strip() and not line.strip().startswith("//"):
+                count += 1
+    return count
+
+
+def has_datapath(files, args, datapath):
+    for name in files:
+        allowed = two_lane_lines(name, args.rev, args.since)
+        for number, _, found in faults(name, args.rev, datapath):
+            if number in allowed and any(kind == "datapath" for _, kind, _ in found):
+                return True
+    return False
+
+
 def draw(args, header, rows):
+    units, datapath_of, tests = UNITS, DATAPATH_OF, DEFAULT_TEST
+    if args.since:
+        units, datapath_of, tests = SINCE_UNITS, SINCE_DATAPATH, SINCE_TEST
     if args.design:
         weights = {unit: logic_lines(own_files(unit), args.rev) for unit in UNITS}
         shares = largest_remainder(args.design, weights)
         args.count = sum(shares[unit] for unit in args.units)
+        args.weights = weights
+    elif args.since:
+        weights = {unit: since_logic_lines(units[unit], args.rev, args.since) for unit in args.units}
+        shares = largest_remainder(args.count, weights)
         args.weights = weights
     else:
         weights = {unit: logic_lines(UNITS[unit], args.rev) for unit in args.units}
         shares = largest_remainder(args.count, weights)
     control = {unit: shares[unit] // 2 for unit in args.units}
     odd = sorted((unit for unit in args.units if shares[unit] % 2), key=lambda unit: -shares[unit])
+    if args.since:
+        # A unit with no datapath candidate takes its odd row in control logic first
+        odd.sort(key=lambda unit: has_datapath(units[unit], args, datapath_of[unit]))
     for unit in odd[: args.control - sum(control.values())]:
         control[unit] += 1
     if sum(control.values()) != args.control:
@@ -268,9 +334,12 @@ def draw(args, header, rows):
         for unit in args.units:
             for kind, wanted in (("control", control[unit]), ("datapath", shares[unit] - control[unit])):
                 candidates = {}
-                for name in UNITS[unit]:
-                    for line_number, line, found in faults(name, args.rev, DATAPATH_OF[unit]):
+                for name in units[unit]:
+                    allowed = two_lane_lines(name, args.rev, args.since) if args.since else None
+                    for line_number, line, found in faults(name, args.rev, datapath_of[unit]):
                         picks = [fault for fault in found if fault[1] == kind]
+                        if allowed is not None and line_number not in allowed:
+                            continue
                         if picks and (name, line) not in taken:
                             candidates[f"{name}:{line_number}"] = (name, line_number, line, picks[0])
                 if len(candidates) < wanted:
@@ -285,7 +354,7 @@ def draw(args, header, rows):
                     added.append({
                         "id": f"M{number:02d}", "unit": unit, "file": name, "line": line_number,
                         "kind": kind, "operator": operator, "old": line, "new": new,
-                        "test": DEFAULT_TEST.get(unit, unit),
+                        "test": tests.get(unit, unit),
                     })
                     taken.add((name, line))
                     number += 1
@@ -322,15 +391,24 @@ def main():
     parser.add_argument("--remove", help="id of a row that does not build or whose line is gone")
     parser.add_argument("--results", help="results folder of run.py, for --remove")
     parser.add_argument("--candidates", action="store_true", help="list every candidate fault")
+    parser.add_argument("--since", help="draw only from lines that git blame puts after this commit "
+                        "and lines of LANES > 1 generate branches, with the units of SINCE_UNITS")
     args = parser.parse_args()
-    unknown = [unit for unit in args.units if unit not in UNITS]
+    known = SINCE_UNITS if args.since else UNITS
+    unknown = [unit for unit in args.units if unit not in known]
     if unknown:
-        parser.error(f"unknown units {unknown}, known are {list(UNITS)}")
+        parser.error(f"unknown units {unknown}, known are {list(known)}")
+    if args.since and args.design:
+        parser.error("--since takes --count, not --design")
 
     if args.candidates:
-        for unit in args.units or UNITS:
-            for name in UNITS[unit]:
-                for number, line, found in faults(name, args.rev, DATAPATH_OF[unit]):
+        for unit in args.units or known:
+            for name in known[unit]:
+                allowed = two_lane_lines(name, args.rev, args.since) if args.since else None
+                datapath = (SINCE_DATAPATH if args.since else DATAPATH_OF)[unit]
+                for number, line, found in faults(name, args.rev, datapath):
+                    if allowed is not None and number not in allowed:
+                        continue
                     for operator, kind, new in found:
                         print(f"{name}:{number}\t{kind}\t{operator}\t{line.strip()}\t->\t{new.strip()}")
         return 0
@@ -358,11 +436,17 @@ def main():
 
     shares, control, added = draw(args, header, rows)
     size = f"--design {args.design}" if args.design else f"--count {args.count}"
+    since = f" --since {commit(args.since)}" if args.since else ""
     command = (f"python3 dv/mutants/draw.py --seed {args.seed} {size} "
-               f"--control {args.control} --rev {commit(args.rev)} {' '.join(args.units)}")
+               f"--control {args.control} --rev {commit(args.rev)}{since} {' '.join(args.units)}")
     split = ", ".join(f"{unit} {control[unit]}+{shares[unit] - control[unit]}" for unit in args.units)
     note = [f"# draw {added[0]['id']}-{added[-1]['id']}: {command}",
             f"#   control+datapath rows per unit: {split}"]
+    if args.since:
+        total = sum(args.weights.values())
+        exact = ", ".join(f"{unit} {lines} ({args.count * lines / total:.3f})"
+                          for unit, lines in args.weights.items())
+        note += [f"#   candidate lines of logic per unit (share of {args.count}): {exact}; all {total}"]
     if args.design:
         total = sum(args.weights.values())
         exact = ", ".join(f"{unit} {lines} ({args.design * lines / total:.3f})"

@@ -43,12 +43,21 @@ def apply(row, folder):
     return True
 
 
+# Test kinds a row may name before its test, with the file list each builds
+KINDS = {"top": "rtl/ltm_full.f", "unit-tl": "rtl/ltm_two_lane.f", "top-tl": "rtl/ltm_two_lane.f"}
+
+# Logs of each kind's make target, from its test name
+LOGS = {"unit": "build/unit/{}.log", "top": "build/top/{}.log", "unit-tl": "build/unit/{}.two_lane.log",
+        "top-tl": "build/top-tl/{}.log"}
+
+
 def split_test(test):
     """(kind, name, case) of a row's test: a unit testbench NAME, a top-level module top.NAME,
-    and either with .CASE for one cocotb test case of it."""
+    the same on the two-lane build as unit-tl.NAME and top-tl.NAME, and any of them with .CASE
+    for one cocotb test case of it."""
     parts = test.split(".")
-    kind = "top" if parts[0] == "top" and len(parts) > 1 else "unit"
-    parts = parts[1:] if kind == "top" else parts
+    kind = parts[0] if parts[0] in KINDS and len(parts) > 1 else "unit"
+    parts = parts[1:] if kind != "unit" else parts
     return kind, parts[0], (parts[1] if len(parts) > 1 else None)
 
 
@@ -56,11 +65,12 @@ def builds(folder, test):
     """The mutated testbench elaborates in an open front end, so a failed run is a real kill. A
     top-level test or a unit testbench without an SV top elaborates the whole design."""
     kind, name, _ = split_test(test)
-    if kind == "unit" and (folder / "dv" / "unit" / name / f"tb_{name}.sv").exists():
-        command = ["slang", "-q", "--top", f"tb_{name}", "-f", "rtl/ltm_full.f", "-f", "dv/sim.f",
+    files = KINDS.get(kind, "rtl/ltm_full.f")
+    if kind.startswith("unit") and (folder / "dv" / "unit" / name / f"tb_{name}.sv").exists():
+        command = ["slang", "-q", "--top", f"tb_{name}", "-f", files, "-f", "dv/sim.f",
                    "-f", f"dv/unit/{name}/tb.f"]
     else:
-        command = ["slang", "-q", "--top", "ltm_top", "-f", "rtl/ltm_full.f", "-f", "dv/sim.f",
+        command = ["slang", "-q", "--top", "ltm_top", "-f", files, "-f", "dv/sim.f",
                    "-f", "dv/top/tb.f"]
     result = subprocess.run(command, cwd=folder, capture_output=True, text=True)
     return result.returncode == 0, (result.stdout + result.stderr).strip().splitlines()[:3]
@@ -84,7 +94,8 @@ def unit_test(folder, test, seed, timeout, venv):
                    if key not in ("MAKEFLAGS", "MFLAGS", "MAKEOVERRIDES", "MAKELEVEL", "COCOTB_TEST_FILTER")}
     kind, name, case = split_test(test)
     results = folder / "build" / "results"
-    status = results / f"{kind}.{name}.xml" if kind == "top" or case else results / f"unit.{name}.status"
+    cocotb = kind.startswith("top") or case
+    status = results / (f"{kind}.{name}.xml" if cocotb else f"{kind}.{name}.status")
     if case:
         environment["COCOTB_TEST_FILTER"] = rf"\.{case}$"
     status.unlink(missing_ok=True)
@@ -128,7 +139,7 @@ def reference(args, test):
 
 
 def test_name(row):
-    return row["test"] if split_test(row["test"])[0] == "top" else f"unit.{row['test']}"
+    return row["test"] if split_test(row["test"])[0] != "unit" else f"unit.{row['test']}"
 
 
 def mutant(args, row):
@@ -146,7 +157,7 @@ def mutant(args, row):
         return "does not build: " + " | ".join(messages)
     outcome = unit_test(folder, row["test"], args.seed, args.timeout, args.venv)
     kind, name, _ = split_test(row["test"])
-    log = f"build/{kind}/{name}.log"
+    log = LOGS[kind].format(name)
     if outcome == "fail":
         return f"killed by {test_name(row)}, log in {folder}/{log}"
     has_proof = Path(__file__).with_name(f"{row['id']}.eqy").exists()
