@@ -197,13 +197,14 @@ LANES_IF = re.compile(r"^if\s*\(LANES\s*(?P<op>>|==)\s*1\)\s*begin\b")
 def two_lane_lines(name, revision, since):
     """Numbers of the lines of a file that the two-lane work wrote or that only the two-lane build
     uses: lines that git blame puts after commit since, and every line of a LANES > 1 generate
-    branch (the if of LANES > 1 or the else of LANES == 1)."""
+    branch (the if of LANES > 1 or the else of LANES == 1), less the lines of LANES == 1
+    branches, which the two-lane build does not use."""
     blame = subprocess.run(["git", "blame", "-s", "-l", f"{since}..{revision}", "--", name], cwd=ROOT,
                            capture_output=True, text=True, check=True).stdout.splitlines()
     wanted = {number for number, line in enumerate(blame, 1) if not line.startswith("^")}
 
     # Branches open as (depth, lanes) entries and close at the end that returns to their depth
-    depth, branches = 0, []
+    depth, branches, one_only = 0, [], set()
     for number, line in enumerate(source(name, revision).splitlines(), 1):
         text = line.split("//")[0].strip()
         inside = any(lanes == "two" for _, lanes in branches)
@@ -218,7 +219,9 @@ def two_lane_lines(name, revision, since):
                     branches.append((depth, "two"))
         if inside or any(lanes == "two" for _, lanes in branches):
             wanted.add(number)
-    return wanted
+        elif any(lanes == "one" for _, lanes in branches) and not match:
+            one_only.add(number)
+    return wanted - one_only
 
 
 def logic_lines(files, revision):
