@@ -197,8 +197,9 @@ LANES_IF = re.compile(r"^if\s*\(LANES\s*(?P<op>>|==)\s*1\)\s*begin\b")
 def two_lane_lines(name, revision, since):
     """Numbers of the lines of a file that the two-lane work wrote or that only the two-lane build
     uses: lines that git blame puts after commit since, and every line of a LANES > 1 generate
-    branch (the if of LANES > 1 or the else of LANES == 1), less the lines of LANES == 1
-    branches, which the two-lane build does not use."""
+    branch (the if of LANES > 1 or the else of LANES == 1), less the lines of the one-lane
+    branches (the if of LANES == 1 or the else of LANES > 1), which the two-lane build does
+    not use."""
     blame = subprocess.run(["git", "blame", "-s", "-l", f"{since}..{revision}", "--", name], cwd=ROOT,
                            capture_output=True, text=True, check=True).stdout.splitlines()
     wanted = {number for number, line in enumerate(blame, 1) if not line.startswith("^")}
@@ -215,8 +216,8 @@ def two_lane_lines(name, revision, since):
             depth += 1 if word.group(1) == "begin" else -1
             if word.group(1) == "end" and branches and depth == branches[-1][0]:
                 _, lanes = branches.pop()
-                if lanes == "one" and re.match(r"\s*else\s+begin\b", text[word.end():]):
-                    branches.append((depth, "two"))
+                if re.match(r"\s*else\s+begin\b", text[word.end():]):
+                    branches.append((depth, "two" if lanes == "one" else "one"))
         if inside or any(lanes == "two" for _, lanes in branches):
             wanted.add(number)
         elif any(lanes == "one" for _, lanes in branches) and not match:
