@@ -463,3 +463,90 @@ async def test_tl_random_errors(dut):
 @cocotb.test()
 async def test_tl_random_ecn(dut):
     await random_two_lane(dut, "ecn", 35)
+
+
+
+@cocotb.test()
+async def test_tl_arrivals_only_with_charges(dut):
+    """A lane reports a PFC arrival only in the cycle of its own charged decision, also in the
+    cycles in which a full hand-over or a held free port stalls admission. With no multicast
+    traffic the arrival's id room is the whole of the smaller of the group limit and the pool."""
+    bench = await bring_up(dut, name="tl_arrivals_only_with_charges")
+    rng = random.Random(41)
+    settings = settings_with(bench, egress_pool=6, mc_id_pool=40, lossless={port: 0x08 for port in range(8)},
+                             g_headroom={group: 30 for group in range(64)})
+    check_arrival = bench._check_arrival
+
+    def check_room(beat, decision, verdict, arrival):
+        check_arrival(beat, decision, verdict, arrival)
+        if arrival is None:
+            return
+        room = min(settings.g_id_limit[verdict.charge.group], settings.mc_id_pool)
+        bench.stats["arrival id rooms checked"] += 1
+        if arrival["room"] != room:
+            bench.error(f"PFC arrival id room of group {verdict.charge.group} in cycle {decision}: "
+                        f"expected {room} with no ids in use, seen {arrival['room']}")
+
+    bench._check_arrival = check_room
+    bench.chain_ready_rate = 0.3
+    bench.drop_ready_rate = 0.5
+    await apply(bench, settings)
+    for index in range(80):
+        for lane in range(LANES):
+            beats = bench.packet(length=rng.choice([64, 600, 2000]), src_port=lane + 2 * rng.randrange(4),
+                                 pri=rng.choice([0, 3]), tc=rng.randrange(8), mask=1 << rng.randrange(8),
+                                 gap=rng.choice([0, 0, 3]))
+            if rng.random() < 0.3 and len(beats) > 1:
+                beats = beats[:1]
+                beats[-1].eop = 1
+            bench.send(beats, lane=lane)
+        if index % 10 == 9:
+            await bench.drain()
+            await bench.empty_queues()
+    await bench.drain()
+    bench.chain_ready_rate = bench.drop_ready_rate = 1.0
+    await bench.cycles(4)
+
+    # Every arrival of a charged decision was taken by its decision, so any left is stray
+    for lane in range(LANES):
+        stray = sorted(bench.lanes[lane].arrivals)
+        if stray:
+            bench.error(f"lane {lane}: {len(stray)} PFC arrivals without a charged decision, "
+                        f"first in cycle {stray[0]}")
+    if not bench.stats["stall cycles"] or bench.stats["arrival id rooms checked"] < 40:
+        bench.error("too few stalls or arrivals, so the case did not test what it names")
+    await finish(bench)
+
+
+@cocotb.test()
+async def test_tl_id_headroom_cancel(dut):
+    """A failed multicast packet that holds id headroom gives its ids back to the headroom
+    first. The next packet of its group, decided in any of the cycles after the reversal, finds
+    the shared ids still full and goes to the id headroom again."""
+    bench = await bring_up(dut, name="tl_id_headroom_cancel")
+    port, pri = 2, 3
+    group = port * 8 + pri
+    await apply(bench, settings_with(bench, mc_id_pool=16, lossless={port: 1 << pri}, g_id_limit={group: 4},
+                                     g_id_headroom={group: 4}))
+    for gap in range(6):
+        note = f"gap {gap}"
+        shared = bench.packet(length=64, src_port=port, pri=pri, tc=pri, mask=0x0F, note=note)
+        failed = bench.packet(length=3 * 256, src_port=port, pri=pri, tc=pri, mask=0xF0, note=note)[:2]
+        failed[-1].eop = 1
+        last = bench.packet(length=64, src_port=port, pri=pri, tc=pri, mask=0x0F, gap=gap, note=note)
+        for beats in (shared, failed, last):
+            bench.send(beats, lane=0)
+        await bench.drain()
+        # Replica id rules: 4 ids fill the limit, the next 4 go to the id headroom, and the
+        # headroom is given back first
+        for beats, expected in ((shared, ["ADMIT"]), (failed, ["ADMIT"]), (last, ["ADMIT"])):
+            found = find_verdict(bench, beats[0])
+            if found is None:
+                bench.error(f"{note}: a first beat was never decided")
+            elif events_of(found[2]) != expected:
+                bench.error(f"{note}: the model gives {events_of(found[2])}, the case expects {expected}")
+            elif beats is not shared and not found[2].charge.id_headroom:
+                bench.error(f"{note}: the model charges the shared ids, the case expects the id headroom")
+        await bench.quiet_check(note)
+        await bench.empty_queues()
+    await finish(bench)
