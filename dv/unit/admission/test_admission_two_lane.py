@@ -550,3 +550,51 @@ async def test_tl_id_headroom_cancel(dut):
         await bench.quiet_check(note)
         await bench.empty_queues()
     await finish(bench)
+
+
+@cocotb.test()
+async def test_tl_id_pool_between_groups(dut):
+    """The shared id pool that a decision sees counts the ids that a packet of another group
+    took in the cycle before, on either lane, and the ids that a failed packet of another group
+    gave back."""
+    bench = await bring_up(dut, name="tl_id_pool_between_groups")
+    await apply(bench, settings_with(bench, mc_id_pool=8))
+
+    # Replica id rules: 4 of 8 ids taken leave too few for a packet to six ports
+    for first_lane, second_lane in ((0, 0), (1, 0), (0, 1)):
+        note = f"lanes {first_lane} then {second_lane}"
+        start = bench.cycle + 4
+        first = bench.packet(length=64, src_port=first_lane, mask=0x0F, note=note)
+        second = bench.packet(length=64, src_port=2 + second_lane, mask=0xFC, note=note)
+        first[0].at = start
+        second[0].at = start + 1
+        bench.send(first, lane=first_lane)
+        bench.send(second, lane=second_lane)
+        await bench.drain()
+        for beats, expected in ((first, ["ADMIT"]), (second, ["MCAST"])):
+            found = find_verdict(bench, beats[0])
+            if found is None:
+                bench.error(f"{note}: a first beat was never decided")
+            elif events_of(found[2]) != expected:
+                bench.error(f"{note}: the model gives {events_of(found[2])}, the case expects {expected}")
+        await bench.empty_queues()
+
+    # A failed packet's ids come back to the pool, so a packet to six ports fits once the
+    # failure is seen, in whichever cycle after it the packet is decided
+    admitted = 0
+    for gap in range(6):
+        note = f"gap {gap}"
+        failed = bench.packet(length=3 * 256, src_port=0, mask=0x0F, note=note)[:2]
+        failed[-1].eop = 1
+        other = bench.packet(length=64, src_port=2, mask=0xFC, gap=gap, note=note)
+        bench.send(failed, lane=0)
+        bench.send(other, lane=0)
+        await bench.drain()
+        found = find_verdict(bench, other[0])
+        if found is not None and events_of(found[2]) == ["ADMIT"]:
+            admitted += 1
+        await bench.quiet_check(note)
+        await bench.empty_queues()
+    if not admitted:
+        bench.error("no packet was decided after the failure, so the case did not test what it names")
+    await finish(bench)
