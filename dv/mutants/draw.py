@@ -396,7 +396,8 @@ def main():
     parser.add_argument("--results", help="results folder of run.py, for --remove")
     parser.add_argument("--candidates", action="store_true", help="list every candidate fault")
     parser.add_argument("--since", help="draw only from lines that git blame puts after this commit "
-                        "and lines of LANES > 1 generate branches, with the units of SINCE_UNITS")
+                        "and lines of LANES > 1 generate branches, less the one-lane branches, in the "
+                        "units of SINCE_UNITS")
     args = parser.parse_args()
     known = SINCE_UNITS if args.since else UNITS
     unknown = [unit for unit in args.units if unit not in known]
