@@ -147,7 +147,7 @@ The two-lane build runs its own checks. Lint and the synthesis front end cover t
    * - ``unit-tl.csr``, ``unit-tl.pfc_gen``, ``unit-tl.watchdog``
      - Mode codes, the wrong-lane status, counter and interrupt, two decisions per cycle into one queue's counters, two arrivals per cycle into the PFC generator, and pops from both halves.
    * - ``unit-tl.admission``
-     - Seventeen cases against the testbench's own model: decisions in acceptance order with lane 1's rule for the shared counts and the exact reserved split, lane-0 packets dropped before the threshold rules and their multicast id counts beside lane 1, wrong-lane drops, stalls holding both lanes, decisions in acceptance order while drops and failed packets stall admission, two ECN draws per cycle, two pops and four releases per cycle, replica ids per lane, PFC arrivals per lane, and five random profiles.
+     - Twenty cases against the testbench's own model: decisions in acceptance order with lane 1's rule for the shared counts and the exact reserved split, lane-0 packets dropped before the threshold rules and their multicast id counts beside lane 1, wrong-lane drops, stalls holding both lanes, decisions in acceptance order while drops and failed packets stall admission, two ECN draws per cycle, two pops and four releases per cycle, replica ids per lane, PFC arrivals per lane, five random profiles, PFC arrivals only with a charge and with the whole id room when no ids are in use (under stalls), id headroom given back by a failed multicast packet, and the shared id pool after another group's charge or failure in the cycle before.
 
 .. list-table::
    :header-rows: 1
@@ -279,6 +279,137 @@ The cover points sit in two bound modules beside the checkers. ``ltm_top_cover``
    * - ``test_maint_release``
      - ``c_hold_rises``, ``c_walker_taken_in_hold``, ``c_hold_stops_mid_packet``, ``c_unicast_in_hold``
      - The multicast hold rising; the walker's held release granted while the hold is up; a port in the middle of a multicast packet that gets its slot with credit and sends nothing because of the hold; a unicast cell leaving while the hold is up.
+
+Mutants
+-------
+
+The mutant table ``dv/mutants/mutants.tsv`` lists one-line faults of the RTL, each a deliberate test bug, with the old and the new text of its line and the test that should catch it. ``dv/mutants/draw.py`` draws the lines with shuf and takes each fault from a fixed list of operators, and the table's header gives the command and the rule of every draw. ``dv/mutants/run.py`` applies a row to a copy of the tree and runs its test there, after the unmutated test has passed in a copy of its own. A row is killed when its test fails. A build error, a wall-clock time-out or a failing unmutated test is no kill. ``make mutants`` runs every row and is part of ``make check``, and ``make mutant-<id>`` runs one.
+
+A row's test is a unit testbench (``queue_link``), a top-level module (``top.test_flush``) or one case of either (``top.test_flush.flush_with_port_frozen``). With ``unit-tl.`` or ``top-tl.`` in front, the test is a two-lane case of a unit testbench or a two-lane top-level module, and it runs on the two-lane build (``unit-tl.admission.test_tl_id_headroom_cancel``). A row that survives gets a new test case, or an equivalence proof ``dv/mutants/<id>.eqy`` against the unmutated file, or one of the two waivers that the rules allow (M20 and M31 hold them). CI reports a row with a proof as skipped, and ``make mutant-proofs`` runs the proofs outside CI.
+
+Rows M57 to M78 come from the two-lane work. They were drawn with ``--since 2ddbca4`` (release 1.0) over admission with its pair stage, the queue link manager, the cell pool, the register block and ``ltm_top``, from the lines that git blame puts after that commit and the lines of ``LANES > 1`` generate branches, less the one-lane branches. The draw of M57 to M72 still took the else arm of a ``LANES > 1`` branch, which the draw of M73 to M78 leaves out.
+
+The outcomes below are those that ``dv/mutants/run.py`` gave on the current RTL, as ``make mutant-<id>`` runs it, and for the proofs with ``--proofs``, as ``make mutant-proofs`` runs it. A new case was written for each row that survived the case first named, in the two-lane cases of admission's testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 7 27 12 30 24
+
+   * - Row
+     - Line
+     - Fault
+     - Test
+     - Outcome
+   * - M57
+     - ``ltm_admission.sv:477``
+     - zeros_ones
+     - ``unit-tl.admission.test_tl_arrivals_only_with_charges``
+     - killed by a new case (``test_tl_pfc_arrivals`` missed it)
+   * - M58
+     - ``ltm_adm_counters.sv:612``
+     - plus_minus
+     - ``unit-tl.admission.test_tl_shared_counts``
+     - killed
+   * - M59
+     - ``ltm_adm_ids.sv:443``
+     - plus_minus
+     - ``unit-tl.admission.test_tl_id_headroom_cancel``
+     - killed by a new case (``test_tl_random_errors`` missed it)
+   * - M60
+     - ``ltm_admission.sv:669``
+     - const_off
+     - ``unit-tl.admission.test_tl_reserved_split``
+     - equivalent, ``M60.eqy``
+   * - M61
+     - ``ltm_adm_ids.sv:538``
+     - and_or
+     - ``unit-tl.admission.test_tl_replica_ids_per_lane``
+     - killed
+   * - M62
+     - ``ltm_adm_ids.sv:510``
+     - zeros_ones
+     - ``unit-tl.admission.test_tl_arrivals_only_with_charges``
+     - killed by a new case (``test_tl_stalls_hold_both`` missed it)
+   * - M63
+     - ``ltm_adm_ids.sv:473``
+     - zeros_ones
+     - ``unit-tl.admission.test_tl_replica_ids_per_lane``
+     - killed
+   * - M64
+     - ``ltm_adm_ids.sv:478``
+     - plus_minus
+     - ``unit-tl.admission.test_tl_id_headroom_cancel``
+     - killed by a new case (``test_tl_random_errors`` missed it)
+   * - M65
+     - ``ltm_adm_ids.sv:386``
+     - plus_minus
+     - ``unit-tl.admission.test_tl_random_lossless``
+     - killed
+   * - M66
+     - ``ltm_admission.sv:671``
+     - const_off
+     - ``unit-tl.admission.test_tl_pfc_arrivals``
+     - equivalent, ``M66.eqy``
+   * - M67
+     - ``ltm_queue_link.sv:396``
+     - drop_not
+     - ``unit-tl.queue_link``
+     - equivalent, ``M67.eqy``
+   * - M68
+     - ``ltm_queue_link.sv:288``
+     - swap_arms
+     - ``unit-tl.queue_link``
+     - killed
+   * - M69
+     - ``ltm_cell_pool.sv:134``
+     - and_or
+     - ``unit-tl.cell_pool``
+     - killed
+   * - M71
+     - ``ltm_csr_counters.sv:178``
+     - zeros_ones
+     - ``unit-tl.csr``
+     - killed
+   * - M72
+     - ``ltm_top.sv:315``
+     - const_off
+     - ``top-tl.test_tl_maintenance.flush_in_one_half``
+     - killed
+   * - M73
+     - ``ltm_adm_ids.sv:484``
+     - plus_minus
+     - ``unit-tl.admission.test_tl_id_pool_between_groups``
+     - killed by a new case (``test_tl_replica_ids_per_lane`` missed it)
+   * - M74
+     - ``ltm_adm_counters.sv:186``
+     - zeros_ones
+     - ``unit-tl.admission.test_tl_stalls_hold_both``
+     - killed
+   * - M75
+     - ``ltm_adm_ids.sv:444``
+     - plus_minus
+     - ``unit-tl.admission.test_tl_id_pool_between_groups``
+     - killed by a new case (``test_tl_random_errors`` missed it)
+   * - M76
+     - ``ltm_adm_ids.sv:378``
+     - zeros_ones
+     - ``unit-tl.admission.test_tl_replica_ids_per_lane``
+     - killed
+   * - M77
+     - ``ltm_queue_link.sv:134``
+     - eq_ne
+     - ``unit-tl.queue_link``
+     - killed
+   * - M78
+     - ``ltm_free_list.sv:238``
+     - const_off
+     - ``unit-tl.cell_pool``
+     - equivalent, ``M78.eqy``
+   * - M70
+     - ``ltm_free_list.sv:205``
+     - const_off
+     - ``unit-tl.cell_pool``
+     - removed, does not build
 
 Formal
 ------
