@@ -17,7 +17,7 @@ Checks not in CI yet
 - The fast corner's extra unconditional XOR and XNOR arcs are skipped by the timer. The conditional arcs of those cells are still timed for hold.
 - The top-level tests run on the full build in CI. A run on the reduced build needs ``FULL_F=rtl/ltm_reduced.f`` and writes the same log and results file as the full-build run. ``test_random_traffic`` holds its packets back at the partition limit so it also passes on the reduced build, where it filled the pool before.
 - The equivalence proofs of mutants M26, M29, M37, M40, M41, M45 and M56 take about 24, 14, 5, 4, 4, 1 and 6 minutes, so ``make mutant-proofs`` runs them outside CI, and CI reports the seven rows as skipped. On the current RTL M29, M37 and M56 were proved equivalent, M40, M41 and M45 were proved again after the last admission change, and the proof of M26 ran past the run's 15-minute limit on a loaded machine, so M26 was last proved on the RTL of release 1.0. The proof of M45 compares the decision stage through a view that passes the append queue only with its valid, as every consumer reads it, and holds for inputs in which a passing queue check implies that one replica fits the egress pool. ``formal.adm.fits`` (``make formal``) proves that of the second stage from the third cycle after reset, with every input of admission free, and no beat is valid before it.
-- The equivalence proofs of mutants M60, M66, M67 and M78 take about 6, 5, 10 and 1 minutes and run with ``make mutant-proofs`` outside CI, which reports the four rows as skipped. Each was proved on the current RTL. M60, M66 and M67 change lines that the two-lane build, on which their rows run, does not use: lane 0's charge under its one-lane name, which only the one-lane cover points and the admission proof harness read (M60, M66), and the one-lane arm of a ``LANES > 1`` branch of the queue link manager (M67). M78 widens a spill slot's index by a bit that is zero in every write.
+- The equivalence proofs of mutants M67 and M78 take about 10 and 1 minutes and run with ``make mutant-proofs`` outside CI, which reports the two rows as skipped. Each was proved on the current RTL. M67 changes the one-lane arm of a ``LANES > 1`` branch of the queue link manager, which the two-lane build, on which its row runs, does not use. M78 widens a spill slot's index by a bit that is zero in every write. M60 and M66 changed lane 0's charge under its one-lane alias in admission and were proved equivalent, then left the table when those aliases were removed from the RTL.
 - Mutants M20 and M31 survive their unit tests and are waived, the two waivers the mutant rules allow, each with its reason in ``dv/mutants/<id>.waiver``. Neither can be seen from outside the block: M20 changes the reset value of a storm flag that the counters never use while every port is down after reset, and M31 leaves the token buckets empty until the first commit, which every shaped rate needs and which fills them. A proof of M20 at depth 5 did not finish in 15 minutes, and M31 is not equivalent at the scheduler's own boundary, where the live rates are free inputs. CI reports the two rows as skipped.
 - ``.ci/run`` took 37 minutes on 8 cores on a clean clone with an empty HOME and ended 404 passed, 0 failed, 22 skipped, with ``make check-tl-extra`` sharing the machine for its first ten minutes, over the half hour aimed at. The long pole is the Verilator model's build with coverage and the longest top-level modules. The two-lane incast now runs four cables in CI (about 3 minutes) instead of eleven (about 13).
 - The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1 make top-test_sched_share`` (about 19 minutes of simulation), not in CI. CI reports it as skipped.
@@ -95,7 +95,7 @@ Weaknesses
 - A weight-1 queue gets one quantum per round, so where a 50-round window starts is worth up to 2% of its share. With weights up to 128 the model's own error for that queue reaches 1.69% in 2x100G and 1.31% in 8x25G, which leaves the lightest queue little margin against the target.
 - ``test_pfc_commit`` runs 8x25G only, with one partner delay (40 cycles).
 - The watchdog and the guaranteed tier have no mutant row, because their shares of the 30 round to zero.
-- Two-lane build: the mutant draws of M57 to M78 cannot land on the register block's mode check or the package's two-lane helpers, and reach few of ``ltm_top``'s per-half merges. The mode check is a statement of two lines and ``mode_legal`` sits in the package, neither of which the draw's operators take, and ``ltm_top`` has 12 candidate lines, as most of its lines are connections. The candidate rule cannot tell lines that only one-lane cover points and the proof harness read (M60, M66), and its first form took the else arms of ``LANES > 1`` branches (M67), so three of the 21 rows change nothing in the two-lane build.
+- Two-lane build: the mutant draws of M57 to M78 cannot land on the register block's mode check or the package's two-lane helpers, and reach few of ``ltm_top``'s per-half merges. The mode check is a statement of two lines and ``mode_legal`` sits in the package, neither of which the draw's operators take, and ``ltm_top`` has 12 candidate lines, as most of its lines are connections. The first form of the candidate rule took the else arms of ``LANES > 1`` branches (M67), so one of the 19 rows that remain changes nothing in the two-lane build.
 - Two-lane build: admission's testbench checks a PFC arrival's id room (``arr_id_room``) only in ``test_tl_arrivals_only_with_charges``, where no ids are in use. With ids in use, the testbench does not check it.
 - The top-level model decides a multicast packet that a pause storm leaves with one port as a unicast packet, while the interface keeps it multicast with one replica and all its cells shared. The two agree only while that queue's minimum is zero, as in ``test_watchdog``. The admission testbench models the interface's rule.
 - The flush case of ``test_flush`` bounds the packets that start after a flush write by a count (at most four) and checks their order, but does not name the cycle each was picked in, and its write offsets reach both phases of the 2x100G slot pattern only.

@@ -321,7 +321,7 @@ The outcomes below are those that ``dv/mutants/run.py`` gave on the current RTL,
      - ``ltm_admission.sv:669``
      - const_off
      - ``unit-tl.admission.test_tl_reserved_split``
-     - equivalent, ``M60.eqy``
+     - proved equivalent with ``M60.eqy``, then left the table when the alias on its line was removed
    * - M61
      - ``ltm_adm_ids.sv:538``
      - and_or
@@ -351,7 +351,7 @@ The outcomes below are those that ``dv/mutants/run.py`` gave on the current RTL,
      - ``ltm_admission.sv:671``
      - const_off
      - ``unit-tl.admission.test_tl_pfc_arrivals``
-     - equivalent, ``M66.eqy``
+     - proved equivalent with ``M66.eqy``, then left the table when the alias on its line was removed
    * - M67
      - ``ltm_queue_link.sv:396``
      - drop_not
