@@ -3,6 +3,7 @@ FORMAL_BUILD   := $(BUILD)/formal
 FORMAL_PROOFS  := pool.conservation pool.progress maint.wait pool.maint_share queue.ordering \
   queue.occupancy deq.conservation deq.progress adm.fits repl.ids repl.order repl.release hold.emission \
   path.round_trip queue.state deq.order repl.ids_two
+FORMAL_PROOFS  += pool.conservation_two
 FORMAL_CHECKS  := $(addprefix formal.,$(FORMAL_PROOFS))
 FORMAL_TIMEOUT ?= 900
 
@@ -31,3 +32,5 @@ formal-cover:
 	done
 	sby -f formal/repl.sby cover_two -d $(FORMAL_BUILD)/repl.cover_two > $(FORMAL_BUILD)/repl.cover_two.log 2>&1; \
 	  grep -h "Reached cover\|Unreached cover\|DONE" $(FORMAL_BUILD)/repl.cover_two.log
+	sby -f formal/pool.sby cover_two -d $(FORMAL_BUILD)/pool.cover_two > $(FORMAL_BUILD)/pool.cover_two.log 2>&1; \
+	  grep -h "Reached cover\|Unreached cover\|DONE" $(FORMAL_BUILD)/pool.cover_two.log
