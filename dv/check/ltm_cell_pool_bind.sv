@@ -65,5 +65,11 @@ bind ltm_release_count ltm_release_count_check u_release_count_check (
     .update_addr (update_addr),
     .count_sum   (count_sum),
     .update_limit(update_limit),
-    .complete    (complete)
+    .complete    (complete),
+    .next_count  (next_count),
+    .update_same (update_same),
+    .write_valid (write_valid),
+    .write_addr  (write_addr),
+    .write_count (write_count),
+    .sweep_cell  (sweep_cell)
 );

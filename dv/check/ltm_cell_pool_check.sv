@@ -133,6 +133,23 @@ module ltm_cell_pool_check
   // Two streams never offer one cell, and a new offer on lane 1 comes only while
   // lane 0 has one, so a last cell goes to lane 0
   if (LANES > 1) begin : g_streams
+    // Cells handed out plus the free count, which holds the offer registers, make up
+    // the pool
+    logic [OCC_W:0] owned_total;
+
+    always_ff @(posedge clk) begin
+      if (!rst_n) begin
+        owned_total <= '0;
+      end else begin
+        owned_total <= owned_total
+            + (OCC_W + 1)'($countones(alloc_valid & alloc_ready))
+            - (OCC_W + 1)'($countones(free_valid));
+      end
+    end
+
+    a_count :
+    assert property (disable iff (!rst_n)
+        (OCC_W + 1)'(free_count) + owned_total == (OCC_W + 1)'(NUM_CELLS));
     a_alloc_distinct :
     assert property (disable iff (!rst_n) &alloc_valid |-> alloc_cell[0] != alloc_cell[1]);
     a_last_to_lane_0 :
