@@ -43,14 +43,20 @@ def run(row, work):
 
 
 def main():
-    table, work = Path(sys.argv[1]), Path(sys.argv[2])
+    # Row ids after the table and the work folder run those rows only
+    table, work, only = Path(sys.argv[1]), Path(sys.argv[2]), set(sys.argv[3:])
     rows = []
     for line in table.read_text().splitlines():
         if not line or line.startswith("#"):
             continue
         ident, file, occurrence, old, new, proof, fault = line.split("\t")
+        if only and ident not in only:
+            continue
         rows.append({"id": ident, "file": file, "occurrence": int(occurrence), "old": old,
                      "new": new, "proof": proof, "fault": fault})
+    missing = only - {row["id"] for row in rows}
+    if missing:
+        sys.exit(f"no such rows: {' '.join(sorted(missing))}")
     caught = 0
     with ThreadPoolExecutor(max_workers=2) as pool:
         for row, verdict in pool.map(lambda row: run(row, work), rows):
