@@ -26,6 +26,7 @@ module ltm_formal_repl_ids
   localparam int unsigned LIST_IDS = NUM_REPLICAS / LANES;
   localparam int unsigned PREFETCH_DEPTH = 16;
   localparam int unsigned PACK = 4;
+  localparam int unsigned LIST_WORDS = LIST_IDS / PACK;
   localparam int unsigned AVAILABLE_MAX = LANES * NUM_PORTS;
 
   typedef logic [TALLY_W-1:0] tally_t;
@@ -156,7 +157,7 @@ module ltm_formal_repl_ids
   end
 
   // Each id in exactly one place: on loan, or in its own list as a never-used word, a
-  // word on its way in or a prefetch entry. Four ids per list never fill a prefetch FIFO,
+  // word on its way in or a prefetch entry. Eight ids per list never fill a prefetch FIFO,
   // so the spill buffers and the RAMs stay empty.
   logic [NUM_REPLICAS-1:0] id_once;
 
@@ -223,20 +224,29 @@ module ltm_formal_repl_ids
       l_list_level_0 :
       assert (u_ids.g_list[0].u_list.prefetch_level <= LIST_IDS
           && 4'(u_ids.g_list[0].u_list.prefetch_tail - u_ids.g_list[0].u_list.prefetch_head)
-          == 4'(u_ids.g_list[0].u_list.prefetch_level) && u_ids.g_list[0].u_list.fresh_word <= 1);
+          == 4'(u_ids.g_list[0].u_list.prefetch_level)
+          && u_ids.g_list[0].u_list.fresh_word <= LIST_WORDS);
       l_list_level_1 :
       assert (u_ids.g_list[1].u_list.prefetch_level <= LIST_IDS
           && 4'(u_ids.g_list[1].u_list.prefetch_tail - u_ids.g_list[1].u_list.prefetch_head)
-          == 4'(u_ids.g_list[1].u_list.prefetch_level) && u_ids.g_list[1].u_list.fresh_word <= 1);
+          == 4'(u_ids.g_list[1].u_list.prefetch_level)
+          && u_ids.g_list[1].u_list.fresh_word <= LIST_WORDS);
       l_list_once : assert (id_once == '1);
+      // Each list's own ids add up apart, which spares the solvers a counting argument
+      l_list_share_0 :
+      assert (tally_t'(u_ids.g_list[0].u_list.free_count)
+          + tally_t'($countones(id_out[LIST_IDS-1:0])) == tally_t'(LIST_IDS));
+      l_list_share_1 :
+      assert (tally_t'(u_ids.g_list[1].u_list.free_count)
+          + tally_t'($countones(id_out[NUM_REPLICAS-1:LIST_IDS])) == tally_t'(LIST_IDS));
       l_list_count_0 :
       assert (tally_t'(u_ids.g_list[0].u_list.free_count) == tally_t'(u_ids.g_list[0].u_list.prefetch_level)
           + (u_ids.g_list[0].u_list.refill_valid ? tally_t'(PACK) : '0)
-          + (u_ids.g_list[0].u_list.fresh_word == '0 ? tally_t'(PACK) : '0));
+          + tally_t'(PACK) * (tally_t'(LIST_WORDS) - tally_t'(u_ids.g_list[0].u_list.fresh_word)));
       l_list_count_1 :
       assert (tally_t'(u_ids.g_list[1].u_list.free_count) == tally_t'(u_ids.g_list[1].u_list.prefetch_level)
           + (u_ids.g_list[1].u_list.refill_valid ? tally_t'(PACK) : '0)
-          + (u_ids.g_list[1].u_list.fresh_word == '0 ? tally_t'(PACK) : '0));
+          + tally_t'(PACK) * (tally_t'(LIST_WORDS) - tally_t'(u_ids.g_list[1].u_list.fresh_word)));
     end
   end
 
@@ -270,12 +280,24 @@ module ltm_formal_repl_ids
   end
 
 `ifdef COVER
-  // Both lanes take in one cycle, two returns in one cycle, and every id on loan
+  // Both lanes take in one cycle, two returns in one cycle, every id on loan, and the
+  // count back at its saturation after ids were taken
+  logic ids_used;
+
+  always_ff @(posedge clk) begin
+    if (!rst_n) begin
+      ids_used <= 1'b0;
+    end else if (takes != '0) begin
+      ids_used <= 1'b1;
+    end
+  end
+
   always_comb begin
     if (rst_n) begin
       c_two_takes : cover (&take_id);
       c_two_returns : cover (&return_valid);
       c_all_out : cover (out_count == tally_t'(NUM_REPLICAS));
+      c_available_full : cover (ids_used && replica.available == AVAILABLE_MAX);
     end
   end
 `endif

@@ -1,9 +1,9 @@
 # Multicast replicator: replica ids, replicas of each packet in order, releases of a cell,
 # and the id list of the two-lane build
 [tasks]
-ids one
-order one
-release one
+ids one proof
+order one proof
+release one proof
 ids_two two
 cover one cover_mode
 cover_two two cover_mode
@@ -11,8 +11,10 @@ cover_two two cover_mode
 [options]
 cover_mode: mode cover
 cover_mode: depth 20
-~cover_mode: mode prove
-~cover_mode: depth 8
+proof: mode prove
+proof: depth 8
+ids_two: mode prove
+ids_two: depth 2
 
 [engines]
 smtbmc bitwuzla

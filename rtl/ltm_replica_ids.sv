@@ -25,8 +25,8 @@ module ltm_replica_ids
   localparam int unsigned DELTA_W = REPLICA_COUNT_W + 2;
 
   // The count that admission sees saturates at what the packets of one cycle can take, or
-  // at the pool size where that is smaller (8 ids in the two-lane proof), so the limit
-  // always fits the width of the open count.
+  // at the pool size where that is smaller, so the limit always fits the width of the open
+  // count.
   localparam int unsigned AVAILABLE_LIMIT =
       (NUM_REPLICAS < replica.AVAILABLE_MAX) ? NUM_REPLICAS : replica.AVAILABLE_MAX;
 
