@@ -313,7 +313,7 @@ module ltm_formal_pool_two
   logic  [       3:0] ram_live;
   logic  [PLACES-1:0] place_live;
   cell_t              place_cell   [PLACES];
-  logic  [       3:0] listed       [CHECKED];
+  logic  [       6:0] listed       [CHECKED];
 
   always_comb begin
     for (int unsigned slot = 0; slot < 16; slot++) begin
@@ -357,10 +357,10 @@ module ltm_formal_pool_two
     end
 
     for (int unsigned index = 0; index < CHECKED; index++) begin
-      listed[index] = 4'(3'(checked_cell[index] >> 2) >= u_cell_pool.u_free_list.fresh_word);
+      listed[index] = 7'(3'(checked_cell[index] >> 2) >= u_cell_pool.u_free_list.fresh_word);
       for (int unsigned place = 0; place < PLACES; place++) begin
         listed[index] = listed[index]
-            + 4'(place_live[place] && place_cell[place] == checked_cell[index]);
+            + 7'(place_live[place] && place_cell[place] == checked_cell[index]);
       end
     end
   end
@@ -432,7 +432,7 @@ module ltm_formal_pool_two
 
     always_comb begin
       if (rst_n) begin
-        a_listed_once : assert (listed[index] == (out[number] ? 4'd0 : 4'd1));
+        a_listed_once : assert (listed[index] == (out[number] ? 7'd0 : 7'd1));
         if (!out[number]) begin
           a_free_idle :
           assert (owed[number] == '0 && moving[index] == '0 && freeing[index] == '0
@@ -591,7 +591,10 @@ module ltm_formal_pool_two
       a_alloc_free : assert (watch_alloc == '0 || (where == W_FREE && watch_alloc != '1));
       a_free_last : assert (watch_freed == '0 || where == W_FINAL);
       a_free_once : assert ((watch_freed & (watch_freed - 1'b1)) == '0);
-      a_count : assert (tally_t'(cfg.free_count) + out_total == tally_t'(NUM_CELLS));
+      a_count :
+      assert (tally_t'(cfg.free_count) + out_total == tally_t'(NUM_CELLS)
+          && tally_t'(u_cell_pool.list_count) + tally_t'(u_cell_pool.g_alloc_lanes.held_count)
+          + out_total == tally_t'(NUM_CELLS));
     end
   end
 
