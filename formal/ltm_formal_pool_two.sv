@@ -532,6 +532,73 @@ module ltm_formal_pool_two
     end
   end
 
+`ifdef POOL_EVERY_CELL
+  // Lemmas of the induction attempt on the count pipeline: each count lane reads the
+  // cell of its own update, and every partial count it takes is the newest one, from
+  // the RAM output, the write in flight, the write of the last cycle or lane 0's update
+  // of the same cycle
+  logic  last_write_valid[LANES];
+  cell_t last_write_addr [LANES];
+
+  always_ff @(posedge clk) begin
+    for (int unsigned lane = 0; lane < LANES; lane++) begin
+      last_write_valid[lane] <= rst_n && u_cell_pool.u_release_count.write_valid[lane];
+      last_write_addr[lane]  <= u_cell_pool.u_release_count.write_addr[lane];
+    end
+  end
+
+  for (genvar lane = 0; lane < LANES; lane++) begin : g_read_lane
+    cell_t addr;
+
+    assign addr = u_cell_pool.u_release_count.update_addr[lane];
+
+    always_comb begin
+      if (rst_n && u_cell_pool.u_release_count.update_read[lane]) begin
+        a_update_addr :
+        assert (addr == ((u_cell_pool.u_release_count.update_valid[lane]
+            && u_cell_pool.u_release_count.update_counted[lane])
+            ? u_cell_pool.u_release_count.update_cell[lane]
+            : u_cell_pool.u_release_count.update_cell[LANES+lane]));
+        if (lane == 1) begin
+          a_update_same :
+          assert (u_cell_pool.u_release_count.update_same
+              == (u_cell_pool.u_release_count.update_read[0]
+              && u_cell_pool.u_release_count.update_addr[0] == addr));
+        end
+      end
+    end
+
+    for (genvar writer = 0; writer < LANES; writer++) begin : g_writer
+      always_comb begin
+        if (rst_n && u_cell_pool.u_release_count.update_read[lane]) begin
+          a_hit_write :
+          assert (u_cell_pool.u_release_count.update_hit_write[lane][writer]
+              == (u_cell_pool.u_release_count.write_valid[writer]
+              && u_cell_pool.u_release_count.write_addr[writer] == addr));
+          a_hit_last :
+          assert (u_cell_pool.u_release_count.update_hit_last[lane][writer]
+              == (last_write_valid[writer] && last_write_addr[writer] == addr));
+          if (u_cell_pool.u_release_count.update_hit_last[lane][writer]) begin
+            a_last_count :
+            assert (u_cell_pool.u_release_count.last_count[writer] == copy_mem[writer][lane][addr]);
+          end else begin
+            a_read_data :
+            assert (u_cell_pool.u_release_count.read_data[lane][writer]
+                == copy_mem[writer][lane][addr]);
+          end
+          if (lane == 1 && writer == 0 && u_cell_pool.u_release_count.update_same) begin
+            a_old_same : assert (u_cell_pool.u_release_count.g_update[lane].old[writer]
+                == u_cell_pool.u_release_count.next_count[0]);
+          end else begin
+            a_old_newest : assert (u_cell_pool.u_release_count.g_update[lane].old[writer]
+                == partial[writer][addr]);
+          end
+        end
+      end
+    end
+  end
+`endif
+
   // Free list pointers and levels, and the count that admission sees
   logic [7:0] listed_total;
 
