@@ -21,7 +21,7 @@ Checks not in CI yet
 - ``.ci/run`` took 37 minutes on 8 cores on a clean clone with an empty HOME and ended 404 passed, 0 failed, 22 skipped, with ``make check-tl-extra`` sharing the machine for its first ten minutes, over the half hour aimed at. The long pole is the Verilator model's build with coverage and the longest top-level modules. The two-lane incast now runs four cables in CI (about 3 minutes) instead of eleven (about 13).
 - The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1 make top-test_sched_share`` (about 19 minutes of simulation), not in CI. CI reports it as skipped.
 
-- Proofs, mutants, line and branch coverage and the layout of the two-lane build are later work. Its RTL is checked in CI by lint and the synthesis front end on both two-lane builds, the two-lane cases of the unit testbenches and the two-lane top-level modules, with every bound checker on. Admission's cover points of the decision stage (``ltm_adm_cover``) are bound in the one-lane build only, and admission still carries lane 0's stages under their one-lane names for them and for the admission proof harness.
+- Mutants, line and branch coverage and the layout of the two-lane build are later work, and of its units only the cell pool and the replica id list have proofs (``formal.pool.conservation_two``, ``formal.repl.ids_two``). Its RTL is checked in CI by lint and the synthesis front end on both two-lane builds, the two-lane cases of the unit testbenches and the two-lane top-level modules, with every bound checker on. Admission's cover points of the decision stage (``ltm_adm_cover``) are bound in the one-lane build only, and admission still carries lane 0's stages under their one-lane names for them and for the admission proof harness.
 - The two-lane build's cover points are counted only by a Verilator run outside CI (see the test plan, Two-lane build). In the one run made, 57 of 145 were not hit over the ten modules of that time, among them the multicast hold's four points (the hold case of ``test_tl_maintenance`` never raises it, which ``test_tl_hold`` now does), the shapers holding, the replica id and side FIFO depths, several event causes and PFC bins, and the eight 2x100G bins, which the two-lane build cannot reach (its modes 4x100G and 8x50G land in the bins named 4x50G and 8x25G).
 - The two-lane unit cases and top-level modules run in CI on the full two-lane build and on the simulator only. ``make check-tl-extra`` runs them on the reduced two-lane build, outside CI, with its results in ``build/results-tl-extra``. It leaves out ``test_tl_incast``, whose 1 km case needs 2,520 cells of headroom where the reduced build has 1,454, and ``test_tl_ecn``, which holds 1,240 packets in a paused queue, more than the reduced build's reset ingress pool of 1,102. On the current RTL it gave 40 passed and 0 failed (nine unit testbenches and 31 top-level cases in ten modules).
 - ``test_tl_incast`` runs 1 m, 100 m, 1 km and the longest cable that fits (8 km) in CI. Every kilometre from 1 km to 8 km runs with ``LTM_LONG=1 make top-tl-test_tl_incast`` (about 8 minutes of simulation), and CI reports that case as skipped. Both passed on the current RTL.
@@ -30,7 +30,7 @@ Checks not in CI yet
 Weaknesses
 ----------
 
-- Two-lane build: admission's unit testbench drives at most 8 free replica ids, so lane 1's view of up to 16 free ids is exercised only by the top-level tests. The two-lane id proof runs with 8 ids, so the count's saturation at 16 is checked in simulation only.
+- Two-lane build: admission's unit testbench drives at most 8 free replica ids, so lane 1's view of up to 16 free ids is exercised only by the top-level tests. ``formal.repl.ids_two`` runs with 16 ids, so ``available`` reaches 16 but the open count never exceeds it, and the clamp of a larger open count to 16 is checked in simulation only (``a_available_exact``).
 - Two-lane build: the full two-lane build meets 384 MHz in synthesis with 103.4 ps and its layout estimate with 29.3 ps (``make synth-two_lane``, 671,153 cells), on admission's second stage into the egress pool count. That margin is small, and the estimate of one path moves by tens of picoseconds with changes elsewhere. The layout of the two-lane build has not been run.
 - Two-lane build: the egress pool count takes pops off one cycle late and its check leaves out the cycle's own departures, so ``EGRESS_USED`` reads high by one cycle of pops and a lossy packet near the end of the egress pool can be refused where an exact count would take it.
 - Two-lane build: of two failed packets of one cycle bound for the same half's walker, lane 1's waits in its hand-off behind lane 0's, and admission stalls only when that hand-off is already full. ``test_tl_failures`` saw ``enq_ready`` low in about half the cycles of bursts of 35-cell failures on both lanes to one half, which only logs it.
@@ -75,6 +75,7 @@ Weaknesses
 - Formal proofs of ordering and the dequeue engine are bounded at 6 to 8 and 9 to 16 cycles (solver time rises steeply past them). Occupancy, the pool's progress and share proofs, the walker's wait, the hold proof, the three replicator proofs and admission's proof are unbounded.
 - ``formal.pool.conservation`` is a BMC of 25 cycles, because an induction over the invariants that the harness asserts for every cell was not decided (k = 1, 2 and 4 with yices, bitwuzla and boolector after 5 to 8 minutes, k = 1 with yices after 40 minutes, ABC ``pdr`` after 15 minutes with 34 properties proved). The free-list place invariants are the part the solvers do not close.
 - ``formal.path.round_trip``, the proof that follows a cell from allocation through a queue and back to the free list, is a BMC of 30 cycles, the first depth at which the second cell of a packet queued behind another packet is back in the free list. An induction at k = 10 fails from unreachable states, as the harness asserts no invariants of the queue link manager and the dequeue engine, and ABC ``pdr`` proved none of its properties in 10 minutes. The harness also keeps to port 0, unicast packets of one or two cells, and a slot with credit in every cycle.
+- ``formal.pool.conservation_two``, the cell pool of the two-lane build, is a BMC of 24 cycles with ABC's ``bmc3`` (1 min 19 s, or 3 min 19 s beside another proof, ``make formal-pool.conservation_two``), which leaves 7 cycles of traffic after the sweep. Each further cycle takes about 2.4 times the one before, so 25 cycles would pass the 5 minutes aimed at for one proof. Its k-induction over the invariants of all 16 cells (task ``conservation_two_induct``) was not decided in 15 minutes at k = 2 with yices, nor in 10 minutes at k = 1 with bitwuzla after the count-pipeline lemmas were added.
 - The pool harness's invariants of every cell and the path harness's properties have no concurrent SVA checker in simulation, only the unit checkers that cover their parts.
 - ``formal.queue.ordering`` and ``formal.queue.state`` are bounded at 8 and 6 cycles, because the induction step over the shadow FIFO invariants had not returned after 10 minutes with any solver tried. The state checks cost minutes per cycle from cycle 5.
 - The shadow FIFO properties of the queue harness (every pop returns its queue's head, and the state checks of ``formal.queue.state``) have no concurrent SVA counterpart in simulation yet. ``ltm_queue_order_check`` carries only the two watched packets.

@@ -283,7 +283,7 @@ The cover points sit in two bound modules beside the checkers. ``ltm_top_cover``
 Formal
 ------
 
-SymbiYosys proves the buffer core at 16 cells. The build define ``LTM_FORMAL`` sets ``NUM_CELLS`` to 16 and ``NUM_REPLICAS`` to 8, and the RAM wrappers are flops at that size. The undefined data of a read and a write of one entry in one cycle is an unconstrained value in the proofs, so a missing forward fails them. Each proof has a harness in ``formal/`` that instantiates the shipped units and drives their interfaces from free inputs, kept to the rules of the interface document by assumptions. Queue numbers are kept to four (0, 1, 8 and 9, classes 0 and 1 of ports 0 and 1) and the breakout mode is 2x100G. The other 60 queues are in the model but are never appended to or popped. The replicator harness is the exception: it keeps no state per queue, so its appends may name any of the 64 queues and any mask of the eight ports.
+SymbiYosys proves the buffer core at 16 cells. The build define ``LTM_FORMAL`` sets ``NUM_CELLS`` to 16 and ``NUM_REPLICAS`` to 8, or to 16 in the two-lane build so that the free id count can reach its saturation at ``LANES`` x 8, and the RAM wrappers are flops at that size. The undefined data of a read and a write of one entry in one cycle is an unconstrained value in the proofs, so a missing forward fails them. Each proof has a harness in ``formal/`` that instantiates the shipped units and drives their interfaces from free inputs, kept to the rules of the interface document by assumptions. Queue numbers are kept to four (0, 1, 8 and 9, classes 0 and 1 of ports 0 and 1) and the breakout mode is 2x100G. The other 60 queues are in the model but are never appended to or popped. The replicator harness is the exception: it keeps no state per queue, so its appends may name any of the 64 queues and any mask of the eight ports.
 
 Admission has one proof of its own, on the full build, in which every input of ``ltm_admission`` is free and reset is applied in the first cycle and then left free. It backs the input restriction of the equivalence proof of mutant M45.
 
@@ -325,11 +325,17 @@ Harnesses
    * - ``ltm_formal_hold``
      - ``ltm_dequeue`` (port walkers, maintenance walker)
      - Every neighbour, with no assumption. Every input of the dequeue engine is free in every cycle, the multicast hold and ``maint_rel.ready`` included, and so are all 64 queues, all eight ports and the breakout mode. Reset is applied in the first cycle and is free after it, so resets in mid-traffic and in mid-hold are among the traces. We need no rule of the neighbours because the hold term gates emission directly, so the proof holds in every state of the engine. Its cover task (``make formal-cover``, 8 cycles) reaches a multicast cell held back in its slot at cycle 3 and in mid-packet at cycle 5, a unicast cell sent during a hold, and a walker offer of a multicast cell that waits.
+   * - ``ltm_formal_pool_two``
+     - ``ltm_cell_pool`` of the two-lane build (both allocation streams and offer registers, free list with four push ports, partial release counts, both release arbiters)
+     - The same roles as ``ltm_formal_pool`` for both lanes and both halves. A cell gets no more releases in a cycle than it still owes, so two releases of one multicast cell in one cycle (egress and egress, egress and a walker) are legal, and each stream may take its offer in any cycle.
+   * - ``ltm_formal_repl_ids``
+     - ``ltm_replica_ids`` of the two-lane build (two id lists, lone-id turns, the open count)
+     - Admission, both replicators and both dequeue halves. Reservations of 2 to 8 ids that fit ``available`` together, takes of offered ids for packets that reserved them, cancels of reserved ids only, and returns of two different ids on loan.
 
 Proofs
 ~~~~~~
 
-Times are the elapsed time of each proof in one ``make formal`` run with one job at a time, which took 3 min 15 s in all, model building included, before ``formal.pool.maint_share``, ``formal.adm.fits`` and the replicator proofs were added (each measured alone with ``make formal-<harness>.<proof>``, the replicator proofs while other proofs ran on the machine). Most of the 85 s of ``formal.adm.fits`` is the reading of admission at full size. The times of ``formal.pool.conservation`` and ``formal.path.round_trip`` come from ``make formal-pool.conservation`` and ``make formal-path.round_trip``, run one after the other while other work loaded the machine. The times of ``formal.queue.ordering``, ``formal.queue.state`` and the three dequeue proofs were also measured alone, after the harness changes for them.
+Times are the elapsed time of each proof in one ``make formal`` run with one job at a time, which took 3 min 15 s in all, model building included, before ``formal.pool.maint_share``, ``formal.adm.fits`` and the replicator proofs were added (each measured alone with ``make formal-<harness>.<proof>``, the replicator proofs while other proofs ran on the machine). Most of the 85 s of ``formal.adm.fits`` is the reading of admission at full size. The times of ``formal.pool.conservation`` and ``formal.path.round_trip`` come from ``make formal-pool.conservation`` and ``make formal-path.round_trip``, run one after the other while other work loaded the machine. The times of ``formal.queue.ordering``, ``formal.queue.state`` and the three dequeue proofs were also measured alone, after the harness changes for them. The times of ``formal.pool.conservation_two`` and ``formal.repl.ids_two`` come from ``make formal-pool.conservation_two`` and ``make formal-repl.ids_two`` on a machine loaded by other work. Beside another proof of ours they took 3 min 19 s and 2 min 24 s.
 
 .. list-table::
    :header-rows: 1
@@ -404,6 +410,14 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
      - A tracked cell, a free constant, is handed out by the pool only while it is free, sent on the egress port only while its packet is queued and only once, and pushed into the free list only after the egress side has returned it. A second free constant picks a cell of an earlier packet. When the tracked cell's packet is appended to the queue that holds that packet, the tracked cell does not leave before it.
      - BMC, 30 cycles
      - 2 min 31 s
+   * - ``formal.pool.conservation_two``
+     - The properties of ``formal.pool.conservation`` in the two-lane build, with both allocation streams, both egress lanes and both internal ports. A symbolic cell is handed out only while free and on one stream, pushed into the free list only after the last of its R releases and on one port, and listed exactly once while free (free-list places and the offer register of each stream) and never while handed out. While it is out, the releases it still owes, the releases in flight and the sum of its two partial counts add up to R, and a counted update reads that sum as the pipeline forwards it, with lane 0's update of the same cycle already in it for lane 1. The two partial-count copies of each lane agree. The free count plus the cells handed out is 16.
+     - BMC, 24 cycles (ABC ``bmc3``)
+     - 1 min 19 s
+   * - ``formal.repl.ids_two``
+     - The id list of the two-lane build at 16 ids. Every id taken is free, two ids taken together differ, and each id is in exactly one place (on loan, in its list's prefetch FIFO, in a never-used word or in the word being refilled). The free count plus the ids on loan is 16, and ``available`` is the smaller of 16 (``LANES`` x 8) and the ids neither on loan nor reserved. A lane alone in needing an id is offered one whenever a list has one ready.
+     - k-induction, unbounded (k = 2, bitwuzla)
+     - 64 s
 
 The pool harness also asserts the invariants we wrote for an unbounded proof of conservation, for all 16 cells and not only the watched one:
 
@@ -414,6 +428,12 @@ The pool harness also asserts the invariants we wrote for an unbounded proof of 
 * The prefetch FIFO, spill buffer and RAM FIFO pointers differ by their levels, the bounds of the free-list checker hold, and the levels add up to ``free_count`` (``a_listed_total``). Before the sweep ends no cell is handed out and every swept count entry is zero.
 
 We tried to close the induction over this set and did not succeed. The induction step at depths of one, two and four cycles was not decided in 5 to 8 minutes with yices, bitwuzla or boolector, nor at a depth of one cycle in 40 minutes with yices, and ABC's ``pdr`` had proved 34 of the properties after 15 minutes. Runs that take part of the set as assumptions point at the free-list places. The level and pointer invariants alone are proved by induction in 27 s when the rest is assumed, but the listed-place invariants were not decided in 4 minutes even with ``a_listed_apart`` assumed. The invariants hold to the BMC depth, so they stay in the harness.
+
+The two-lane pool harness (``ltm_formal_pool_two``) asserts the same invariants, with the sum of the two partial counts in place of the count, both lanes' releases in flight, the two offer registers among the free-list places, and the two copies of each partial count agreeing. The bounded proof checks them for the symbolic cell only. Because the solver picks that cell freely this covers every cell, and it keeps the model small enough for 24 cycles. The task ``conservation_two_induct`` (outside ``make formal``) states them for all 16 cells and runs k-induction. It does not close. Its first run at k = 2 with yices failed in 35 s on a state whose listed-place tallies and free count had wrapped, so those sums are now wide enough for any state, and the next run was not decided in 15 minutes. At k = 1 bitwuzla then failed in 6 s on a count lane whose update stage read another cell than its own, so the task also asserts lemmas of the count pipeline (each lane's address, its forwarding hits, the RAM output and the last write, and every partial count it takes being the newest). With them the step was not decided in 10 minutes. So ``formal.pool.conservation_two`` stays a BMC.
+
+In the two-lane harness the sweep takes the first 17 cycles and both streams take a cell in cycle 17. Two counted releases of one cell meet in the count lanes in cycle 20 on the two egress lanes, with lane 1 freeing the cell, and in cycle 21 on an egress lane and an internal port, both ways round. A multicast cell is freed by its last release on count lane 1 in cycle 21 and on count lane 0 in cycle 22 (``make formal-cover``). The BMC uses ABC's ``bmc3``, whose time per cycle grows by a factor of about 2.4 from cycle 21 (cycle 22 took 37 s and cycle 23 90 s), so a 25th cycle would take the proof past 5 minutes. smtbmc with yices needed almost four minutes for cycle 21 alone.
+
+``formal.repl.ids_two`` carries one lemma more than the one-lane id proof: the free count of each list plus that list's ids on loan is 8 (``l_list_share_0``, ``l_list_share_1``). With it, bitwuzla closes the induction step at k = 2. Earlier runs without that lemma, or with other lengths or solvers (bitwuzla at k = 1, 4 and 8, yices at k = 1 and 2, ABC's ``pdr``), had not returned after 3 to 10 minutes, although each group of lemmas closed within about a minute with the others assumed. The base case must reach the first cycle after reset, where F24 fails. ``make formal-cover`` reaches every id on loan in cycle 11, and ``available`` back at 16 after ids were taken in cycle 5.
 
 The path harness needs 30 cycles for its main case. The release-count sweep takes the first 17, the first cell is allocated in cycle 17, and the tracked cell, the second cell of a packet queued behind a one-cell packet in the same queue, is pushed into the free list in cycle 29 at the earliest (``make formal-cover``, ``c_round_trip_behind``).
 
@@ -475,6 +495,15 @@ The same properties run as concurrent SVA in every simulation, bound in ``dv/che
    * - ``ltm_pool_release_check``
      - ``ltm_cell_pool``
      - The watched cell is freed exactly two cycles after its last release enters the release-count pipeline, and only then, never on both lanes; an egress release enters the pipeline in the next cycle and a held drop waits at most one cycle (the pool progress proof).
+   * - ``ltm_cell_pool_check``
+     - ``ltm_cell_pool``
+     - Allocation and release handshakes, cells handed out only while free and freed only while out, once per cycle. In the two-lane build, two streams never take one cell, and ``a_count`` of ``formal.pool.conservation_two``: the free count, which holds the offer registers, plus the cells handed out is the pool size.
+   * - ``ltm_release_count_check``
+     - ``ltm_release_count``
+     - Every counted update reads the releases its cell has taken since it was last freed, counted in count-lane order (``a_sum_matches``), and of two updates of one cell in one cycle at most one frees it. In the two-lane build the checker mirrors each lane's partial-count RAM from its write port and checks each partial count apart. An update adds one to its own lane's newest count (``a_partial_own``), a completing update cancels the other lane's newest count, which for two updates in one cycle is lane 0's new one (``a_partial_cancel_0``, ``a_partial_cancel_1``), and every written count plus the other lane's newest count is the releases taken (``a_partial_written``).
+   * - ``ltm_replica_ids_check``
+     - ``ltm_replica_ids``
+     - The properties of ``formal.repl.ids`` and ``formal.repl.ids_two`` over every id: fresh ids, two takes that differ, returns of ids on loan only, the id count, and ``available`` against the reservations with its saturation at ``LANES`` x 8 (``a_available_exact``).
    * - ``ltm_queue_order_check``
      - ``ltm_queue_link``
      - The order, turn and descriptor properties of the queue ordering proof, and the count and empty properties of the occupancy proof for all 64 queues.
@@ -485,12 +514,12 @@ The same properties run as concurrent SVA in every simulation, bound in ``dv/che
      - ``ltm_mc_replicator`` (its own bind file)
      - The replicator proofs over every packet with a full shadow of the side FIFO instead of a symbolic packet: pass-through, replica order and descriptor (``a_replica_order``), the node of each replica (``a_replica_form``), its replica count (``a_replica_count``), fresh ids and their returns, the id count and ``available``. Per head cell, no replica is appended beyond the counts of the packets waiting with that cell and no id comes back for a cell with none on loan (``a_cell_owed``, ``a_cell_return``). These add over packets, because the unit testbench reuses head cells freely.
 
-The properties of the dequeue harness are checked in simulation by the existing per-packet cell accounting of the dequeue checker and the top-level tests, not by a checker of their own. The hold proof's main property is ``a_no_mcast_in_hold`` of ``ltm_maint_wait_check``, the single emitting port is ``a_egress_one_hot`` of ``ltm_dequeue_check``, and the held walker offer is ``a_maint_held`` and ``a_maint_stable`` of ``ltm_cell_pool_check``. The invariants that the pool harness asserts for every cell, and the four properties of the path harness, have no SVA checker either. In simulation the free-list, release and queue order checkers above cover their parts within one unit, and the top-level tests cover the way across units.
+The properties of the dequeue harness are checked in simulation by the existing per-packet cell accounting of the dequeue checker and the top-level tests, not by a checker of their own. The hold proof's main property is ``a_no_mcast_in_hold`` of ``ltm_maint_wait_check``, the single emitting port is ``a_egress_one_hot`` of ``ltm_dequeue_check``, and the held walker offer is ``a_maint_held`` and ``a_maint_stable`` of ``ltm_cell_pool_check``. The invariants that the pool harnesses assert for every cell, apart from the partial counts of the two-lane build, and the four properties of the path harness have no SVA checker either. In simulation the free-list, release and queue order checkers above cover their parts within one unit, and the top-level tests cover the way across units. With planted fault F21, F22 or F23 below applied to a copy of the tree, ``make unit-tl-cell_pool`` fails on ``ltm_release_count_check`` (F22 on ``a_sum_matches`` alone), and with F24 ``make unit-tl-mc_replicator`` fails on ``a_available_exact``.
 
 Planted faults
 ~~~~~~~~~~~~~~
 
-The faults are deliberate test bugs. Each is a one-line change in ``formal/faults.tsv``, applied by ``make formal-faults`` to a copy of ``rtl/`` and ``formal/`` and run against its proof, which must fail with a counterexample. An undecided proof counts as a missed fault. The RTL has no switch for them.
+The faults are deliberate test bugs. Each is a one-line change in ``formal/faults.tsv``, applied by ``make formal-faults`` to a copy of ``rtl/`` and ``formal/`` and run against its proof, which must fail with a counterexample. An undecided proof counts as a missed fault. The RTL has no switch for them. Row ids after the table and work folder run those rows only, for example ``python3 formal/faults.py formal/faults.tsv build/formal/faults F21 F24``.
 
 .. list-table::
    :header-rows: 1
@@ -600,5 +629,21 @@ The faults are deliberate test bugs. Each is a one-line change in ``formal/fault
      - A later cell is sent from the address after the cell before it instead of its link (``ltm_port_walker``).
      - ``formal.deq.order``
      - fails (BMC counterexample)
+   * - F21
+     - Lane 1's partial counts are written with lane 0's new count (``ltm_release_count``).
+     - ``formal.pool.conservation_two``
+     - fails (BMC counterexample at step 22, ``a_free_idle``, a freed cell keeps a count)
+   * - F22
+     - Lane 1 misses lane 0's update of the same cell in the same cycle (``ltm_release_count``).
+     - ``formal.pool.conservation_two``
+     - fails (BMC counterexample at step 20, ``a_update_count`` on lane 1)
+   * - F23
+     - The completing lane clears its own partial count and leaves the other lane's (``ltm_release_count``).
+     - ``formal.pool.conservation_two``
+     - fails (BMC counterexample at step 21, ``a_freeing_last``, a cell pushed with a count left)
+   * - F24
+     - The free id count of the two-lane build saturates at 8 instead of 16 (``ltm_replica_ids``).
+     - ``formal.repl.ids_two``
+     - fails (base case at step 1, ``a_available``)
 
 ``formal/vcd_rows.py`` prints chosen signals of a counterexample trace, one line per cycle, for example ``python3 formal/vcd_rows.py build/formal/faults/M1/run/engine_0/trace.vcd u_cell_pool.maint_held u_cell_pool.grant_maint``.
