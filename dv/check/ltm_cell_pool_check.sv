@@ -142,8 +142,8 @@ module ltm_cell_pool_check
         owned_total <= '0;
       end else begin
         owned_total <= owned_total
-            + (OCC_W + 1)'($countones(alloc_valid & alloc_ready))
-            - (OCC_W + 1)'($countones(free_valid));
+            + (OCC_W + 1)'(unsigned'($countones(alloc_valid & alloc_ready)))
+            - (OCC_W + 1)'(unsigned'($countones(free_valid)));
       end
     end
 

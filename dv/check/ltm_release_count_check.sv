@@ -130,7 +130,7 @@ module ltm_release_count_check
       end
     end
 
-    for (genvar r = 0; r < LANES; r++) begin : g_lane
+    for (genvar r = 0; r < LANES; r++) begin : g_partial_lane
       a_partial_own :
       assert property (update_read[r] && !complete[r] |-> next_count[r] == newest[r][r] + 1'b1);
       a_partial_written :
@@ -144,6 +144,15 @@ module ltm_release_count_check
         next_count[1] + (update_same ? next_count[0] : newest[1][0]) == '0);
     a_partial_pair :
     assert property (&update_read && update_addr[0] == update_addr[1] |-> update_same);
+  end else begin : g_one_count
+    // The one-lane build has no partial counts, so these ports stay unread
+`pragma diagnostic push
+`pragma diagnostic ignore="-Wunused-but-set-variable"
+    logic unused_partial;
+
+    assign unused_partial = ^{next_count[0], update_same, write_valid, write_addr[0],
+        write_count[0], sweep_cell};
+`pragma diagnostic pop
   end
 
 endmodule
