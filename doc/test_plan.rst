@@ -283,7 +283,7 @@ The cover points sit in two bound modules beside the checkers. ``ltm_top_cover``
 Formal
 ------
 
-SymbiYosys proves the buffer core at 16 cells. The build define ``LTM_FORMAL`` sets ``NUM_CELLS`` to 16 and ``NUM_REPLICAS`` to 8, or to 16 in the two-lane build so that the free id count can reach its saturation at ``LANES`` x 8, and the RAM wrappers are flops at that size. The undefined data of a read and a write of one entry in one cycle is an unconstrained value in the proofs, so a missing forward fails them. Each proof has a harness in ``formal/`` that instantiates the shipped units and drives their interfaces from free inputs, kept to the rules of the interface document by assumptions. Queue numbers are kept to four (0, 1, 8 and 9, classes 0 and 1 of ports 0 and 1) and the breakout mode is 2x100G. The other 60 queues are in the model but are never appended to or popped. The replicator harness is the exception: it keeps no state per queue, so its appends may name any of the 64 queues and any mask of the eight ports.
+SymbiYosys proves the buffer core at 16 cells. The build define ``LTM_FORMAL`` sets ``NUM_CELLS`` to 16 and ``NUM_REPLICAS`` to 8, or to 16 with ``LTM_FORMAL_WIDE_IDS`` in the two-lane id list proof so that the free id count can reach its saturation at ``LANES`` x 8, and the RAM wrappers are flops at that size. The undefined data of a read and a write of one entry in one cycle is an unconstrained value in the proofs, so a missing forward fails them. Each proof has a harness in ``formal/`` that instantiates the shipped units and drives their interfaces from free inputs, kept to the rules of the interface document by assumptions. Queue numbers are kept to four (0, 1, 8 and 9, classes 0 and 1 of ports 0 and 1) and the breakout mode is 2x100G. The other 60 queues are in the model but are never appended to or popped. The replicator harness is the exception: it keeps no state per queue, so its appends may name any of the 64 queues and any mask of the eight ports.
 
 Admission has one proof of its own, on the full build, in which every input of ``ltm_admission`` is free and reset is applied in the first cycle and then left free. It backs the input restriction of the equivalence proof of mutant M45.
 
@@ -417,7 +417,7 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
    * - ``formal.repl.ids_two``
      - The id list of the two-lane build at 16 ids. Every id taken is free, two ids taken together differ, and each id is in exactly one place (on loan, in its list's prefetch FIFO, in a never-used word or in the word being refilled). The free count plus the ids on loan is 16, and ``available`` is the smaller of 16 (``LANES`` x 8) and the ids neither on loan nor reserved. A lane alone in needing an id is offered one whenever a list has one ready.
      - k-induction, unbounded (k = 2, bitwuzla)
-     - 64 s
+     - 70 s
 
 The pool harness also asserts the invariants we wrote for an unbounded proof of conservation, for all 16 cells and not only the watched one:
 

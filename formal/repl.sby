@@ -24,8 +24,8 @@ ids: read_slang -D LTM_FORMAL -D PROVE_IDS -f formal/repl.f --top ltm_formal_rep
 order: read_slang -D LTM_FORMAL -D PROVE_ORDER -f formal/repl.f --top ltm_formal_repl
 release: read_slang -D LTM_FORMAL -D PROVE_RELEASE -f formal/repl.f --top ltm_formal_repl
 cover: read_slang -D LTM_FORMAL -D COVER -f formal/repl.f --top ltm_formal_repl
-ids_two: read_slang -D LTM_FORMAL -D LTM_TWO_LANE -f formal/repl_ids.f --top ltm_formal_repl_ids
-cover_two: read_slang -D LTM_FORMAL -D LTM_TWO_LANE -D COVER -f formal/repl_ids.f --top ltm_formal_repl_ids
+ids_two: read_slang -D LTM_FORMAL -D LTM_TWO_LANE -D LTM_FORMAL_WIDE_IDS -f formal/repl_ids.f --top ltm_formal_repl_ids
+cover_two: read_slang -D LTM_FORMAL -D LTM_TWO_LANE -D LTM_FORMAL_WIDE_IDS -D COVER -f formal/repl_ids.f --top ltm_formal_repl_ids
 one: prep -top ltm_formal_repl
 two: prep -top ltm_formal_repl_ids
 memory_map

@@ -3,10 +3,10 @@ package ltm_pkg;
 
   // Buffer size, the reduced build is used for layout
 `ifdef LTM_FORMAL
-  // Proof size of the buffer core. The two-lane build takes 16 replica ids, so that the
-  // free id count reaches its saturation at LANES x NUM_PORTS.
+  // Proof size of the buffer core. The two-lane id list proof takes 16 replica ids, so
+  // that the free id count reaches its saturation at LANES x NUM_PORTS.
   localparam int unsigned NUM_CELLS = 16;
-`ifdef LTM_TWO_LANE
+`ifdef LTM_FORMAL_WIDE_IDS
   localparam int unsigned NUM_REPLICAS = 16;
 `else
   localparam int unsigned NUM_REPLICAS = 8;
