@@ -1,14 +1,18 @@
-# Queue link manager: order and occupancy of four queues
+# Queue link manager: order and occupancy of four queues, and in the two-lane build the
+# pop order across the sub-queues of four queues of a half
 [tasks]
-ordering
-state
-state_induct
-occupancy
-cover
+ordering one
+state one
+state_induct one
+occupancy one
+cover one cover_mode
+ordering_two two
+cover_two two cover_mode
 
 [options]
-cover: mode cover
+cover_mode: mode cover
 cover: depth 8
+cover_two: depth 8
 ordering: mode bmc
 ordering: depth 8
 state: mode bmc
@@ -17,9 +21,13 @@ state_induct: mode prove
 state_induct: depth 1
 occupancy: mode prove
 occupancy: depth 8
+ordering_two: mode bmc
+ordering_two: depth 8
 
 [engines]
-smtbmc yices
+one: smtbmc yices
+ordering_two: abc bmc3
+cover_two: smtbmc yices
 
 [script]
 ordering: read_slang -D LTM_FORMAL -D PROVE_ORDERING -f formal/queue.f --top ltm_formal_queue
@@ -27,7 +35,10 @@ state: read_slang -D LTM_FORMAL -D PROVE_ORDERING -D PROVE_STATE -f formal/queue
 state_induct: read_slang -D LTM_FORMAL -D PROVE_ORDERING -D PROVE_STATE -f formal/queue.f --top ltm_formal_queue
 occupancy: read_slang -D LTM_FORMAL -D PROVE_OCCUPANCY -f formal/queue.f --top ltm_formal_queue
 cover: read_slang -D LTM_FORMAL -D COVER -f formal/queue.f --top ltm_formal_queue
-prep -top ltm_formal_queue
+ordering_two: read_slang -D LTM_FORMAL -D LTM_TWO_LANE -f formal/queue_two.f --top ltm_formal_queue_two
+cover_two: read_slang -D LTM_FORMAL -D LTM_TWO_LANE -D COVER -f formal/queue_two.f --top ltm_formal_queue_two
+one: prep -top ltm_formal_queue
+two: prep -top ltm_formal_queue_two
 memory_map
 opt -fast
 
