@@ -11,6 +11,7 @@ dv/check/ltm_csr_check.sv
 dv/check/ltm_csr_bind.sv
 dv/check/ltm_top_check.sv
 dv/check/ltm_cell_link_check.sv
+dv/check/ltm_path_two_check.sv
 dv/check/ltm_top_bind.sv
 dv/check/ltm_maint_wait_check.sv
 dv/check/ltm_maint_wait_bind.sv
@@ -29,6 +30,7 @@ dv/check/ltm_queue_order_check.sv
 dv/check/ltm_ownership_binds.sv
 dv/check/ltm_cell_pool_bind.sv
 dv/check/ltm_queue_link_check.sv
+dv/check/ltm_queue_order_two_check.sv
 dv/check/ltm_queue_link_bind.sv
 dv/check/ltm_admission_check.sv
 dv/check/ltm_adm_decide_check.sv

@@ -59,3 +59,28 @@ bind ltm_top ltm_cell_link_check u_cell_link_check (
     .rd_next   ({cell_link[1].rd_next, cell_link[0].rd_next})
 );
 `endif
+
+// Cells through either lane and either half, the counterpart of formal.path.round_trip_two
+`ifdef LTM_TWO_LANE
+bind ltm_top ltm_path_two_check u_path_two_check (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .alloc_valid(alloc_valid),
+    .alloc_ready(alloc_ready),
+    .alloc_cell (alloc_cell),
+    .link_valid ({link[1].link_valid, link[0].link_valid}),
+    .link_cell  ({link[1].link_cell, link[0].link_cell}),
+    .link_next  ({link[1].link_next, link[0].link_next}),
+    .app_valid  ({link[1].app_valid, link[0].app_valid}),
+    .app_queue  ({link[1].app_queue, link[0].app_queue}),
+    .app_desc   ({link[1].app_desc, link[0].app_desc}),
+    .egr_valid  (egr_valid),
+    .egr_cell   (egr_cell),
+    .egr_sop    (egr_sop),
+    .egr_tag    (egr_tag),
+    .rel_valid  (rel_valid),
+    .rel_cell   (rel_cell),
+    .free_valid (u_cell_pool.free_valid),
+    .free_cell  (u_cell_pool.free_cell)
+);
+`endif
