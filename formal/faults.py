@@ -44,13 +44,20 @@ def run(row, work):
 
 def main():
     table, work = Path(sys.argv[1]), Path(sys.argv[2])
+    # Row ids after the two paths pick the rows to run, all rows without them
+    wanted = set(sys.argv[3:])
     rows = []
     for line in table.read_text().splitlines():
         if not line or line.startswith("#"):
             continue
         ident, file, occurrence, old, new, proof, fault = line.split("\t")
+        if wanted and ident not in wanted:
+            continue
         rows.append({"id": ident, "file": file, "occurrence": int(occurrence), "old": old,
                      "new": new, "proof": proof, "fault": fault})
+    unknown = wanted - {row["id"] for row in rows}
+    if unknown:
+        sys.exit(f"no such rows: {' '.join(sorted(unknown))}")
     caught = 0
     with ThreadPoolExecutor(max_workers=2) as pool:
         for row, verdict in pool.map(lambda row: run(row, work), rows):

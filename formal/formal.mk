@@ -3,10 +3,11 @@ FORMAL_BUILD   := $(BUILD)/formal
 FORMAL_PROOFS  := pool.conservation pool.progress maint.wait pool.maint_share queue.ordering \
   queue.occupancy deq.conservation deq.progress adm.fits repl.ids repl.order repl.release hold.emission \
   path.round_trip queue.state deq.order repl.ids_two
+FORMAL_PROOFS  += queue.ordering_two path.round_trip_two
 FORMAL_CHECKS  := $(addprefix formal.,$(FORMAL_PROOFS))
 FORMAL_TIMEOUT ?= 900
 
-.PHONY: formal formal-faults formal-cover
+.PHONY: formal formal-faults formal-cover formal-cover-two
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
 # A proof that fails, is undecided or runs out of time leaves fail
@@ -18,9 +19,9 @@ formal-%:
 	  && echo pass > $(RESULTS)/formal.$*.status || echo fail > $(RESULTS)/formal.$*.status
 	@grep -h "summary:\|DONE" $(FORMAL_BUILD)/$*.log | tail -4
 
-# Planted faults, each on a copy of the tree, each must fail its proof
+# Planted faults, each on a copy of the tree, each must fail its proof. FAULTS picks rows by id.
 formal-faults:
-	python3 formal/faults.py formal/faults.tsv $(FORMAL_BUILD)/faults
+	python3 formal/faults.py formal/faults.tsv $(FORMAL_BUILD)/faults $(FAULTS)
 
 # Reachability of the proofs' main events at their depths, outside CI
 formal-cover:
@@ -31,3 +32,12 @@ formal-cover:
 	done
 	sby -f formal/repl.sby cover_two -d $(FORMAL_BUILD)/repl.cover_two > $(FORMAL_BUILD)/repl.cover_two.log 2>&1; \
 	  grep -h "Reached cover\|Unreached cover\|DONE" $(FORMAL_BUILD)/repl.cover_two.log
+
+# Reachability of the two-lane proofs' cases at their depths, outside CI
+formal-cover: formal-cover-two
+formal-cover-two:
+	mkdir -p $(FORMAL_BUILD)
+	for harness in queue path; do \
+	  sby -f formal/$$harness.sby cover_two -d $(FORMAL_BUILD)/$$harness.cover_two > $(FORMAL_BUILD)/$$harness.cover_two.log 2>&1; \
+	  grep -h "Reached cover\|Unreached cover\|DONE" $(FORMAL_BUILD)/$$harness.cover_two.log; \
+	done

@@ -439,8 +439,8 @@ module ltm_formal_path_two
 `endif
 
 `ifdef COVER
-  // The tracked cell comes back through each lane and each half, and behind an earlier
-  // packet of the other lane in its queue
+  // The tracked cell comes back through each lane and each half, and is sent and comes
+  // back behind an earlier packet of the other lane in its queue
   logic behind_other;
 
   always_ff @(posedge clk) begin
@@ -463,6 +463,7 @@ module ltm_formal_path_two
       c_lane1 : cover (back && stage_lane[0] == 1'b1);
       c_half0 : cover (back && stage_half[0] == 1'b0);
       c_half1 : cover (back && stage_half[0] == 1'b1);
+      c_sent_behind_other : cover (g_stage[0].emitted && behind_other);
       c_behind_other : cover (back && behind_other);
     end
   end

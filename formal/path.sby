@@ -9,14 +9,16 @@ cover_two two cover_mode
 [options]
 cover_mode: mode cover
 cover: depth 30
-cover_two: depth 30
+cover_two: depth 26
 round_trip: mode bmc
 round_trip: depth 30
 round_trip_two: mode bmc
-round_trip_two: depth 24
+round_trip_two: depth 26
 
 [engines]
-smtbmc bitwuzla
+one: smtbmc bitwuzla
+round_trip_two: abc bmc3
+cover_two: smtbmc bitwuzla
 
 [script]
 round_trip: read_slang -D LTM_FORMAL -D PROVE_ROUND_TRIP -f formal/path.f --top ltm_formal_path

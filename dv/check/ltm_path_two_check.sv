@@ -41,12 +41,12 @@ module ltm_path_two_check
 
   // Per cell: held since its allocation, its lane, the head of its packet, and the
   // addresses on the egress side not yet released
-  logic   [NUM_CELLS-1:0] held;
+  logic                   held      [NUM_CELLS];
   lane_t                  cell_lane [NUM_CELLS];
   cell_t                  cell_head [NUM_CELLS];
   refs_t                  out       [NUM_CELLS];
   half_t                  sent_half [NUM_CELLS];
-  logic   [NUM_CELLS-1:0] sent_once;
+  logic                   sent_once [NUM_CELLS];
 
   // Per unicast head cell: its queue and its append number in that queue
   queue_t                 head_queue[NUM_CELLS];
@@ -84,11 +84,11 @@ module ltm_path_two_check
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      held      <= '0;
-      sent_once <= '0;
-      sop_seen  <= '0;
+      sop_seen <= '0;
       for (int unsigned c = 0; c < NUM_CELLS; c++) begin
-        out[c] <= '0;
+        held[c]      <= 1'b0;
+        sent_once[c] <= 1'b0;
+        out[c]       <= '0;
       end
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
         appended[q] <= '0;
@@ -178,21 +178,28 @@ module ltm_path_two_check
     assert property (free_valid[port_index] |-> out[free_cell[port_index]] == '0);
   end
 
-  // Round trips of unicast cells by lane and half, printed at the end of the run
-  int unsigned trips[LANES][HALVES];
+  // Round trips of unicast cells by lane and half over the whole run, printed at its end
+  int unsigned trips    [LANES][HALVES];
+  int unsigned trips_now[LANES][HALVES];
+
+  always_comb begin
+    for (int unsigned l = 0; l < LANES; l++) begin
+      for (int unsigned h = 0; h < HALVES; h++) begin
+        trips_now[l][h] = 0;
+      end
+    end
+    for (int unsigned port_index = 0; port_index < REL_PORTS; port_index++) begin
+      if (free_valid[port_index] && sent_once[free_cell[port_index]]) begin
+        trips_now[cell_lane[free_cell[port_index]]][sent_half[free_cell[port_index]]] += 1;
+      end
+    end
+  end
 
   always_ff @(posedge clk) begin
-    if (!rst_n) begin
+    if (rst_n) begin
       for (int unsigned l = 0; l < LANES; l++) begin
         for (int unsigned h = 0; h < HALVES; h++) begin
-          trips[l][h] <= 0;
-        end
-      end
-    end else begin
-      for (int unsigned port_index = 0; port_index < REL_PORTS; port_index++) begin
-        if (free_valid[port_index] && sent_once[free_cell[port_index]]) begin
-          trips[cell_lane[free_cell[port_index]]][sent_half[free_cell[port_index]]] <=
-              trips[cell_lane[free_cell[port_index]]][sent_half[free_cell[port_index]]] + 1;
+          trips[l][h] <= trips[l][h] + trips_now[l][h];
         end
       end
     end

@@ -24,7 +24,10 @@ module ltm_queue_order_two_check
     input lane_t                   done_lane,
     input logic   [     LANES-1:0] app_valid,
     input queue_t [     LANES-1:0] app_queue,
+    // Only the other half's empty flags are checked here
+    /* verilator lint_off UNUSEDSIGNAL */
     input logic   [NUM_QUEUES-1:0] empty,
+    /* verilator lint_on UNUSEDSIGNAL */
     input logic   [   COUNT_W-1:0] count       [LANES][HALF_QUEUES],
     input logic   [   STAMP_W-1:0] head_stamp  [LANES][HALF_QUEUES]
 );
@@ -61,12 +64,14 @@ module ltm_queue_order_two_check
   order_t node_order[NUM_NODES];
   queue_t node_queue[NUM_NODES];
   lane_t  node_lane [NUM_NODES];
-  logic   [NUM_NODES-1:0] node_in;
+  logic   node_in   [NUM_NODES];
   order_t expect_order;
 
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      node_in <= '0;
+      for (int unsigned node = 0; node < NUM_NODES; node++) begin
+        node_in[node] <= 1'b0;
+      end
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
         appended[q] <= '0;
         popped[q]   <= '0;
@@ -120,7 +125,7 @@ module ltm_queue_order_two_check
     end
   end
 
-  // Counts of the cases the proof names, printed at the end of the run
+  // Counts of the cases the proof names over the whole run, printed at its end
   local_t pop_local;
   logic   double_append;
   logic   double_pop;
@@ -146,13 +151,9 @@ module ltm_queue_order_two_check
   assign other_stamp = head_stamp[LANES-1-32'(pop_lane)][pop_local];
   assign stamp_wrap = pop_valid && both_heads && taken_stamp > other_stamp;
 
+  // The counts run over every reset of the run
   always_ff @(posedge clk) begin
     if (!rst_n) begin
-      pops_checked   <= 0;
-      double_appends <= 0;
-      double_pops    <= 0;
-      lane_switches  <= 0;
-      stamp_wraps    <= 0;
       for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
         last_lane[q] <= '0;
       end
