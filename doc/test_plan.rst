@@ -180,7 +180,7 @@ The two-lane build runs its own checks. Lint and the synthesis front end cover t
    * - ``test_tl_fairness``
      - Guarantee plus weighted share of the excess within 2% over 50 rounds, one loaded port in each half, in 4x100G and 8x50G.
 
-Beside the one-lane checkers, the two-lane build binds checks of its own: equal ``enq_ready`` bits, the popped lane of the watched packet, each lane's PFC arrival against the XOFF and XON rule, and ``ltm_cell_link_check``, which asserts at the top that every walker read in either half returns the link that the packet's lane wrote last. ``ltm_top_cover`` is bound in both builds and adds ten cover points of the two-lane build (two appends to one queue, the same with a pop, a merge between two heads, both halves emitting, both allocation streams taken, the last offer on stream 0, one cell released on both lanes, two PFC arrivals, two decisions on one port, a wrong-lane packet). The two-lane build's cover points are counted only by a Verilator run outside CI (``VL_BUILD=build/top-verilator-tl FULL_F=rtl/ltm_two_lane.f VL_COVERAGE=--coverage-user`` with the ``top-vl-<module>`` targets of the two-lane modules).
+Beside the one-lane checkers, the two-lane build binds checks of its own: equal ``enq_ready`` bits, the popped lane of the watched packet, each lane's PFC arrival against the XOFF and XON rule, and ``ltm_cell_link_check``, which asserts at the top that every walker read in either half returns the link that the packet's lane wrote last. ``ltm_queue_order_two_check`` checks every pop against the append order over both lanes, and ``ltm_path_two_check`` follows every cell from its allocation through its lane and half back to the free list (see Formal, Checkers). ``ltm_top_cover`` is bound in both builds and adds ten cover points of the two-lane build (two appends to one queue, the same with a pop, a merge between two heads, both halves emitting, both allocation streams taken, the last offer on stream 0, one cell released on both lanes, two PFC arrivals, two decisions on one port, a wrong-lane packet). The two-lane build's cover points are counted only by a Verilator run outside CI (``VL_BUILD=build/top-verilator-tl FULL_F=rtl/ltm_two_lane.f VL_COVERAGE=--coverage-user`` with the ``top-vl-<module>`` targets of the two-lane modules).
 
 Planned tests
 -------------
@@ -289,7 +289,7 @@ Admission has one proof of its own, on the full build, in which every input of `
 
 Properties are written over a symbolic cell or symbolic packets, free constants that the solver picks, with a small shadow in the harness that follows where the watched item is. Because yosys takes only immediate assertions or a one-expression ``assert property``, the harnesses use immediate assertions. The properties of the pool, queue and replicator proofs also run as concurrent SVA in every simulation (see Checkers below).
 
-``make formal`` runs every proof in ``FORMAL_PROOFS`` (``formal/formal.mk``), one result each (``formal.<harness>.<proof>``), and is part of ``make check``. A proof that fails, is undecided or runs past 15 minutes is a failure. ``make formal-cover`` shows which of the harnesses' main events the depths reach, and ``make formal-faults`` runs the planted faults below. Neither is part of CI.
+``make formal`` runs every proof in ``FORMAL_PROOFS`` (``formal/formal.mk``), one result each (``formal.<harness>.<proof>``), and is part of ``make check``. A proof that fails, is undecided or runs past 15 minutes is a failure. ``make formal-cover`` shows which of the harnesses' main events the depths reach, and ``make formal-faults`` runs the planted faults below (``FAULTS="T1 T2"`` runs those rows only). Neither is part of CI.
 
 Harnesses
 ~~~~~~~~~
@@ -313,6 +313,12 @@ Harnesses
    * - ``ltm_formal_path``
      - ``ltm_cell_pool``, ``ltm_queue_link``, ``ltm_dequeue``
      - Admission, the scheduler and the calendar, on port 0 with queues 0 and 1 only. Each beat takes the cell that the pool offers, and packets are unicast with one or two cells. Pops follow the rules of the dequeue harness, without maintenance pops. Port 0 gets a slot with credit in every cycle, because free slots and credits took the 30-cycle run to 13 minutes, and the dequeue harness covers the stalls. The egress side returns each address once with the tag it was sent with, at any later cycle. There are no drops, partial chains or flushes, so the maintenance walker stays idle.
+   * - ``ltm_formal_queue_two``
+     - ``ltm_queue_link`` of the two-lane build, half 0
+     - Appends on both lanes, of unique node ids, to classes 0 and 1 of ports 0 to 3 (four queues in each half, so half 1's appends pass by), and pops of half 0's queues by the rules above. Descriptors carry free bits only in the first cell and the low four timestamp bits, next to the stamp, and are zero elsewhere.
+   * - ``ltm_formal_path_two``
+     - ``ltm_cell_pool``, and ``ltm_queue_link`` and ``ltm_dequeue`` of both halves, two-lane build
+     - As for ``ltm_formal_path``, with a beat stream on each lane, packets to port 0 (half 0) or port 1 (half 1) with classes 0 and 1, a scheduler and a slot with credit in every cycle for each half, and returns on both release lanes.
    * - ``ltm_formal_deq``
      - ``ltm_queue_link``, ``ltm_dequeue`` (port walkers, maintenance walker, partial chains)
      - Admission, the cell pool, the replicator, the scheduler and the calendar. Packets are built from cells that are free, one beat per cycle, with cell-link writes for every non-first cell. A packet is appended unicast, appended as multicast with two replicas (port 0 at its last beat, port 1 later, each under a free replica id), or handed over as a partial chain. Pops follow the rules above, a non-maintenance pop only while the port's committed cells and the pops in flight are fewer than 4, a maintenance pop only with ``maint_room``. Slots, credits, port state, flush commands and the maintenance walker's release handshake, the multicast hold included, are free. The egress side returns each address once per copy with its tag, and a released cell is used again five cycles after its last release at the earliest.
@@ -404,6 +410,14 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
      - A tracked cell, a free constant, is handed out by the pool only while it is free, sent on the egress port only while its packet is queued and only once, and pushed into the free list only after the egress side has returned it. A second free constant picks a cell of an earlier packet. When the tracked cell's packet is appended to the queue that holds that packet, the tracked cell does not leave before it.
      - BMC, 30 cycles
      - 2 min 31 s
+   * - ``formal.queue.ordering_two``
+     - Two-lane build, half 0. Two symbolic packets appended to one queue in that order, on either lane and in one cycle or two, leave it in that order, and the first leaves exactly at its turn, with its descriptor and the lane that appended it on ``done_lane``. Every popped node was queued, and every pop reports its node's lane and the popped queue. Each queue's count over both sub-queues and both staged appends is the harness's, its empty flag follows it, and half 1's queues read empty.
+     - BMC, 8 cycles (ABC ``bmc3``)
+     - @Q2TIME@
+   * - ``formal.path.round_trip_two``
+     - The assertions of ``formal.path.round_trip`` in the two-lane build. The tracked cell is also handed to one lane at a time and sent only by the half of its packet's queue. The earlier packet may be on either lane, and appended in the tracked packet's cycle on lane 0.
+     - BMC, 26 cycles (ABC ``bmc3``)
+     - @P2TIME@
 
 The pool harness also asserts the invariants we wrote for an unbounded proof of conservation, for all 16 cells and not only the watched one:
 
@@ -418,6 +432,10 @@ We tried to close the induction over this set and did not succeed. The induction
 The path harness needs 30 cycles for its main case. The release-count sweep takes the first 17, the first cell is allocated in cycle 17, and the tracked cell, the second cell of a packet queued behind a one-cell packet in the same queue, is pushed into the free list in cycle 29 at the earliest (``make formal-cover``, ``c_round_trip_behind``).
 
 Two attempts at an unbounded proof of the path harness failed. k-induction at k = 10 (smtbmc with bitwuzla) meets a counterexample from an unreachable state within 12 s, because the harness asserts no invariants of the queue link manager and the dequeue engine, and ABC's ``pdr`` had proved none of its four properties after 10 minutes. So ``formal.path.round_trip`` is a BMC of 30 cycles.
+
+The two-lane queue harness proves half 0 only. The halves are one unit with another ``HALF``, and half 1's queues are still appended to, so the half filter is part of the proof. With both halves in the model, ABC's ``bmc3`` needed 105 s of solver time for 7 cycles and yices had not finished the 7th after three minutes, where one half takes 155 s for 8 cycles. The cover task (``make formal-cover``) reaches two appends to the watched queue in one cycle at cycle 2, the same with a pop of that queue while its table holds one packet at cycle 3, a lane-1 packet leaving right behind the lane-0 packet of its cycle at cycle 3, and a pop that takes lane 1's refilled second at cycle 7. The append stamps do not wrap within 8 cycles. A queue holds at most ``NUM_NODES`` (24) packets and is popped at most every second cycle, so its 64 stamps go round only after about 80 cycles, and ``c_stamp_wrap`` stays unreached. @INDUCT@
+
+``formal.path.round_trip_two`` is a BMC of 26 cycles. After the 17-cycle sweep, a cell comes back to the free list through each lane and through each half at cycle 25 (``c_lane0``, ``c_lane1``, ``c_half0``, ``c_half1``), and a cell appended behind an earlier packet of the other lane in the same queue is sent at cycle 23 (``c_sent_behind_other``), so the order assertion is reached. Such a cell is back in the free list only at cycle 27 (``c_behind_other``, outside the depth). ABC's ``bmc3`` took 166 s for cycle 25 alone and had not finished cycle 26 after two minutes, and smtbmc with bitwuzla had not finished cycle 26 after four minutes, so a depth of 28 would not fit the five minutes a proof may take in CI.
 
 The queue harness keeps one shadow FIFO per queue, head first, holding up to eight packets, which no run of 8 cycles exceeds. ``formal.queue.state`` checks the queue link manager's state against it in every cycle, as listed in the table below. A wrong table entry or link write fails that proof in the cycle it is written, not only when the packet behind it reaches a pop. For example, a link word written behind the head instead of the tail (F19 below) fails it in cycle 5, while ``formal.queue.ordering`` passes with that fault, because the packet that would read the word does not leave within 8 cycles. Each cycle of these checks costs far more solver time than the ordering properties alone (cycle 5 takes close to two minutes), so the state run stops at 6 cycles. The link RAM words and refill reads that it checks are first written and read in cycle 6, so only their checks of pending writes and of the table flops are reached.
 
@@ -478,6 +496,12 @@ The same properties run as concurrent SVA in every simulation, bound in ``dv/che
    * - ``ltm_queue_order_check``
      - ``ltm_queue_link``
      - The order, turn and descriptor properties of the queue ordering proof, and the count and empty properties of the occupancy proof for all 64 queues.
+   * - ``ltm_queue_order_two_check``
+     - ``ltm_queue_link``, two-lane build
+     - ``formal.queue.ordering_two`` for every pop rather than two watched packets. Each append is numbered in its queue without wrapping, lane 0 before lane 1 in one cycle, and every pop must return the lowest number still queued, from the lane that appended it. The other half's queues read empty. At the end of the run it prints the pops checked, two appends to one queue in a cycle, the same with a pop of the one-packet queue, lane changes between pops of a queue and pops whose heads straddle the stamp wrap.
+   * - ``ltm_path_two_check``
+     - ``ltm_top``, two-lane build
+     - ``formal.path.round_trip_two`` for every cell. A cell is handed out only while free and to one lane, sent only while held, and freed only while held and once every address sent has been released. A unicast cell is sent once, by the half of its packet's queue, and a unicast packet leaves after every earlier packet of its queue. At the end it prints the unicast round trips by lane and half.
    * - ``ltm_maint_wait_check``
      - ``ltm_top``, in ``dv/check/ltm_maint_wait_bind.sv``
      - No multicast cell leaves while the hold is up. The hold rises after the walker's held release has lost 16 cycles to counted egress releases, and lasts until its grant. The held release waits at most 23 cycles before the hold and at most 23 + M cycles in all (the bound of ``formal.maint.wait``), with M counted from the multicast addresses on ``egr_cell`` and ``rel_valid``.
@@ -600,5 +624,25 @@ The faults are deliberate test bugs. Each is a one-line change in ``formal/fault
      - A later cell is sent from the address after the cell before it instead of its link (``ltm_port_walker``).
      - ``formal.deq.order``
      - fails (BMC counterexample)
+   * - T1
+     - The pop merge takes the sub-queue whose head has the younger stamp (``ltm_queue_link``).
+     - ``formal.queue.ordering_two``
+     - fails (BMC counterexample, cycle 4)
+   * - T2
+     - Two appends to one queue in a cycle advance its stamp by one, so the next append repeats a stamp (``ltm_queue_link``).
+     - ``formal.queue.ordering_two``
+     - fails (BMC counterexample, cycle 5)
+   * - T3
+     - A pop of a queue with no packet in its table takes lane 1's staged append ahead of lane 0's (``ltm_queue_link``).
+     - ``formal.queue.ordering_two``
+     - fails (BMC counterexample, cycle 3)
+   * - T4
+     - A walker's cell-link read is answered from the other lane's RAM (``ltm_queue_link``).
+     - ``formal.path.round_trip_two``
+     - fails (BMC counterexample, cycle 24)
+   * - T5
+     - Every popped packet reports lane 0, so the walker of a lane-1 packet reads lane 0's cell links (``ltm_queue_link``).
+     - ``formal.path.round_trip_two``
+     - fails (BMC counterexample, cycle 24)
 
 ``formal/vcd_rows.py`` prints chosen signals of a counterexample trace, one line per cycle, for example ``python3 formal/vcd_rows.py build/formal/faults/M1/run/engine_0/trace.vcd u_cell_pool.maint_held u_cell_pool.grant_maint``.

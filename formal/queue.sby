@@ -7,6 +7,7 @@ state_induct one
 occupancy one
 cover one cover_mode
 ordering_two two
+ordering_two_induct two
 cover_two two cover_mode
 
 [options]
@@ -23,10 +24,13 @@ occupancy: mode prove
 occupancy: depth 8
 ordering_two: mode bmc
 ordering_two: depth 8
+ordering_two_induct: mode prove
+ordering_two_induct: depth 8
 
 [engines]
 one: smtbmc yices
 ordering_two: abc bmc3
+ordering_two_induct: smtbmc yices
 cover_two: smtbmc yices
 
 [script]
@@ -36,6 +40,7 @@ state_induct: read_slang -D LTM_FORMAL -D PROVE_ORDERING -D PROVE_STATE -f forma
 occupancy: read_slang -D LTM_FORMAL -D PROVE_OCCUPANCY -f formal/queue.f --top ltm_formal_queue
 cover: read_slang -D LTM_FORMAL -D COVER -f formal/queue.f --top ltm_formal_queue
 ordering_two: read_slang -D LTM_FORMAL -D LTM_TWO_LANE -f formal/queue_two.f --top ltm_formal_queue_two
+ordering_two_induct: read_slang -D LTM_FORMAL -D LTM_TWO_LANE -f formal/queue_two.f --top ltm_formal_queue_two
 cover_two: read_slang -D LTM_FORMAL -D LTM_TWO_LANE -D COVER -f formal/queue_two.f --top ltm_formal_queue_two
 one: prep -top ltm_formal_queue
 two: prep -top ltm_formal_queue_two
