@@ -335,7 +335,7 @@ Harnesses
 Proofs
 ~~~~~~
 
-Times are the elapsed time of each proof in one ``make formal`` run with one job at a time, which took 3 min 15 s in all, model building included, before ``formal.pool.maint_share``, ``formal.adm.fits`` and the replicator proofs were added (each measured alone with ``make formal-<harness>.<proof>``, the replicator proofs while other proofs ran on the machine). Most of the 85 s of ``formal.adm.fits`` is the reading of admission at full size. The times of ``formal.pool.conservation`` and ``formal.path.round_trip`` come from ``make formal-pool.conservation`` and ``make formal-path.round_trip``, run one after the other while other work loaded the machine. The times of ``formal.queue.ordering``, ``formal.queue.state`` and the three dequeue proofs were also measured alone, after the harness changes for them.
+Times are the elapsed time of each proof in one ``make formal`` run with one job at a time, which took 3 min 15 s in all, model building included, before ``formal.pool.maint_share``, ``formal.adm.fits`` and the replicator proofs were added (each measured alone with ``make formal-<harness>.<proof>``, the replicator proofs while other proofs ran on the machine). Most of the 85 s of ``formal.adm.fits`` is the reading of admission at full size. The times of ``formal.pool.conservation`` and ``formal.path.round_trip`` come from ``make formal-pool.conservation`` and ``make formal-path.round_trip``, run one after the other while other work loaded the machine. The times of ``formal.queue.ordering``, ``formal.queue.state`` and the three dequeue proofs were also measured alone, after the harness changes for them. The two two-lane proofs were timed together, each with its own make target, while other work loaded the machine.
 
 .. list-table::
    :header-rows: 1
@@ -413,11 +413,11 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
    * - ``formal.queue.ordering_two``
      - Two-lane build, half 0. Two symbolic packets appended to one queue in that order, on either lane and in one cycle or two, leave it in that order, and the first leaves exactly at its turn, with its descriptor and the lane that appended it on ``done_lane``. Every popped node was queued, and every pop reports its node's lane and the popped queue. Each queue's count over both sub-queues and both staged appends is the harness's, its empty flag follows it, and half 1's queues read empty.
      - BMC, 8 cycles (ABC ``bmc3``)
-     - @Q2TIME@
+     - 1 min 13 s (``make formal-queue.ordering_two``)
    * - ``formal.path.round_trip_two``
      - The assertions of ``formal.path.round_trip`` in the two-lane build. The tracked cell is also handed to one lane at a time and sent only by the half of its packet's queue. The earlier packet may be on either lane, and appended in the tracked packet's cycle on lane 0.
      - BMC, 26 cycles (ABC ``bmc3``)
-     - @P2TIME@
+     - 2 min 33 s (``make formal-path.round_trip_two``)
 
 The pool harness also asserts the invariants we wrote for an unbounded proof of conservation, for all 16 cells and not only the watched one:
 
@@ -433,7 +433,7 @@ The path harness needs 30 cycles for its main case. The release-count sweep take
 
 Two attempts at an unbounded proof of the path harness failed. k-induction at k = 10 (smtbmc with bitwuzla) meets a counterexample from an unreachable state within 12 s, because the harness asserts no invariants of the queue link manager and the dequeue engine, and ABC's ``pdr`` had proved none of its four properties after 10 minutes. So ``formal.path.round_trip`` is a BMC of 30 cycles.
 
-The two-lane queue harness proves half 0 only. The halves are one unit with another ``HALF``, and half 1's queues are still appended to, so the half filter is part of the proof. With both halves in the model, ABC's ``bmc3`` needed 105 s of solver time for 7 cycles and yices had not finished the 7th after three minutes, where one half takes 155 s for 8 cycles. The cover task (``make formal-cover``) reaches two appends to the watched queue in one cycle at cycle 2, the same with a pop of that queue while its table holds one packet at cycle 3, a lane-1 packet leaving right behind the lane-0 packet of its cycle at cycle 3, and a pop that takes lane 1's refilled second at cycle 7. The append stamps do not wrap within 8 cycles. A queue holds at most ``NUM_NODES`` (24) packets and is popped at most every second cycle, so its 64 stamps go round only after about 80 cycles, and ``c_stamp_wrap`` stays unreached. @INDUCT@
+The two-lane queue harness proves half 0 only. The halves are one unit with another ``HALF``, and half 1's queues are still appended to, so the half filter is part of the proof. With both halves in the model, ABC's ``bmc3`` needed 105 s of solver time for 7 cycles and yices had not finished the 7th after three minutes, and one half's 8 cycles took 155 s on the same loaded machine. The cover task (``make formal-cover``) reaches two appends to the watched queue in one cycle at cycle 2, the same with a pop of that queue while its table holds one packet at cycle 3, a lane-1 packet leaving right behind the lane-0 packet of its cycle at cycle 3, and a pop that takes lane 1's refilled second at cycle 7. The append stamps do not wrap within 8 cycles. A queue holds at most ``NUM_NODES`` (24) packets and is popped at most every second cycle, so its 64 stamps go round only after about 80 cycles, and ``c_stamp_wrap`` stays unreached. A stamp compare that ignores the wrap passes the proof (see Known issues, Weaknesses). The k-induction of the harness as it is (the ``ordering_two_induct`` task, outside CI) fails its step at k = 8 within 3 s on ``a_count``, from a state that reset cannot reach, because the harness asserts nothing about the sub-queues' tables, refill pipelines and link RAMs. The one-lane set of such invariants (``formal.queue.state`` below) did not close for one lane, and a two-lane set needs both lanes' sub-queues and the stamps besides, so the proof stays a BMC. ABC's ``pdr`` on the same task had proved 3 of its properties after 8 minutes.
 
 ``formal.path.round_trip_two`` is a BMC of 26 cycles. After the 17-cycle sweep, a cell comes back to the free list through each lane and through each half at cycle 25 (``c_lane0``, ``c_lane1``, ``c_half0``, ``c_half1``), and a cell appended behind an earlier packet of the other lane in the same queue is sent at cycle 23 (``c_sent_behind_other``), so the order assertion is reached. Such a cell is back in the free list only at cycle 27 (``c_behind_other``, outside the depth). ABC's ``bmc3`` took 166 s for cycle 25 alone and had not finished cycle 26 after two minutes, and smtbmc with bitwuzla had not finished cycle 26 after four minutes, so a depth of 28 would not fit the five minutes a proof may take in CI.
 
@@ -497,10 +497,10 @@ The same properties run as concurrent SVA in every simulation, bound in ``dv/che
      - ``ltm_queue_link``
      - The order, turn and descriptor properties of the queue ordering proof, and the count and empty properties of the occupancy proof for all 64 queues.
    * - ``ltm_queue_order_two_check``
-     - ``ltm_queue_link``, two-lane build
+     - ``ltm_queue_link`` of the two-lane build, in ``dv/check/ltm_queue_link_bind.sv``
      - ``formal.queue.ordering_two`` for every pop rather than two watched packets. Each append is numbered in its queue without wrapping, lane 0 before lane 1 in one cycle, and every pop must return the lowest number still queued, from the lane that appended it. The other half's queues read empty. At the end of the run it prints the pops checked, two appends to one queue in a cycle, the same with a pop of the one-packet queue, lane changes between pops of a queue and pops whose heads straddle the stamp wrap.
    * - ``ltm_path_two_check``
-     - ``ltm_top``, two-lane build
+     - ``ltm_top`` of the two-lane build, in ``dv/check/ltm_top_bind.sv``
      - ``formal.path.round_trip_two`` for every cell. A cell is handed out only while free and to one lane, sent only while held, and freed only while held and once every address sent has been released. A unicast cell is sent once, by the half of its packet's queue, and a unicast packet leaves after every earlier packet of its queue. At the end it prints the unicast round trips by lane and half.
    * - ``ltm_maint_wait_check``
      - ``ltm_top``, in ``dv/check/ltm_maint_wait_bind.sv``
