@@ -1,5 +1,14 @@
 // Cover points of the test plan seen from the top: ports, unit interfaces and a few
 // unit signals that the checkers also watch
+
+// Mode bins of each build, named after its own modes
+`ifdef LTM_TWO_LANE
+`define LTM_MODE_BINS bins m4x100g = {MODE_4X100G}; bins m8x50g = {MODE_8X50G};
+`else
+`define LTM_MODE_BINS \
+      bins m2x100g = {MODE_2X100G}; bins m4x50g = {MODE_4X50G}; bins m8x25g = {MODE_8X25G};
+`endif
+
 module ltm_top_cover
   import ltm_pkg::*;
 #(
@@ -146,7 +155,7 @@ module ltm_top_cover
 
   covergroup cg_pick_tier with function sample (breakout_e value, tier_e tier);
     cp_mode: coverpoint value {
-      bins m2x100g = {MODE_2X100G}; bins m4x50g = {MODE_4X50G}; bins m8x25g = {MODE_8X25G};
+      `LTM_MODE_BINS
     }
     cp_pick: coverpoint tier {
       bins strict = {TIER_STRICT}; bins guaranteed = {TIER_GUAR}; bins dwrr = {TIER_DWRR};
@@ -157,13 +166,13 @@ module ltm_top_cover
 
   covergroup cg_commit_limit with function sample (breakout_e value);
     cp_mode: coverpoint value {
-      bins m2x100g = {MODE_2X100G}; bins m4x50g = {MODE_4X50G}; bins m8x25g = {MODE_8X25G};
+      `LTM_MODE_BINS
     }
   endgroup
 
   covergroup cg_line_rate with function sample (breakout_e value, bit enqueue);
     cp_mode: coverpoint value {
-      bins m2x100g = {MODE_2X100G}; bins m4x50g = {MODE_4X50G}; bins m8x25g = {MODE_8X25G};
+      `LTM_MODE_BINS
     }
     cp_side: coverpoint enqueue {bins egress = {0}; bins enqueue = {1};}
     x_mode_side: cross cp_mode, cp_side;
@@ -171,7 +180,7 @@ module ltm_top_cover
 
   covergroup cg_pause with function sample (breakout_e value);
     cp_mode: coverpoint value {
-      bins m2x100g = {MODE_2X100G}; bins m4x50g = {MODE_4X50G}; bins m8x25g = {MODE_8X25G};
+      `LTM_MODE_BINS
     }
   endgroup
 
@@ -219,7 +228,10 @@ module ltm_top_cover
   /* verilator lint_on VARHIDDEN */
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // The two-lane modes keep the limits of the one-lane sequences they run, 4 in 4x100G
+  // and 3 in 8x50G
   function automatic int unsigned commit_limit(input breakout_e value);
+    if (LANES > 1) return value == MODE_4X100G ? 4 : 3;
     case (value)
       MODE_2X100G: return 4;
       MODE_4X50G:  return 3;
@@ -851,3 +863,5 @@ module ltm_top_cover
   end
 
 endmodule
+
+`undef LTM_MODE_BINS
