@@ -1,0 +1,86 @@
+"""PFC frames of every ingress port and every priority in the two-lane build."""
+import cocotb
+
+from ltm_env import regs
+from ltm_env.env import LtmEnv
+from ltm_env.params import MAX_PKT_BYTES, MODE_8X50G, NUM_PORTS, group_of
+from ltm_env.pfc import PfcMonitor
+from ltm_env.thresholds import fail_if, hold_classes
+from ltm_env.traffic import PacketFactory
+from ltm_env.two_lane import bring_up
+
+XOFF_RAISE_CYCLES = 8
+INGRESS_POOL = 2048
+HEADROOM = 200
+# LOSSLESS takes at most four priorities per port, so even ports take 0 to 3 and odd ports 4 to 7
+LOSSLESS = {port: 0x0F if port % 2 == 0 else 0xF0 for port in range(NUM_PORTS)}
+REFRESH = {port: 200 + 23 * port for port in range(NUM_PORTS)}
+QUANTA = {port: 0x1000 + 0x111 * port for port in range(NUM_PORTS)}
+REFRESH_FRAMES = 3
+
+
+@cocotb.test(timeout_time=10, timeout_unit="ms")
+async def every_port_and_priority(dut):
+    """8x50G: all eight ingress ports, on both lanes, with four lossless priorities each, every
+    group in XOFF through headroom. Each port sends the frame that sets its four bits, a frame
+    every PFC_REFRESH cycles with the same vector and its committed quanta while the groups
+    stay full, and one frame that clears the vector once they drain."""
+    env = LtmEnv(dut, seed=661, max_cycles=200_000)
+    admission = await bring_up(env, MODE_8X50G, hold=range(NUM_PORTS))
+    monitor = PfcMonitor(env)
+    factory = PacketFactory()
+    problems = []
+    settings = [(regs.INGRESS_POOL, INGRESS_POOL)]
+    groups = []
+    for src_port, mask in LOSSLESS.items():
+        settings += [(regs.lossless(src_port), mask), (regs.pfc_quanta(src_port), QUANTA[src_port]),
+                     (regs.pfc_refresh(src_port), REFRESH[src_port])]
+        for pri in range(8):
+            if (mask >> pri) & 1:
+                groups.append(group_of(src_port, pri))
+                settings += [(regs.g_alpha(group_of(src_port, pri)), 0),
+                             (regs.g_headroom(group_of(src_port, pri)), HEADROOM)]
+    await admission.apply(settings)
+
+    # With alpha 0 each group's limit is a few cells, so every jumbo goes to headroom
+    for src_port, mask in LOSSLESS.items():
+        for pri in range(8):
+            if (mask >> pri) & 1:
+                env.ingress.send(factory.packet(MAX_PKT_BYTES, port=(src_port + pri) % NUM_PORTS, tc=pri,
+                                                src_port=src_port, pri=pri))
+    await env.wait_until(env.ingress.idle, 4_000, "packets sent")
+    await env.wait_until(lambda: all(env.model.xoff[group] == {True} for group in groups), 200,
+                         "every group in XOFF in the model")
+    await env.cycles(XOFF_RAISE_CYCLES + 4)
+    start = env.cycle
+    window = REFRESH_FRAMES * max(REFRESH.values()) + 40
+    await env.cycles(window)
+    for src_port, period in REFRESH.items():
+        pulses = monitor.pulses_of(src_port, start)
+        gaps = sorted({b[0] - a[0] for a, b in zip(pulses, pulses[1:])})
+        vectors = sorted({pulse[2] for pulse in pulses})
+        env.log.info("port %d, priorities 0x%02x in XOFF: %d frames, gaps %s, PFC_REFRESH %d", src_port,
+                     LOSSLESS[src_port], len(pulses), gaps, period)
+        if gaps != [period]:
+            problems.append(f"port {src_port}: frames {gaps} cycles apart while XOFF holds, PFC_REFRESH {period}")
+        if len(pulses) < window // period:
+            problems.append(f"port {src_port}: {len(pulses)} frames in {window} cycles, PFC_REFRESH {period}")
+        if vectors != [LOSSLESS[src_port]]:
+            problems.append(f"port {src_port}: refresh frames carry {vectors}, priorities "
+                            f"0x{LOSSLESS[src_port]:02x} are in XOFF")
+        if any(pulse[3] != QUANTA[src_port] for pulse in pulses):
+            problems.append(f"port {src_port}: frame quanta {sorted({pulse[3] for pulse in pulses})}, "
+                            f"committed 0x{QUANTA[src_port]:04x}")
+
+    hold_classes(env, range(NUM_PORTS), on=False)
+    await admission.quiet(queues="all", groups="all")
+    end = env.cycle
+    await env.cycles(2 * max(REFRESH.values()))
+    for src_port in REFRESH:
+        pulses = monitor.pulses_of(src_port)
+        if not pulses or pulses[-1][2] != 0:
+            problems.append(f"port {src_port}: last frame {pulses[-1] if pulses else None} does not clear "
+                            f"the vector")
+        if monitor.pulses_of(src_port, end):
+            problems.append(f"port {src_port}: frames {monitor.pulses_of(src_port, end)} after the vector cleared")
+    fail_if(problems + monitor.problems, "PFC frames of every port and priority")
