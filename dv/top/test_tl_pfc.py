@@ -1,8 +1,9 @@
-"""PFC frames of every ingress port and every priority in the two-lane build."""
+"""PFC frames of every ingress port and every priority, and lossless drops beyond headroom, in the two-lane build."""
 import cocotb
 
 from ltm_env import regs
 from ltm_env.env import LtmEnv
+from ltm_env.model import LOSSLESS_DROP
 from ltm_env.params import MAX_PKT_BYTES, MODE_8X50G, NUM_PORTS, group_of
 from ltm_env.pfc import PfcMonitor
 from ltm_env.thresholds import fail_if, hold_classes
@@ -17,6 +18,9 @@ LOSSLESS = {port: 0x0F if port % 2 == 0 else 0xF0 for port in range(NUM_PORTS)}
 REFRESH = {port: 200 + 23 * port for port in range(NUM_PORTS)}
 QUANTA = {port: 0x1000 + 0x111 * port for port in range(NUM_PORTS)}
 REFRESH_FRAMES = 3
+LOSSLESS_HEADROOM = 40
+# Cycles from a first beat until the event counters show its packet, with margin
+EVENT_SETTLE = 8
 
 
 @cocotb.test(timeout_time=10, timeout_unit="ms")
@@ -84,3 +88,37 @@ async def every_port_and_priority(dut):
         if monitor.pulses_of(src_port, end):
             problems.append(f"port {src_port}: frames {monitor.pulses_of(src_port, end)} after the vector cleared")
     fail_if(problems + monitor.problems, "PFC frames of every port and priority")
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def lossless_drop_beyond_headroom(dut):
+    """8x50G: one lossless group on each lane with 40 cells of headroom and alpha 0, its port
+    held. The first jumbo of each goes to headroom, and the next two find no room and are
+    dropped as lossless drops, counted in CNT_LOSSLESS_DROP and in their queue's counter as
+    the model gives. Once the port resumes, the groups drain and leave XOFF."""
+    env = LtmEnv(dut, seed=662, max_cycles=120_000)
+    admission = await bring_up(env, MODE_8X50G, hold=[4])
+    factory = PacketFactory()
+    sources = (2, 3)
+    pri = 5
+    settings = [(regs.INGRESS_POOL, INGRESS_POOL)]
+    for src_port in sources:
+        settings += [(regs.lossless(src_port), 1 << pri), (regs.g_alpha(group_of(src_port, pri)), 0),
+                     (regs.g_headroom(group_of(src_port, pri)), LOSSLESS_HEADROOM)]
+    await admission.apply(settings)
+    for _ in range(3):
+        for src_port in sources:
+            env.ingress.send(factory.packet(MAX_PKT_BYTES, port=4, tc=pri, src_port=src_port, pri=pri))
+    await env.wait_until(env.ingress.idle, 2_000, "packets sent")
+    await env.cycles(EVENT_SETTLE)
+    problems = []
+    dropped = await admission.counter(regs.CNT_LOSSLESS_DROP)
+    expected = env.model.events[LOSSLESS_DROP]
+    env.log.info("lossless drops beyond headroom: CNT_LOSSLESS_DROP %d, the model drops %d", dropped, expected)
+    if expected != 2 * len(sources):
+        problems.append(f"the model drops {expected} lossless jumbos, the case expects two of each group")
+    if dropped != expected:
+        problems.append(f"CNT_LOSSLESS_DROP {dropped}, the model drops {expected}")
+    hold_classes(env, [4], on=False)
+    await admission.quiet(queues="all", groups="all")
+    fail_if(problems, "lossless drop beyond headroom")
