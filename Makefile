@@ -316,7 +316,8 @@ top-vl-%: $(VL_BUILD)/Vtop
 COVERAGE := $(BUILD)/coverage
 VL_DATA  := $(addprefix $(VL_BUILD)/,$(addsuffix .dat,$(TOP_TESTS)))
 
-coverage: top-verilator
+coverage: top-verilator top-verilator-tl
+	@$(coverage_tl_gate)
 	mkdir -p $(RESULTS) $(COVERAGE)
 	rm -f $(RESULTS)/coverage.status $(COVERAGE)/*
 	verilator_coverage --write $(COVERAGE)/ltm.dat $(VL_DATA) \
@@ -325,6 +326,57 @@ coverage: top-verilator
 	  > $(COVERAGE)/summary.txt; status=$$?; cat $(COVERAGE)/summary.txt 2>/dev/null; \
 	  if [ $$status = 0 ]; then echo pass; else echo fail; fi > $(RESULTS)/coverage.status; \
 	  test $$status = 0
+	test "$$(cat $(RESULTS)/coverage-tl.status)" = pass
+
+# The two-lane modules under Verilator on a model of the full two-lane build, with their own
+# data files and gate. The build time and each module's run time are written beside the
+# model (build.time, MODULE.time) and listed by the gate.
+# The tests reach only the top's ports, so only the top is made public, and the model's C++ is
+# compiled at -O1, which took about a fifth of the compile time of the default -Os.
+VL_TL_BUILD    ?= $(BUILD)/top-verilator-tl
+VL_TL_FLAGS    := $(filter-out --public-flat-rw,$(VL_FLAGS)) --public-depth 1
+VL_TL_OPT      ?= OPT_FAST=-O1
+VL_TL_SOURCES  := $(filter %.sv,$(shell cat $(FULL_F) $(TWO_LANE_F) $(SIM_F) dv/top/tb.f))
+COVERAGE_TL    := $(BUILD)/coverage-tl
+VL_TL_DATA     := $(addprefix $(VL_TL_BUILD)/,$(addsuffix .dat,$(TL_TESTS)))
+TL_EXCLUSIONS  := dv/coverage_exclusions_tl.txt
+
+$(VL_TL_BUILD)/Vtop: $(VENV)/.done $(FULL_F) $(TWO_LANE_F) $(SIM_F) dv/top/tb.f $(VL_TL_SOURCES)
+	mkdir -p $(VL_TL_BUILD)
+	rm -f $(VL_TL_BUILD)/build.time
+	start=$$(date +%s) && \
+	verilator -cc --exe -Mdir $(VL_TL_BUILD) --top-module $(TOP) $(VL_TL_FLAGS) \
+	  -LDFLAGS "-Wl,-rpath,$$($(PYTHON) -m cocotb_tools.config --lib-dir) -L$$($(PYTHON) -m cocotb_tools.config --lib-dir) -lcocotbvpi_verilator" \
+	  -f $(TWO_LANE_F) -f $(SIM_F) -f dv/top/tb.f \
+	  $$($(PYTHON) -m cocotb_tools.config --share)/lib/verilator/verilator.cpp > $(VL_TL_BUILD)/build.log 2>&1 && \
+	$(MAKE) -C $(VL_TL_BUILD) -f Vtop.mk $(VL_TL_OPT) >> $(VL_TL_BUILD)/build.log 2>&1 && \
+	echo "model $$(( $$(date +%s) - start )) s" > $(VL_TL_BUILD)/build.time
+
+.PHONY: top-verilator-tl coverage-tl
+top-verilator-tl: $(addprefix top-vl-tl-,$(TL_TESTS))
+top-vl-tl-%: $(VL_TL_BUILD)/Vtop
+	mkdir -p $(RESULTS)
+	rm -f $(RESULTS)/top-vl-tl.$*.xml $(VL_TL_BUILD)/$*.dat $(VL_TL_BUILD)/$*.time
+	start=$$(date +%s); cd $(VL_TL_BUILD) && COCOTB_TEST_MODULES=$* COCOTB_RESULTS_FILE=$(abspath $(RESULTS))/top-vl-tl.$*.xml \
+	  PYTHONPATH=$(abspath dv/top) $(COCOTB_ENV) ./Vtop +verilator+coverage+file+$*.dat > $*.log 2>&1; \
+	  echo "$* $$(( $$(date +%s) - start )) s" > $*.time; true
+	$(PYTHON) dv/top/sim_errors.py $(VL_TL_BUILD)/$*.log $(RESULTS)/top-vl-tl.$*.xml
+
+# The gate of the two-lane build, as the one-lane gate with its own exclusions. A missing
+# data file fails the merge.
+coverage_tl_gate = mkdir -p $(RESULTS) $(COVERAGE_TL); \
+  rm -f $(RESULTS)/coverage-tl.status $(COVERAGE_TL)/*; \
+  verilator_coverage --write $(COVERAGE_TL)/ltm.dat $(VL_TL_DATA) \
+  && verilator_coverage --write-info $(COVERAGE_TL)/ltm.info $(COVERAGE_TL)/ltm.dat \
+  && python3 dv/coverage.py $(COVERAGE_TL)/ltm.info $(COVERAGE_TL)/ltm.dat $(TL_EXCLUSIONS) \
+  > $(COVERAGE_TL)/summary.txt; status=$$?; cat $(COVERAGE_TL)/summary.txt 2>/dev/null; \
+  cat $(VL_TL_BUILD)/build.time $(addprefix $(VL_TL_BUILD)/,$(addsuffix .time,$(TL_TESTS))) 2>/dev/null; \
+  if [ $$status = 0 ]; then echo pass; else echo fail; fi > $(RESULTS)/coverage-tl.status
+
+coverage-tl: top-verilator-tl
+	@$(coverage_tl_gate)
+	@echo "coverage-tl: $$(cat $(RESULTS)/coverage-tl.status)"
+	test "$$(cat $(RESULTS)/coverage-tl.status)" = pass
 
 include dv/mutants/mutants.mk
 include formal/formal.mk
@@ -334,6 +386,9 @@ TESTS  := $(addprefix unit.,$(UNITS)) $(addprefix unit-reduced.,$(UNITS)) \
   $(addprefix unit-tl.,$(TL_UNITS)) $(addprefix top-tl.,$(TL_TESTS))
 CHECKS := $(addprefix lint.verilator.,$(CI_BUILDS)) $(addprefix lint.slang.,$(CI_BUILDS)) \
   $(addprefix elab.,$(CI_BUILDS)) $(TESTS) coverage $(addprefix mutant.,$(MUTANT_IDS)) $(FORMAL_CHECKS)
+
+# The two-lane model's runs and gate, which make coverage runs
+CHECKS += $(addprefix top-vl-tl.,$(TL_TESTS)) coverage-tl
 
 test:
 	rm -rf $(RESULTS)/unit.* $(RESULTS)/unit-reduced.* $(RESULTS)/top.* $(RESULTS)/top-vl.* \
