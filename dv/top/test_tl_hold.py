@@ -32,6 +32,15 @@ UNICAST_DEPTH = 64
 # Ports that take unicast alone; every other port of the mode takes multicast
 UNICAST_PORTS = {MODE_8X50G: (6, 7), MODE_4X100G: (3,)}
 
+# Multicast ports at a deep credit setting: bursts that run until every held multicast
+# address is back, on one release lane, so a hold lasts about its M. Jumbo flushed packets
+# keep the walker busy over several bursts.
+DEEP_DEPTH = 64
+DEEP_BURST_MAX = 1 << 20
+DEEP_LENGTH = 9216
+NEAR_SHARE = 0.75
+HOLD_EXTRA = 8
+
 # Traffic
 STREAM_CLASSES = (1, 3)
 UNICAST_CLASS = 2
@@ -54,9 +63,11 @@ class BurstReturns:
     Unicast addresses go back on the other lanes and between bursts. In prompt mode
     everything goes back as soon as a lane is free."""
 
-    def __init__(self, env, multicast_ports):
+    def __init__(self, env, multicast_ports, depth=CREDIT_DEPTH, burst_max=BURST_MAX):
         self.env = env
         self.multicast_ports = multicast_ports
+        self.depth = depth
+        self.burst_max = burst_max
         self.prompt = True
         self.lanes = tuple(range(HALVES))
         self.bursting = False
@@ -64,7 +75,7 @@ class BurstReturns:
         self.bursts = 0
         self.owed = [0] * NUM_PORTS
         self.next_port = 0
-        self.burst_at = int(BURST_SHARE * CREDIT_DEPTH * len(self.multicast_ports))
+        self.burst_at = int(BURST_SHARE * depth * len(self.multicast_ports))
         env.egress.drive = self.drive
 
     def start(self, lanes):
@@ -107,11 +118,11 @@ class BurstReturns:
         egress = self.env.egress
         held = sum(1 for state in egress.ports for entry in state.fifo if is_multicast(entry[1]))
         if self.bursting:
-            if held < len(self.lanes) or cycle - self.since >= BURST_MAX:
+            if held < len(self.lanes) or cycle - self.since >= self.burst_max:
                 self.bursting = False
                 self.since = cycle
         else:
-            full = any(egress.ports[port].outstanding >= CREDIT_DEPTH - CREDIT_MARGIN for port in self.multicast_ports)
+            full = any(egress.ports[port].outstanding >= self.depth - CREDIT_MARGIN for port in self.multicast_ports)
             if full or (cycle - self.since >= FILL_MIN and held >= self.burst_at):
                 self.bursting = True
                 self.since = cycle
@@ -249,18 +260,25 @@ def stream_source(env, factory, multicast_ports, unicast_ports, seed):
     return source
 
 
-def flushed_packets(factory, tc):
+def flushed_packets(factory, tc, length=FLUSHED_LENGTH):
     """Multicast to ports 0 and 1, one in each half, from both lanes."""
     plans = []
     for index in range(FLUSHED_PACKETS):
-        plans += factory.packet(FLUSHED_LENGTH, port_mask=0b11, tc=tc, src_port=index % HALVES, pri=tc)
+        plans += factory.packet(length, port_mask=0b11, tc=tc, src_port=index % HALVES, pri=tc)
     return plans
 
 
-async def flush_under_bursts(env, stream, returns, watch, mode, queues, what, lanes=(0, 1), held=True):
+def table_bound(mode, depth):
+    """24 + M, with M at most the credit depths of the mode's ports plus one per release lane
+    (interface, Two-lane build)"""
+    return RELEASE_CYCLES + ports_of_mode(mode) * depth + HALVES
+
+
+async def flush_under_bursts(env, stream, returns, watch, mode, queues, what, lanes=(0, 1), held=True,
+                             table=None):
     """Flush the queues under bursts of multicast returns on the given release lanes.
     FLUSH_DONE of each must come within the walker bound, and the hold must be seen in both
-    halves, or in neither when held is False."""
+    halves, or in neither when held is False. Returns the holds as (start, cycles, M)."""
     model = env.model
     ports = ports_of_mode(mode)
     spacing = ports // HALVES * MAINT_POP_SLOTS
@@ -286,7 +304,7 @@ async def flush_under_bursts(env, stream, returns, watch, mode, queues, what, la
     model.settle_flushes()
 
     problems = []
-    table = TABLE_BOUND[mode]
+    table = table or TABLE_BOUND[mode]
     bound_cells = table - RELEASE_CYCLES
     holds = [(start, length, stream.outstanding(start), watch.unicast_in(start, length))
              for start, length in stream.silences(first, last) if length >= HOLD_MIN]
@@ -332,6 +350,7 @@ async def flush_under_bursts(env, stream, returns, watch, mode, queues, what, la
                         f"{returns.bursts} bursts), so the case was not reached")
     if problems:
         raise ScoreboardError(f"{what}:\n  " + "\n  ".join(problems))
+    return [(start, length, outstanding) for start, length, outstanding, _ in holds]
 
 
 async def return_held_cells(env):
@@ -354,7 +373,7 @@ async def return_held_cells(env):
     ingress.alloc_enabled = True
 
 
-async def setup(dut, seed, mode, flushed_classes):
+async def setup(dut, seed, mode, flushed_classes, depth=CREDIT_DEPTH, flushed_length=FLUSHED_LENGTH):
     env, multicast = await start_multicast(dut, seed, mode, max_cycles=120_000)
     if env.lanes != HALVES:
         raise ScoreboardError(f"the top has {env.lanes} lane(s); this case needs the two-lane build")
@@ -363,9 +382,12 @@ async def setup(dut, seed, mode, flushed_classes):
     stream = ReleaseStream(env)
     stream.hold_min = HOLD_MIN
     stream.unicast_beside = True
-    returns = BurstReturns(env, multicast_ports)
+    returns = BurstReturns(env, multicast_ports, depth, BURST_MAX if depth == CREDIT_DEPTH else DEEP_BURST_MAX)
     for port in unicast_ports:
-        await env.set_credit_depth(port, UNICAST_DEPTH)
+        await env.set_credit_depth(port, max(UNICAST_DEPTH, depth))
+    if depth != CREDIT_DEPTH:
+        for port in multicast_ports:
+            await env.set_credit_depth(port, depth)
     watch = HalfWatch(env, multicast_ports, unicast_ports)
     factory = PacketFactory()
 
@@ -373,7 +395,7 @@ async def setup(dut, seed, mode, flushed_classes):
     hold_classes(env, [0, 1], classes=flushed_classes)
     await env.cycles(4)
     for tc in flushed_classes:
-        env.ingress.send(flushed_packets(factory, tc))
+        env.ingress.send(flushed_packets(factory, tc, flushed_length))
     await env.wait_until(env.ingress.idle, 2_000, "flushed queues filled")
     end = env.model.replication_end()
     await env.wait_until(lambda: env.cycle > end, 2_000, "every replica appended")
@@ -430,4 +452,29 @@ async def hold_by_both_walkers_4x100g(dut):
     env, multicast, stream, returns, watch = await setup(dut, 652, MODE_4X100G, classes)
     await flush_under_bursts(env, stream, returns, watch, MODE_4X100G, [queue_of(0, 0), queue_of(1, 0)],
                              f"{mode_name(MODE_4X100G, HALVES)}, both walkers")
+    await finish(env, multicast, classes)
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def hold_near_bound_deep_credit_8x50g(dut):
+    """8x50G with every port at credit depth 64: a paused multicast queue of jumbo packets on
+    port 1 (half 1) is flushed while the egress side builds up multicast addresses and returns
+    them in bursts on lane 1 that last until all are back. The walker of half 1 waits in each
+    burst, so a hold lasts about its M. M goes beyond what depth 16 allows, a hold reaches
+    three quarters of M + 8 and never more than M + 8, FLUSH_DONE comes within the walker
+    bound of the deep table, unicast flows through every hold, and every cell comes back."""
+    classes = (6,)
+    mode = MODE_8X50G
+    env, multicast, stream, returns, watch = await setup(dut, 653, mode, classes, DEEP_DEPTH, DEEP_LENGTH)
+    shallow = TABLE_BOUND[mode] - RELEASE_CYCLES
+    holds = await flush_under_bursts(env, stream, returns, watch, mode, [queue_of(1, 6)],
+                                     f"{mode_name(mode, HALVES)}, depth {DEEP_DEPTH}, walker of half 1, bursts on "
+                                     f"lane 1", lanes=(1,), table=table_bound(mode, DEEP_DEPTH))
+    near = [hold for hold in holds if hold[2] > shallow and hold[1] >= NEAR_SHARE * (hold[2] + HOLD_EXTRA)]
+    longest = max(holds, key=lambda hold: hold[1], default=None)
+    env.log.info("depth %d: %d holds, longest (start, cycles, M) %s, %d beyond M = %d and within a quarter of "
+                 "M + 8", DEEP_DEPTH, len(holds), longest, len(near), shallow)
+    if not near:
+        raise ScoreboardError(f"no hold with M above {shallow} lasted {NEAR_SHARE:.0%} of M + {HOLD_EXTRA} (longest "
+                              f"{longest}), so the hold near its bound was not reached")
     await finish(env, multicast, classes)
