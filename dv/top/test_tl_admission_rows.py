@@ -1,0 +1,126 @@
+"""Rows of the decision table reached on both lanes of the two-lane build: ECN ramps and steps,
+multicast group and id limits, and ports taken out of a mask."""
+import cocotb
+
+from ltm_env import regs
+from ltm_env.model import ECN_DROP, ECN_MARK, LOSSLESS_DROP
+from ltm_env.multicast import start_multicast
+from ltm_env.params import MAX_PKT_BYTES, MODE_4X100G, MODE_8X50G, Event, group_of, queue_of
+from ltm_env.thresholds import Admission, fail_if, hold_classes
+from ltm_env.traffic import PacketFactory, delayed
+
+# One ingress port on each lane
+SOURCES = (2, 3)
+# Packets this far apart, so each decision sees the counts of the one before
+SPACING = 8
+EVENT_SETTLE = 16
+
+
+def spaced(env, packets):
+    """Beat plans with each first beat SPACING cycles after the one before."""
+    plans = []
+    cycle = env.cycle + SPACING
+    for packet in packets:
+        plans += delayed(packet, cycle)
+        cycle += SPACING + len(packet)
+    return plans
+
+
+def ramp_settings(queue, kmin, kmax, pmax, slope, ctrl):
+    return [(regs.ecn_kmin(queue), kmin), (regs.ecn_kmax(queue), kmax), (regs.ecn_pmax(queue), pmax),
+            (regs.ecn_slope(queue), slope), (regs.ecn_ctrl(queue), ctrl)]
+
+
+async def send(env, packets, what):
+    env.ingress.send(spaced(env, packets))
+    await env.wait_until(env.ingress.idle, 40_000, what)
+    await env.cycles(EVENT_SETTLE)
+
+
+async def check_events(env, admission, names, problems):
+    """Each event counter against the model, and the model's count above zero for the rows
+    the case is built to reach."""
+    for name, index, kind in names:
+        seen = await admission.counter(index)
+        expected = env.model.events[kind]
+        env.log.info("%s: counter %d, model %d", name, seen, expected)
+        if seen != expected:
+            problems.append(f"{name} counter {seen}, the model counts {expected}")
+        if not expected:
+            problems.append(f"the model counts no {name}, so the case missed its row")
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def ecn_ramps_and_steps_on_both_lanes(dut):
+    """4x100G with port 3 held, packets from one ingress port of each lane in turn. Class 1
+    is on a ramp at one half with drops enabled: ECN-capable packets are marked and the
+    others dropped, each by its own draw. Class 2 is a step at 100 cells (ECN_KMAX 40 below
+    ECN_KMIN 100): ECN-capable packets are left unmarked below it and always marked at and
+    above it. Marks and drops against the model, which resolves each draw at the port."""
+    env, multicast = await start_multicast(dut, 701, MODE_4X100G, max_cycles=200_000)
+    admission = Admission(env)
+    env.egress.set_mode("fast")
+    env.scoreboard.keep_logs = True
+    port = 3
+    hold_classes(env, [port])
+    await env.cycles(8)
+    ramp, step = queue_of(port, 1), queue_of(port, 2)
+    await admission.apply(ramp_settings(ramp, 0, env.num_cells, 32768, 0xFFFF,
+                                        regs.ECN_CTRL_ENABLE | regs.ECN_CTRL_DROP)
+                          + ramp_settings(step, 100, 40, 65535, 1, regs.ECN_CTRL_ENABLE))
+    factory = PacketFactory()
+    packets = [factory.packet(256, port=port, tc=1, src_port=SOURCES[index % 2], ect=index // 2 % 2)
+               for index in range(64)]
+    packets += [factory.packet(1024, port=port, tc=2, src_port=SOURCES[index % 2], ect=1) for index in range(40)]
+    await send(env, packets, "ramp and step packets sent")
+    hold_classes(env, [port], on=False)
+    await multicast.quiet(admission=admission)
+    problems = []
+    await check_events(env, admission, [("ECN mark", regs.CNT_ECN_MARK, ECN_MARK),
+                                        ("ECN drop", regs.CNT_ECN_DROP, ECN_DROP)], problems)
+    fail_if(problems, "ECN ramps and steps on both lanes")
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def multicast_limits_on_both_lanes(dut):
+    """8x50G with every port held and port 7 down, multicast from one ingress port of each lane
+    in turn: masks with port 7 in them lose it and are admitted on the rest; a lossy group at
+    alpha 0 fails its group check and drops its jumbo multicast; a lossy group with 4 shared
+    ids drops a broadcast that needs 7; a lossless group with 4 shared ids and 16 of id
+    headroom takes a broadcast to id headroom, and one with alpha 0 and 40 cells of headroom
+    takes its first jumbo multicast to headroom and drops the next. Every decision comes
+    from the model, the event counters and the quiet point check the block against it."""
+    env, multicast = await start_multicast(dut, 702, MODE_8X50G, max_cycles=200_000)
+    admission = Admission(env)
+    env.egress.set_mode("fast")
+    env.scoreboard.keep_logs = True
+    hold_classes(env, range(8))
+    await env.cycles(8)
+    await env.set_port_enable(0x7F)
+    lossy_alpha, lossy_ids, lossless_ids, lossless_cells = 1, 2, 3, 4
+    # With 2,048 cells in the ingress pool, alpha 0 leaves a group a limit of 16 cells
+    settings = [(regs.INGRESS_POOL, 2048)]
+    for src_port in SOURCES:
+        settings += [(regs.g_alpha(group_of(src_port, lossy_alpha)), 0),
+                     (regs.g_mc_ids(group_of(src_port, lossy_ids)), regs.g_mc_ids_value(4, 0)),
+                     (regs.g_mc_ids(group_of(src_port, lossless_ids)), regs.g_mc_ids_value(4, 16)),
+                     (regs.g_alpha(group_of(src_port, lossless_cells)), 0),
+                     (regs.g_headroom(group_of(src_port, lossless_cells)), 40),
+                     (regs.lossless(src_port), (1 << lossless_ids) | (1 << lossless_cells))]
+    await admission.apply(settings)
+    factory = PacketFactory()
+    packets = []
+    for pri, length, mask, tc in ((0, 512, 0b10000011, 5), (lossy_alpha, MAX_PKT_BYTES, 0b0110, 5),
+                                  (lossy_ids, 64, 0x7F, 6), (lossless_ids, 64, 0x7F, 6),
+                                  (lossless_cells, MAX_PKT_BYTES, 0b0011, 4),
+                                  (lossless_cells, MAX_PKT_BYTES, 0b0011, 4)):
+        for src_port in SOURCES:
+            packets.append(factory.packet(length, port_mask=mask, tc=tc, src_port=src_port, pri=pri))
+    await send(env, packets, "multicast packets sent")
+    hold_classes(env, range(8), on=False)
+    await multicast.quiet(admission=admission)
+    problems = []
+    await check_events(env, admission, [("threshold drop", Event.THRESHOLD, Event.THRESHOLD),
+                                        ("multicast drop", Event.MCAST, Event.MCAST),
+                                        ("lossless drop", regs.CNT_LOSSLESS_DROP, LOSSLESS_DROP)], problems)
+    fail_if(problems, "multicast limits on both lanes")
