@@ -87,7 +87,8 @@ async def multicast_limits_on_both_lanes(dut):
     in turn: masks with port 7 in them lose it and are admitted on the rest; a lossy group at
     alpha 0 fails its group check and drops its jumbo multicast; a lossy group with 4 shared
     ids drops a broadcast that needs 7; a lossless group with 4 shared ids and 16 of id
-    headroom takes a broadcast to id headroom, and one with alpha 0 and 40 cells of headroom
+    headroom takes two broadcasts to id headroom and drops the third; a packet to three ports
+    keeps three replicas; and a lossless group with alpha 0 and 40 cells of headroom
     takes its first jumbo multicast to headroom and drops the next. Every decision comes
     from the model, the event counters and the quiet point check the block against it."""
     env, multicast = await start_multicast(dut, 702, MODE_8X50G, max_cycles=200_000)
@@ -112,6 +113,8 @@ async def multicast_limits_on_both_lanes(dut):
     packets = []
     for pri, length, mask, tc in ((0, 512, 0b10000011, 5), (lossy_alpha, MAX_PKT_BYTES, 0b0110, 5),
                                   (lossy_ids, 64, 0x7F, 6), (lossless_ids, 64, 0x7F, 6),
+                                  (lossless_ids, 64, 0x7F, 6), (lossless_ids, 64, 0x7F, 6),
+                                  (0, 300, 0b0111, 5),
                                   (lossless_cells, MAX_PKT_BYTES, 0b0011, 4),
                                   (lossless_cells, MAX_PKT_BYTES, 0b0011, 4)):
         for src_port in SOURCES:
@@ -124,3 +127,35 @@ async def multicast_limits_on_both_lanes(dut):
                                         ("multicast drop", Event.MCAST, Event.MCAST),
                                         ("lossless drop", regs.CNT_LOSSLESS_DROP, LOSSLESS_DROP)], problems)
     fail_if(problems, "multicast limits on both lanes")
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def multicast_replicas_on_ecn_steps(dut):
+    """8x50G with every port held, multicast from one ingress port of each lane in turn. The
+    class-3 queues of ports 0 and 1 are steps at 0 that drop packets that are not ECN-capable,
+    and that of port 2 a step at 0 that marks: a packet to ports 0 and 1 loses both replicas
+    and is an ECN drop, one to ports 0 and 4 keeps only port 4's replica, and an ECN-capable
+    one to ports 2 and 4 has port 2's replica marked. Decisions and marks against the model."""
+    env, multicast = await start_multicast(dut, 703, MODE_8X50G, max_cycles=200_000)
+    admission = Admission(env)
+    env.egress.set_mode("fast")
+    env.scoreboard.keep_logs = True
+    hold_classes(env, range(8))
+    await env.cycles(8)
+    tc = 3
+    drop = regs.ECN_CTRL_ENABLE | regs.ECN_CTRL_DROP
+    await admission.apply(ramp_settings(queue_of(0, tc), 0, 0, 65535, 1, drop)
+                          + ramp_settings(queue_of(1, tc), 0, 0, 65535, 1, drop)
+                          + ramp_settings(queue_of(2, tc), 0, 0, 65535, 1, regs.ECN_CTRL_ENABLE))
+    factory = PacketFactory()
+    packets = []
+    for mask, ect in ((0b0011, 0), (0b10001, 0), (0b10100, 1)):
+        for src_port in SOURCES:
+            packets.append(factory.packet(200, port_mask=mask, tc=tc, src_port=src_port, pri=1, ect=ect))
+    await send(env, packets, "multicast packets sent")
+    hold_classes(env, range(8), on=False)
+    await multicast.quiet(admission=admission)
+    problems = []
+    await check_events(env, admission, [("ECN mark", regs.CNT_ECN_MARK, ECN_MARK),
+                                        ("ECN drop", regs.CNT_ECN_DROP, ECN_DROP)], problems)
+    fail_if(problems, "multicast replicas on ECN steps")
