@@ -18,6 +18,8 @@ LOSSLESS = {port: 0x0F if port % 2 == 0 else 0xF0 for port in range(NUM_PORTS)}
 REFRESH = {port: 200 + 23 * port for port in range(NUM_PORTS)}
 QUANTA = {port: 0x1000 + 0x111 * port for port in range(NUM_PORTS)}
 REFRESH_FRAMES = 3
+RENEWED_QUANTA = 0x2345
+COMMIT_FRAME_CYCLES = 16
 LOSSLESS_HEADROOM = 40
 # Cycles from a first beat until the event counters show its packet, with margin
 EVENT_SETTLE = 8
@@ -28,7 +30,8 @@ async def every_port_and_priority(dut):
     """8x50G: all eight ingress ports, on both lanes, with four lossless priorities each, every
     group in XOFF through headroom. Each port sends the frame that sets its four bits, a frame
     every PFC_REFRESH cycles with the same vector and its committed quanta while the groups
-    stay full, and one frame that clears the vector once they drain."""
+    stay full, a frame with new quanta right after they are committed, and one frame that
+    clears the vector once the groups drain."""
     env = LtmEnv(dut, seed=661, max_cycles=200_000)
     admission = await bring_up(env, MODE_8X50G, hold=range(NUM_PORTS))
     monitor = PfcMonitor(env)
@@ -75,6 +78,16 @@ async def every_port_and_priority(dut):
         if any(pulse[3] != QUANTA[src_port] for pulse in pulses):
             problems.append(f"port {src_port}: frame quanta {sorted({pulse[3] for pulse in pulses})}, "
                             f"committed 0x{QUANTA[src_port]:04x}")
+
+    # A commit of new quanta sends a frame at once while the vector holds
+    before = env.cycle
+    await admission.apply([(regs.pfc_quanta(0), RENEWED_QUANTA)])
+    await env.cycles(COMMIT_FRAME_CYCLES)
+    renewed = [pulse for pulse in monitor.pulses_of(0, before) if pulse[3] == RENEWED_QUANTA]
+    env.log.info("port 0 after a commit of quanta 0x%04x: frames %s", RENEWED_QUANTA, renewed[:2])
+    if not renewed or renewed[0][0] > before + 40:
+        problems.append(f"port 0: no frame with the committed quanta 0x{RENEWED_QUANTA:04x} soon after the commit, "
+                        f"frames {monitor.pulses_of(0, before)[:3]}")
 
     hold_classes(env, range(NUM_PORTS), on=False)
     await admission.quiet(queues="all", groups="all")

@@ -1,11 +1,12 @@
-"""Queue and port shapers holding back backlogged queues in both halves of the two-lane build."""
+"""Queue and port shapers, and pause, holding back backlogged queues in both halves of the two-lane build."""
 import cocotb
 
 from ltm_env.env import LtmEnv
-from ltm_env.params import NUM_CLASSES, Mode, queue_of
+from ltm_env.params import MODE_4X100G, NUM_CLASSES, Mode, mode_name, queue_of
 from ltm_env.sched_model import QueueBytes, SchedSettings, rate_code
 from ltm_env.scoreboard import ScoreboardError
 from ltm_env.sources import PacedSource
+from ltm_env.traffic import PacketFactory
 from test_shapers import FAST_SETTLE, SLOTS_USED, check_bucket, describe, paused_start, unshape
 
 # Breakout codes keep their values: 2 is 8x50G in the two-lane build. Each half runs the
@@ -75,3 +76,54 @@ async def shapers_in_both_halves_8x50g(dut):
     await env.quiet(queues="all", groups="all")
     if problems:
         raise ScoreboardError("\n  ".join(problems))
+
+
+# Picks a paused class may still get: the pick limit of the mode (interface, Two-lane build)
+PICK_LIMIT = {MODE_4X100G: 4, MODE_8X50G: 3}
+PAUSED_PORT = 1
+PAUSED_CLASS = 5
+QUEUED_PACKETS = 40
+
+
+async def pause_with_packets_queued(dut, mode, seed):
+    """A strict class of port 1 (half 1) with a slow egress side builds up single-cell packets
+    from both lanes, then the partner pauses it. No more packets start than the mode's pick
+    limit, every packet leaves once the pause ends, and the quiet point checks the rest."""
+    env = LtmEnv(dut, seed=seed, max_cycles=80_000)
+    settings = SchedSettings(env)
+    await env.start_and_init()
+    await env.bring_up(mode)
+    env.egress.set_mode("rate", [PAUSED_PORT], rate=0.2)
+    await settings.strict(PAUSED_PORT, 1 << PAUSED_CLASS)
+    await settings.commit()
+    factory = PacketFactory()
+    queue = queue_of(PAUSED_PORT, PAUSED_CLASS)
+    for index in range(QUEUED_PACKETS):
+        env.ingress.send(factory.packet(64, port=PAUSED_PORT, tc=PAUSED_CLASS, src_port=index % 2, pri=PAUSED_CLASS))
+    await env.wait_until(lambda: len(env.model.pending[queue]) >= QUEUED_PACKETS // 2, 2_000, "packets queued")
+    env.link.pause(PAUSED_PORT, PAUSED_CLASS, True, env.cycle)
+    await env.cycles(400)
+    started = env.scoreboard.starts_while_paused.get(queue, 0)
+    waiting = len(env.model.pending[queue])
+    env.log.info("%s: %d packets started while class %d of port %d was paused, %d still queued", mode_name(mode, 2),
+                 started, PAUSED_CLASS, PAUSED_PORT, waiting)
+    env.link.pause(PAUSED_PORT, PAUSED_CLASS, False, env.cycle)
+    env.egress.set_mode("fast", [PAUSED_PORT])
+    await env.quiet(queues="all", groups="all")
+    problems = []
+    if started > PICK_LIMIT[mode]:
+        problems.append(f"{started} packets started while paused, the pick limit is {PICK_LIMIT[mode]}")
+    if not waiting:
+        problems.append("no packet was left queued under the pause, so the case was not reached")
+    if problems:
+        raise ScoreboardError(f"pause in {mode_name(mode, 2)}:\n  " + "\n  ".join(problems))
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def pause_with_packets_queued_4x100g(dut):
+    await pause_with_packets_queued(dut, MODE_4X100G, 672)
+
+
+@cocotb.test(timeout_time=2, timeout_unit="ms")
+async def pause_with_packets_queued_8x50g(dut):
+    await pause_with_packets_queued(dut, MODE_8X50G, 673)
