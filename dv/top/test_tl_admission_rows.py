@@ -159,3 +159,33 @@ async def multicast_replicas_on_ecn_steps(dut):
     await check_events(env, admission, [("ECN mark", regs.CNT_ECN_MARK, ECN_MARK),
                                         ("ECN drop", regs.CNT_ECN_DROP, ECN_DROP)], problems)
     fail_if(problems, "multicast replicas on ECN steps")
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def multicast_at_the_egress_pool_end(dut):
+    """8x50G with every port held and EGRESS_POOL at 10 cells, multicast from one ingress port
+    of each lane in turn, each packet sent once the one before has left. A lossy 4-cell packet
+    to four ports passes every queue check and keeps only the replicas of its lowest ports
+    that fit in the egress pool, and one whose queues are at alpha 0 fails every queue check
+    and is dropped with no replica. Every decision comes from the model."""
+    env, multicast = await start_multicast(dut, 704, MODE_8X50G, max_cycles=200_000)
+    admission = Admission(env)
+    env.egress.set_mode("fast")
+    env.scoreboard.keep_logs = True
+    tc_short, tc_none = 2, 6
+    settings = [(regs.EGRESS_POOL, 10)]
+    for port in range(4):
+        settings.append((regs.q_alpha(queue_of(port, tc_none)), 0))
+    await admission.apply(settings)
+    factory = PacketFactory()
+    for tc in (tc_short, tc_none):
+        for src_port in SOURCES:
+            hold_classes(env, range(8))
+            await env.cycles(8)
+            await send(env, [factory.packet(1024, port_mask=0b1111, tc=tc, src_port=src_port, pri=2)],
+                       "multicast packet sent")
+            hold_classes(env, range(8), on=False)
+            await multicast.quiet(admission=admission)
+    problems = []
+    await check_events(env, admission, [("threshold drop", Event.THRESHOLD, Event.THRESHOLD)], problems)
+    fail_if(problems, "multicast at the egress pool end")
