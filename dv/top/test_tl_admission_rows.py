@@ -87,8 +87,8 @@ async def multicast_limits_on_both_lanes(dut):
     in turn: masks with port 7 in them lose it and are admitted on the rest; a lossy group at
     alpha 0 fails its group check and drops its jumbo multicast; a lossy group with 4 shared
     ids drops a broadcast that needs 7; a lossless group with 4 shared ids and 16 of id
-    headroom takes two broadcasts to id headroom and drops the third; a packet to three ports
-    keeps three replicas; and a lossless group with alpha 0 and 40 cells of headroom
+    headroom takes two broadcasts to id headroom and drops the third; a packet to five ports
+    keeps five replicas; and a lossless group with alpha 0 and 40 cells of headroom
     takes its first jumbo multicast to headroom and drops the next. Every decision comes
     from the model, the event counters and the quiet point check the block against it."""
     env, multicast = await start_multicast(dut, 702, MODE_8X50G, max_cycles=200_000)
@@ -114,7 +114,7 @@ async def multicast_limits_on_both_lanes(dut):
     for pri, length, mask, tc in ((0, 512, 0b10000011, 5), (lossy_alpha, MAX_PKT_BYTES, 0b0110, 5),
                                   (lossy_ids, 64, 0x7F, 6), (lossless_ids, 64, 0x7F, 6),
                                   (lossless_ids, 64, 0x7F, 6), (lossless_ids, 64, 0x7F, 6),
-                                  (0, 300, 0b0111, 5),
+                                  (0, 300, 0b11111, 5),
                                   (lossless_cells, MAX_PKT_BYTES, 0b0011, 4),
                                   (lossless_cells, MAX_PKT_BYTES, 0b0011, 4)):
         for src_port in SOURCES:
