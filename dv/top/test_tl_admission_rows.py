@@ -189,3 +189,26 @@ async def multicast_at_the_egress_pool_end(dut):
     problems = []
     await check_events(env, admission, [("threshold drop", Event.THRESHOLD, Event.THRESHOLD)], problems)
     fail_if(problems, "multicast at the egress pool end")
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def block_id_pool_on_both_lanes(dut):
+    """8x50G with every port held and MC_ID_POOL at 20 ids, broadcasts to ports 0 to 6 from one
+    ingress port of each lane in turn. The first two take 14 ids, and each later one needs
+    more than the block has left although its group has room, so it is dropped as the model
+    says. Once the ports resume, every id comes back."""
+    env, multicast = await start_multicast(dut, 705, MODE_8X50G, max_cycles=200_000)
+    admission = Admission(env)
+    env.egress.set_mode("fast")
+    env.scoreboard.keep_logs = True
+    hold_classes(env, range(8))
+    await env.cycles(8)
+    await admission.apply([(regs.MC_ID_POOL, 20)])
+    factory = PacketFactory()
+    packets = [factory.packet(64, port_mask=0x7F, tc=6, src_port=SOURCES[index % 2], pri=5) for index in range(4)]
+    await send(env, packets, "broadcasts sent")
+    hold_classes(env, range(8), on=False)
+    await multicast.quiet(admission=admission)
+    problems = []
+    await check_events(env, admission, [("multicast drop", Event.MCAST, Event.MCAST)], problems)
+    fail_if(problems, "block id pool on both lanes")
