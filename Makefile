@@ -19,8 +19,14 @@ TOP       := ltm_top
 
 UNITS     := $(notdir $(wildcard dv/unit/*))
 # Modules test_tl_* are the two-lane build's top-level tests, the others the one-lane build's
-TL_TESTS  := $(basename $(notdir $(wildcard dv/top/test_tl_*.py)))
-TOP_TESTS := $(filter-out $(TL_TESTS),$(basename $(notdir $(wildcard dv/top/test_*.py))))
+# Each list starts with its longest modules, so that a parallel run starts them first
+TL_LONG   := test_tl_multicast test_tl_incast test_tl_maintenance test_tl_random test_tl_lane_rule
+TOP_LONG  := test_incast_partition test_sched_full_port test_multicast_admission test_maint_release \
+  test_partition_fill test_counters test_multicast_ids test_multicast_fifo test_random_traffic
+TL_ALL    := $(basename $(notdir $(wildcard dv/top/test_tl_*.py)))
+TOP_ALL   := $(filter-out $(TL_ALL),$(basename $(notdir $(wildcard dv/top/test_*.py))))
+TL_TESTS  := $(filter $(TL_LONG),$(TL_ALL)) $(filter-out $(TL_LONG),$(TL_ALL))
+TOP_TESTS := $(filter $(TOP_LONG),$(TOP_ALL)) $(filter-out $(TOP_LONG),$(TOP_ALL))
 
 VERILATOR_LINT := verilator --lint-only -Wall --top-module $(TOP) dv/lint_waivers.vlt
 # The package holds the sizes and helpers of both the one-lane and the two-lane build, and each
@@ -294,13 +300,21 @@ VL_FLAGS    := --vpi --public-flat-rw --prefix Vtop -o Vtop --assert --timescale
 
 VL_SOURCES  := $(filter %.sv,$(shell cat $(FULL_F) $(SIM_F) dv/top/tb.f))
 
+# The top-level tests reach only the top's ports, so the top models make only the top public,
+# and their C++ is compiled at -O1, which took about a fifth of the compile time of the
+# default. Each model's compile takes VL_JOBS jobs of its own, so that it is not starved by
+# the runs that a parallel make starts beside it.
+VL_TOP_FLAGS := $(filter-out --public-flat-rw,$(VL_FLAGS)) --public-depth 1
+VL_OPT       ?= OPT_FAST=-O1
+VL_JOBS      ?= 4
+
 $(VL_BUILD)/Vtop: $(VENV)/.done $(FULL_F) $(SIM_F) dv/top/tb.f $(VL_SOURCES)
 	mkdir -p $(VL_BUILD)
-	verilator -cc --exe -Mdir $(VL_BUILD) --top-module $(TOP) $(VL_FLAGS) \
+	verilator -cc --exe -Mdir $(VL_BUILD) --top-module $(TOP) $(VL_TOP_FLAGS) \
 	  -LDFLAGS "-Wl,-rpath,$$($(PYTHON) -m cocotb_tools.config --lib-dir) -L$$($(PYTHON) -m cocotb_tools.config --lib-dir) -lcocotbvpi_verilator" \
 	  -f $(FULL_F) -f $(SIM_F) -f dv/top/tb.f \
 	  $$($(PYTHON) -m cocotb_tools.config --share)/lib/verilator/verilator.cpp > $(VL_BUILD)/build.log 2>&1
-	$(MAKE) -C $(VL_BUILD) -f Vtop.mk >> $(VL_BUILD)/build.log 2>&1
+	$(MAKE) -j$(VL_JOBS) -C $(VL_BUILD) -f Vtop.mk $(VL_OPT) >> $(VL_BUILD)/build.log 2>&1
 
 .PHONY: top-verilator
 top-verilator: $(addprefix top-vl-,$(TOP_TESTS))
@@ -331,11 +345,7 @@ coverage: top-verilator top-verilator-tl
 # The two-lane modules under Verilator on a model of the full two-lane build, with their own
 # data files and gate. The build time and each module's run time are written beside the
 # model (build.time, MODULE.time) and listed by the gate.
-# The tests reach only the top's ports, so only the top is made public, and the model's C++ is
-# compiled at -O1, which took about a fifth of the compile time of the default -Os.
 VL_TL_BUILD    ?= $(BUILD)/top-verilator-tl
-VL_TL_FLAGS    := $(filter-out --public-flat-rw,$(VL_FLAGS)) --public-depth 1
-VL_TL_OPT      ?= OPT_FAST=-O1
 VL_TL_SOURCES  := $(filter %.sv,$(shell cat $(FULL_F) $(TWO_LANE_F) $(SIM_F) dv/top/tb.f))
 COVERAGE_TL    := $(BUILD)/coverage-tl
 VL_TL_DATA     := $(addprefix $(VL_TL_BUILD)/,$(addsuffix .dat,$(TL_TESTS)))
@@ -345,11 +355,11 @@ $(VL_TL_BUILD)/Vtop: $(VENV)/.done $(FULL_F) $(TWO_LANE_F) $(SIM_F) dv/top/tb.f 
 	mkdir -p $(VL_TL_BUILD)
 	rm -f $(VL_TL_BUILD)/build.time
 	start=$$(date +%s) && \
-	verilator -cc --exe -Mdir $(VL_TL_BUILD) --top-module $(TOP) $(VL_TL_FLAGS) \
+	verilator -cc --exe -Mdir $(VL_TL_BUILD) --top-module $(TOP) $(VL_TOP_FLAGS) \
 	  -LDFLAGS "-Wl,-rpath,$$($(PYTHON) -m cocotb_tools.config --lib-dir) -L$$($(PYTHON) -m cocotb_tools.config --lib-dir) -lcocotbvpi_verilator" \
 	  -f $(TWO_LANE_F) -f $(SIM_F) -f dv/top/tb.f \
 	  $$($(PYTHON) -m cocotb_tools.config --share)/lib/verilator/verilator.cpp > $(VL_TL_BUILD)/build.log 2>&1 && \
-	$(MAKE) -C $(VL_TL_BUILD) -f Vtop.mk $(VL_TL_OPT) >> $(VL_TL_BUILD)/build.log 2>&1 && \
+	$(MAKE) -j$(VL_JOBS) -C $(VL_TL_BUILD) -f Vtop.mk $(VL_OPT) >> $(VL_TL_BUILD)/build.log 2>&1 && \
 	echo "model $$(( $$(date +%s) - start )) s" > $(VL_TL_BUILD)/build.time
 
 .PHONY: top-verilator-tl coverage-tl
@@ -381,25 +391,39 @@ coverage-tl: top-verilator-tl
 include dv/mutants/mutants.mk
 include formal/formal.mk
 
-TESTS  := $(addprefix unit.,$(UNITS)) $(addprefix unit-reduced.,$(UNITS)) \
-  $(addprefix top.,$(TOP_TESTS)) $(addprefix top-vl.,$(TOP_TESTS)) \
-  $(addprefix unit-tl.,$(TL_UNITS)) $(addprefix top-tl.,$(TL_TESTS))
+# CI runs every top-level module once, under Verilator with coverage and every bound
+# assertion, and the reset modules again on the simulator, test_reset from a random start
+# state. The simulator's runs of the other modules and the unit testbenches on the reduced
+# build run outside CI with make test-extra.
+CI_POPPY := top.test_reset top-tl.test_tl_reset
+TESTS  := $(addprefix unit.,$(UNITS)) $(addprefix unit-tl.,$(TL_UNITS)) \
+  $(addprefix top-vl.,$(TOP_TESTS)) $(addprefix top-vl-tl.,$(TL_TESTS)) $(CI_POPPY)
+TEST_GOALS := top-verilator top-verilator-tl unit-tl unit $(subst .,-,$(CI_POPPY))
 CHECKS := $(addprefix lint.verilator.,$(CI_BUILDS)) $(addprefix lint.slang.,$(CI_BUILDS)) \
-  $(addprefix elab.,$(CI_BUILDS)) $(TESTS) coverage $(addprefix mutant.,$(MUTANT_IDS)) $(FORMAL_CHECKS)
+  $(addprefix elab.,$(CI_BUILDS)) $(TESTS) coverage coverage-tl $(addprefix mutant.,$(MUTANT_IDS)) \
+  $(FORMAL_CHECKS)
+EXTRA_TESTS := $(addprefix unit-reduced.,$(UNITS)) $(addprefix top.,$(TOP_TESTS)) \
+  $(addprefix top-tl.,$(TL_TESTS))
 
-# The two-lane model's runs and gate, which make coverage runs
-CHECKS += $(addprefix top-vl-tl.,$(TL_TESTS)) coverage-tl
-
+.PHONY: test-extra
 test:
-	rm -rf $(RESULTS)/unit.* $(RESULTS)/unit-reduced.* $(RESULTS)/top.* $(RESULTS)/top-vl.* \
-	  $(RESULTS)/unit-tl.* $(RESULTS)/top-tl.*
-	-$(MAKE) -k unit unit-reduced top-tests top-verilator unit-tl top-tl
+	rm -rf $(RESULTS)/unit.* $(RESULTS)/top.* $(RESULTS)/top-vl.* $(RESULTS)/unit-tl.* \
+	  $(RESULTS)/top-tl.* $(RESULTS)/top-vl-tl.*
+	-$(MAKE) -k $(TEST_GOALS)
 	python3 dv/summary.py $(RESULTS) doc/known_issues.rst $(TESTS)
 
-# Everything CI runs, one summary line at the end
+test-extra:
+	rm -rf $(RESULTS)/unit-reduced.* $(RESULTS)/top.* $(RESULTS)/top-tl.*
+	-$(MAKE) -k unit-reduced top-tests top-tl
+	python3 dv/summary.py $(RESULTS) doc/known_issues.rst $(EXTRA_TESTS)
+
+# Everything CI runs, one summary line at the end. The two Verilator models go first, since
+# most of the run waits for them, then the proofs, the modules and the mutants, the longest
+# first. The summary lists the checks that ended last.
 check:
 	rm -rf $(RESULTS)
-	-$(MAKE) -k lint elab unit unit-reduced top-tests top-verilator unit-tl top-tl coverage mutants formal
+	mkdir -p $(RESULTS) && touch $(RESULTS)/start.mark
+	-$(MAKE) -k $(VL_BUILD)/Vtop $(VL_TL_BUILD)/Vtop formal $(TEST_GOALS) mutants lint elab coverage
 	python3 dv/summary.py $(RESULTS) doc/known_issues.rst $(CHECKS)
 
 model:

@@ -49,6 +49,21 @@ def collect(results, check):
         yield check, False
 
 
+def print_end_times(results, checks, count=12):
+    """The checks that ended last, in minutes after the run's start mark, to find the critical path."""
+    start = results / "start.mark"
+    if not start.exists():
+        return
+    ends = []
+    for check in checks:
+        files = [results / f"{check}.status", results / f"{check}.xml"]
+        times = [path.stat().st_mtime for path in files if path.exists()]
+        if times:
+            ends.append((max(times) - start.stat().st_mtime, check))
+    for offset, check in sorted(ends)[-count:]:
+        print(f"ended {offset / 60:5.1f} min  {check}")
+
+
 def main():
     results = Path(sys.argv[1])
     known = known_failures(sys.argv[2])
@@ -68,6 +83,7 @@ def main():
             else:
                 failed += 1
                 print(f"FAIL {name}")
+    print_end_times(results, sys.argv[3:])
     if expected:
         print(f"{expected} known failures, listed in the known-issues list")
     line = f"{passed} passed, {failed} failed"
