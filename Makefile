@@ -332,7 +332,7 @@ coverage: top-verilator top-verilator-tl
 # data files and gate. The build time and each module's run time are written beside the
 # model (build.time, MODULE.time) and listed by the gate.
 # The tests reach only the top's ports, so only the top is made public, and the model's C++ is
-# compiled at -O1, which took about a fifth of the compile time of the default -Os.
+# compiled at -O1 rather than the default -Os to shorten the build.
 VL_TL_BUILD    ?= $(BUILD)/top-verilator-tl
 VL_TL_FLAGS    := $(filter-out --public-flat-rw,$(VL_FLAGS)) --public-depth 1
 VL_TL_OPT      ?= OPT_FAST=-O1

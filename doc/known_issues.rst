@@ -6,7 +6,7 @@ Each entry gives one line and its reason. An entry of the Failing tests section 
 Failing tests
 -------------
 
-None at present.
+- ``coverage-tl``: the two-lane gate of ``make coverage`` passes on lines and branches and fails on cover points that no two-lane module hits yet (see Checks not in CI yet). The one-lane gate ``coverage`` passes.
 
 Checks not in CI yet
 --------------------
@@ -21,8 +21,9 @@ Checks not in CI yet
 - ``.ci/run`` took 37 minutes on 8 cores on a clean clone with an empty HOME and ended 404 passed, 0 failed, 22 skipped, with ``make check-tl-extra`` sharing the machine for its first ten minutes, over the half hour aimed at. The long pole is the Verilator model's build with coverage and the longest top-level modules. The two-lane incast now runs four cables in CI (about 3 minutes) instead of eleven (about 13).
 - The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1 make top-test_sched_share`` (about 19 minutes of simulation), not in CI. CI reports it as skipped.
 
-- Proofs, mutants, line and branch coverage and the layout of the two-lane build are later work. Its RTL is checked in CI by lint and the synthesis front end on both two-lane builds, the two-lane cases of the unit testbenches and the two-lane top-level modules, with every bound checker on. Admission's cover points of the decision stage (``ltm_adm_cover``) are bound once per lane, and lane 1's points are counted apart from lane 0's (see the test plan, Two-lane build).
-- The two-lane build's cover points are counted only by a Verilator run outside CI (see the test plan, Two-lane build). In the one run made, 57 of 145 were not hit over the ten modules of that time, among them the multicast hold's four points (the hold case of ``test_tl_maintenance`` never raises it, which ``test_tl_hold`` now does), the shapers holding, the replica id and side FIFO depths, several event causes and PFC bins, and the eight 2x100G bins, which the two-lane build cannot reach (its modes 4x100G and 8x50G land in the bins named 4x50G and 8x25G).
+- Proofs, mutants and the layout of the two-lane build are later work. Its RTL is checked in CI by lint and the synthesis front end on both two-lane builds, the two-lane cases of the unit testbenches and the two-lane top-level modules, with every bound checker on. Admission's cover points of the decision stage (``ltm_adm_cover``) are bound once per lane, and lane 1's points are counted apart from lane 0's (see the test plan, Two-lane build).
+- The two-lane gate of ``make coverage`` (``coverage-tl``) measured 98.2% of the lines and 96.1% of the branches of the RTL that the two-lane build elaborates, with no exclusion, and 210 of 224 cover points hit over the 17 two-lane modules, lane 1's 44 admission points among them. Not hit on either lane: a multicast packet admitted after a port in a pause storm left its mask, a failed packet reversed in the cycle a cell of its group departs and while its group holds headroom, a first beat failing its cell count while it ends a failed open packet, and a decision stopped by the id list alone (``c_row_block_ids``). Not hit at the top: a replica aged, a pick of an aged head, and a flush meeting a pick or an append of its queue. The one-lane gate hits all of them in the one-lane build.
+- The two-lane Verilator model took 800 s to build (about 11.5 minutes of CPU time at six compile jobs) on the shared 8-core machine under a load of about 25, and the 17 two-lane modules took 34 to 514 s each on it, 45 minutes one after the other, the longest ``test_tl_corners`` (514 s) and ``test_tl_failures`` (382 s) under the heaviest load. So ``make coverage`` needs that much more CPU time than before in CI. The model makes only the top's ports public and compiles at ``-O1``. A build with every signal public at the default ``-Os`` was stopped after ten minutes with fewer than a tenth of its files compiled.
 - The two-lane unit cases and top-level modules run in CI on the full two-lane build and on the simulator only. ``make check-tl-extra`` runs them on the reduced two-lane build, outside CI, with its results in ``build/results-tl-extra``. It leaves out ``test_tl_incast``, whose 1 km case needs 2,520 cells of headroom where the reduced build has 1,454, and ``test_tl_ecn``, which holds 1,240 packets in a paused queue, more than the reduced build's reset ingress pool of 1,102. On the current RTL it gave 40 passed and 0 failed (nine unit testbenches and 31 top-level cases in ten modules).
 - ``test_tl_incast`` runs 1 m, 100 m, 1 km and the longest cable that fits (8 km) in CI. Every kilometre from 1 km to 8 km runs with ``LTM_LONG=1 make top-tl-test_tl_incast`` (about 8 minutes of simulation), and CI reports that case as skipped. Both passed on the current RTL.
 - The mutant rows M02, M03, M05 to M10 left the table because the two-lane work rewrote their lines, and eight rows drawn from the current RTL by the table's rules took their place (M48 to M52 and M54 to M56, where M56 replaced M53, which did not build). None of the drawn lines is code of the two-lane build only, and the mutant runner runs the one-lane tests, so the two-lane code has no mutant rows yet.
@@ -39,7 +40,7 @@ Weaknesses
 - Two-lane build: the top-level model's largest charge of lane 0's packet leaves out lane 0's reserved cells and a lane-0 packet that fails at its own first beat, both of which the interface counts for lane 1, so near the egress pool's end the model can admit a lane-1 packet that the block drops. A probe with ``EGRESS_POOL`` 10 saw both. The admission unit testbench models the interface's rule exactly, and ``test_tl_failures`` corrects the first-beat failure in its own module.
 - Two-lane build: while admission stalls, a first beat can wait in its lane's input skid, and its ECN ramp count o is then that of a cycle between t + 1 and D - 2, which the admission testbench accepts as a window rather than one cycle.
 - Two-lane build: admission's lane-1 threshold assertions add lane 0's exact charge, which is weaker than the RTL's largest-charge rule that only the unit model checks, and the order checks follow at most 8 beats per lane. ``ltm_cell_link_check`` runs only at the top of the two-lane build, because the queue link unit testbench reads a half's own stale copy on purpose.
-- Two-lane build: ``test_tl_hold`` ends each hold with the end of its own burst of returns, so the longest hold seen (34 cycles) stays well below M + 8, and it raises the hold by flushes only, with multicast ports at the reset credit depth of 16.
+- Two-lane build: ``test_tl_hold`` raises the hold by flushes only. At the reset credit depth of 16 each hold ends with its own burst of returns (the longest seen was 34 cycles, well below M + 8). The depth-64 case reaches M + 2 (holds of about 254 cycles with M about 253), on the walker of half 1 with bursts on lane 1 only.
 
 - The top-level model takes a release off the ingress view at once, while a decision sees it five cycles later (interface, Admission thresholds), so a lossy decision within about two cells of the ingress pool's edge can differ from the block. The random traffic test stays a jumbo packet away from the edge.
 - The reset ``INGRESS_POOL`` keeps the buffer partition only for an ingress side that holds at most 32 addresses. One that holds more must lower the pool before it sends traffic.

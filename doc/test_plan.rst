@@ -174,13 +174,23 @@ The two-lane build runs its own checks. Lint and the synthesis front end cover t
    * - ``test_tl_incast``
      - 7:1 incast into one lossless class in 8x50G with no lossless drop, at 1 m, 100 m, 1 km and the longest whole kilometre whose headroom fits the buffer (8 km in the full build). Every kilometre between them runs with ``LTM_LONG=1``, outside CI.
    * - ``test_tl_hold``
-     - The multicast hold raised by each half's walker alone and by both, flushes of multicast queues under an unbroken stream of multicast returns on both release lanes: no multicast cell while a half holds, each hold within M + 8, flush done within the two-lane bound per cell, unicast flowing, and every address back at the end.
+     - The multicast hold raised by each half's walker alone and by both, flushes of multicast queues under an unbroken stream of multicast returns on both release lanes: no multicast cell while a half holds, each hold within M + 8, flush done within the two-lane bound per cell, unicast flowing, and every address back at the end. A case at credit depth 64 returns the held multicast addresses on one lane until all are back, so a hold lasts about its M, beyond what depth 16 allows, and is checked against the depth-64 bound.
    * - ``test_tl_failures``
      - Stream failures on each lane after two or more linked cells, unicast to both halves and multicast whose links reached both halves, two failures in one cycle to one half and to both, lane 1's reserved split beside a lane-0 packet that fails at its own first beat, and a queue's surviving packets in append order beside failures on the other lane. Every case ends with every address back in the pool and each taken once from the allocation streams.
    * - ``test_tl_fairness``
      - Guarantee plus weighted share of the excess within 2% over 50 rounds, one loaded port in each half, in 4x100G and 8x50G.
+   * - ``test_tl_pfc``
+     - All eight ingress ports with four lossless priorities each in XOFF through headroom: the frame that sets each port's bits, refresh frames every ``PFC_REFRESH`` cycles with the committed quanta, a frame with new quanta right after their commit, and the frame that clears the vector. Lossless jumbos beyond a group's headroom on each lane, dropped and counted as the model gives.
+   * - ``test_tl_shapers``
+     - A port shaper in half 0 and a queue shaper in half 1 holding back backlogged queues, each within the bucket bound of the one-lane 4x50G sequence that its half runs, while the other queues fill their ports. A strict class with packets queued is paused in 4x100G and in 8x50G, and no more packets start than the mode's pick limit.
+   * - ``test_tl_replicas``
+     - Single-cell broadcasts on both lanes to paused ports until every replica id is taken, with both side FIFOs hundreds of packets deep, then one more on each lane dropped for lack of ids. The block is reset while both side FIFOs are deep, and the id registers read their reset values after it.
+   * - ``test_tl_admission_rows``
+     - Rows of the decision table on both lanes, the packets taking turns between an ingress port of each lane: ECN-capable packets marked and others dropped on a ramp, left unmarked below a step and marked above it, and multicast that loses a port that is down, fails its group check, needs more shared ids than its group has, goes to id or cell headroom and is dropped beyond it, keeps five replicas, has replicas dropped or marked on ECN steps, keeps fewer replicas than passed at the end of the egress pool or none when every queue check fails, or finds the block's id pool too small. Every decision comes from the model, and the event counters are checked against it.
+   * - ``test_tl_stream_errors``
+     - Every enqueue stream error of ``test_stream_errors`` that 4x100G can show, on each lane: the model's events against the interface's for each case, and the counters and every cell back at the quiet point after it.
 
-Beside the one-lane checkers, the two-lane build binds checks of its own: equal ``enq_ready`` bits, the popped lane of the watched packet, each lane's PFC arrival against the XOFF and XON rule, and ``ltm_cell_link_check``, which asserts at the top that every walker read in either half returns the link that the packet's lane wrote last. ``ltm_top_cover`` is bound in both builds and adds ten cover points of the two-lane build (two appends to one queue, the same with a pop, a merge between two heads, both halves emitting, both allocation streams taken, the last offer on stream 0, one cell released on both lanes, two PFC arrivals, two decisions on one port, a wrong-lane packet). ``ltm_adm_cover`` is bound once per lane, each instance on its own lane's decision stage. Lane 0's instance keeps the names of the one-lane build. Lane 1's instance takes the parameter ``LANE`` = 1, so Verilator reports its cover properties under the module name ``ltm_adm_cover__L1`` (for example ``ltm_adm_cover__L1.c_row_admitted``) and its replica counts as the covergroup ``cg_replicas_lane1``, 44 points in all (37 cover properties and seven bins). The two-lane build's cover points are counted only by a Verilator run outside CI (``VL_BUILD=build/top-verilator-tl FULL_F=rtl/ltm_two_lane.f VL_COVERAGE=--coverage-user`` with the ``top-vl-<module>`` targets of the two-lane modules).
+Beside the one-lane checkers, the two-lane build binds checks of its own: equal ``enq_ready`` bits, the popped lane of the watched packet, each lane's PFC arrival against the XOFF and XON rule, and ``ltm_cell_link_check``, which asserts at the top that every walker read in either half returns the link that the packet's lane wrote last. ``ltm_top_cover`` is bound in both builds and adds ten cover points of the two-lane build (two appends to one queue, the same with a pop, a merge between two heads, both halves emitting, both allocation streams taken, the last offer on stream 0, one cell released on both lanes, two PFC arrivals, two decisions on one port, a wrong-lane packet). ``ltm_adm_cover`` is bound once per lane, each instance on its own lane's decision stage. Lane 0's instance keeps the names of the one-lane build. Lane 1's instance takes the parameter ``LANE`` = 1, so Verilator reports its cover properties under the module name ``ltm_adm_cover__L1`` (for example ``ltm_adm_cover__L1.c_row_admitted``) and its replica counts as the covergroup ``cg_replicas_lane1``, 44 points in all (37 cover properties and seven bins). The covergroups of ``ltm_top_cover`` have mode bins of the two-lane build's own, ``m4x100g`` and ``m8x50g``, and its committed-cell limit is counted against 4 in 4x100G and 3 in 8x50G. The coverage gate of the two-lane build is described under Cover points.
 
 Planned tests
 -------------
@@ -202,6 +212,8 @@ Cover points
 The cover points sit in two bound modules beside the checkers. ``ltm_top_cover`` is bound to the top and watches the ports, the interfaces between the units and a few unit signals that the checkers also use. ``ltm_adm_cover`` is bound into admission and watches the decision stage. A case with one bin per mode, priority, tier or cause is a covergroup, and every other case is a cover property. Only the Verilator runs of the top-level tests count them, since the team simulator counts no coverage, so a case that only a unit testbench reaches is counted only where a top-level test reaches it too.
 
 ``make coverage`` merges the data files that the ``top-vl-<module>`` runs of ``make check`` write, and passes when at least 90% of the RTL's lines and 90% of its branches are hit and every cover point is hit at least once. Lines and branches left out of the figures are listed in ``dv/coverage_exclusions.txt``, each with the text of its line and its reason, and an exclusion whose line no longer reads that way fails the gate. The report lists every cover point with its hit count.
+
+The two-lane build has a gate of its own in ``make coverage``, with the same targets. A Verilator model of the full two-lane build is built in ``build/top-verilator-tl`` with the same coverage options, the two-lane modules run on it (``make top-vl-tl-<module>``, results ``top-vl-tl.<module>.xml``), and their data are merged in ``build/coverage-tl``. The gate counts the lines and branches of the RTL that the two-lane build elaborates, after the exclusions of ``dv/coverage_exclusions_tl.txt``, and every cover point of the two-lane build, lane 1's admission points among them. ``make coverage-tl`` runs this part alone, and its report ends with the model's build time and each module's run time. The one-lane gate and its exclusions are unchanged.
 
 .. list-table::
    :header-rows: 1
