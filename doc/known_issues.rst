@@ -24,7 +24,7 @@ Checks not in CI yet
 - Proofs, mutants and the layout of the two-lane build are later work. Its RTL is checked in CI by lint and the synthesis front end on both two-lane builds, the two-lane cases of the unit testbenches and the two-lane top-level modules, with every bound checker on. Admission's cover points of the decision stage (``ltm_adm_cover``) are bound once per lane, and lane 1's points are counted apart from lane 0's (see the test plan, Two-lane build).
 - The two-lane gate of ``make coverage`` (``coverage-tl``) measured 98.2% of the lines and 96.1% of the branches of the RTL that the two-lane build elaborates, with no exclusion, and 210 of 224 cover points hit over the 17 two-lane modules, lane 1's 44 admission points among them. Not hit on either lane: a multicast packet admitted after a port in a pause storm left its mask, a failed packet reversed in the cycle a cell of its group departs and while its group holds headroom, a first beat failing its cell count while it ends a failed open packet, and a decision stopped by the id list alone (``c_row_block_ids``). Not hit at the top: a replica aged, a pick of an aged head, and a flush meeting a pick or an append of its queue. The one-lane gate hits all of them in the one-lane build.
 - The two-lane Verilator model took 800 s to build (about 11.5 minutes of CPU time at six compile jobs) on the shared 8-core machine under a load of about 25, and the 17 two-lane modules took 34 to 514 s each on it, 45 minutes one after the other, the longest ``test_tl_corners`` (514 s) and ``test_tl_failures`` (382 s) under the heaviest load. So ``make coverage`` needs that much more CPU time than before in CI. The model makes only the top's ports public and compiles at ``-O1``. A build with every signal public at the default ``-Os`` was stopped after ten minutes with fewer than a tenth of its files compiled.
-- The two-lane unit cases and top-level modules run in CI on the full two-lane build and on the simulator only. ``make check-tl-extra`` runs them on the reduced two-lane build, outside CI, with its results in ``build/results-tl-extra``. It leaves out ``test_tl_incast``, whose 1 km case needs 2,520 cells of headroom where the reduced build has 1,454, and ``test_tl_ecn``, which holds 1,240 packets in a paused queue, more than the reduced build's reset ingress pool of 1,102. On the current RTL it gave 40 passed and 0 failed (nine unit testbenches and 31 top-level cases in ten modules).
+- The two-lane unit cases and top-level modules run in CI on the full two-lane build and on the simulator only. ``make check-tl-extra`` runs them on the reduced two-lane build, outside CI, with its results in ``build/results-tl-extra``. It leaves out ``test_tl_incast``, whose 1 km case needs 2,520 cells of headroom where the reduced build has 1,454, and ``test_tl_ecn``, which holds 1,240 packets in a paused queue, more than the reduced build's reset ingress pool of 1,102. On the current RTL it gave 40 passed and 0 failed (nine unit testbenches and 31 top-level cases in ten modules). ``test_tl_admission_rows``, ``test_tl_pfc``, ``test_tl_replicas``, ``test_tl_shapers``, ``test_tl_stream_errors`` and the depth-64 case of ``test_tl_hold`` have not been run on the reduced two-lane build yet.
 - ``test_tl_incast`` runs 1 m, 100 m, 1 km and the longest cable that fits (8 km) in CI. Every kilometre from 1 km to 8 km runs with ``LTM_LONG=1 make top-tl-test_tl_incast`` (about 8 minutes of simulation), and CI reports that case as skipped. Both passed on the current RTL.
 - The mutant rows M02, M03, M05 to M10 left the table because the two-lane work rewrote their lines, and eight rows drawn from the current RTL by the table's rules took their place (M48 to M52 and M54 to M56, where M56 replaced M53, which did not build). None of the drawn lines is code of the two-lane build only, and the mutant runner runs the one-lane tests, so the two-lane code has no mutant rows yet.
 
