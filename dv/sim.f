@@ -30,6 +30,8 @@ dv/check/ltm_ownership_binds.sv
 dv/check/ltm_cell_pool_bind.sv
 dv/check/ltm_queue_link_check.sv
 dv/check/ltm_queue_link_bind.sv
+dv/check/ltm_adm_pair_check.sv
+dv/check/ltm_adm_lockstep_check.sv
 dv/check/ltm_admission_check.sv
 dv/check/ltm_adm_decide_check.sv
 dv/check/ltm_adm_counters_check.sv

@@ -79,6 +79,7 @@ bind ltm_admission ltm_admission_check #( \
     .g_shared_now           (u_counters.g_shared[lane_charge_group[LANE_INDEX]]), \
     .g_headroom_now         (u_counters.g_headroom[lane_charge_group[LANE_INDEX]]), \
     .egress_use             (u_counters.egress_total), \
+    .egress_pending         (u_counters.egress_pending), \
     .ingress_use            (ingress_use), \
     .lfsr                   (lfsr), \
     .charge_group           (lane_charge_group[LANE_INDEX]), \
@@ -122,6 +123,20 @@ bind ltm_admission ltm_admission_check #( \
 `LTM_ADM_LANE_CHECK(1, u_admission_check_1)
 `endif
 `undef LTM_ADM_LANE_CHECK
+
+// Lockstep of the lanes, the same properties as the lockstep proof
+`ifdef LTM_TWO_LANE
+bind ltm_admission ltm_adm_lockstep_check u_adm_lockstep_check (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .enq_valid(enq_valid),
+    .enq_ready(enq_ready),
+    .commit   (commit),
+    .s2_valid (lane_s2_valid),
+    .s2_eop   ({lane_s2[1].beat.eop, lane_s2[0].beat.eop}),
+    .app_valid({link[1].app_valid, link[0].app_valid})
+);
+`endif
 
 // Cover points of every lane in the two-lane build. The one-lane build binds its own
 // instance beside the other cover points. A lane's departures are its egress release lane

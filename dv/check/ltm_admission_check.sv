@@ -92,6 +92,7 @@ module ltm_admission_check
     // Terms that only lane 0's instance or only a later lane reads
     /* verilator lint_off UNUSEDSIGNAL */
     input prob_t        [  NUM_PORTS-1:0] lfsr,
+    input pool_cells_t                    egress_pending,
 
     // Replica ids: the decision's charge and cancel, its settings and the group counters
     input group_t              charge_group,
@@ -419,6 +420,47 @@ module ltm_admission_check
   a_group_limit :
   assert property (shared_on && g_alpha <= ALPHA_MAX |->
                    (int'(g_shared_now) + int'(charge_over)) * 128 <= ingress_free * (1 << g_alpha));
+
+  // The interface's rule for a later lane: the lane before at its largest charge on every
+  // count the lanes share
+  if (LANE > 0) begin : g_pair_rule
+    ltm_adm_pair_check #(
+        .AVAILABLE_W(AVAILABLE_W)
+    ) u_pair_check (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .commit            (commit),
+        .before_valid      (lane_s2_valid[LANE-1]),
+        .before_sop        (lane_s2[LANE-1].beat.sop),
+        .before_drop_event (lane_s2[LANE-1].beat.drop_event),
+        .before_len        (lane_s2[LANE-1].beat.len),
+        .before_ports      (lane_s2[LANE-1].beat.ports),
+        .before_class      (lane_s2[LANE-1].beat.dest[CLASS_W-1:0]),
+        .charge_valid      (charge_valid),
+        .charge_ports      (charge_ports),
+        .charge_class      (charge_class),
+        .charge_over       (charge_over),
+        .charge_headroom   (charge_headroom),
+        .charge_egress     (charge_egress),
+        .charge_ids        (charge_ids),
+        .charge_id_headroom(charge_id_headroom),
+        .mcast             (mcast),
+        .lossless          (lossless),
+        .q_alpha           (q_alpha),
+        .mc_alpha          (mc_alpha),
+        .g_alpha           (g_alpha),
+        .egress_pool       (egress_pool),
+        .ingress_pool      (ingress_pool),
+        .id_pool           (id_pool),
+        .q_shared_all      (q_shared_all),
+        .g_shared_now      (g_shared_now),
+        .egress_total      (egress_use),
+        .egress_pending    (egress_pending),
+        .ingress_use       (ingress_use),
+        .ids_used          (ids_used),
+        .available         (available)
+    );
+  end
 
   // ECN marks and drops, each on its own port's ramp
   localparam chance_t ALWAYS = chance_t'(1) << PROB_W;
