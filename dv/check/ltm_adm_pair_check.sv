@@ -6,8 +6,10 @@ module ltm_adm_pair_check
   import ltm_adm_pkg::*;
 #(
     parameter int unsigned AVAILABLE_W = $clog2(LANES * NUM_PORTS + 1),
-    // Pools, queue limits, replica queue limits and replica ids, each proved on its own
+    // Pools, group limit, queue limits, replica queue limits and replica ids, each proved on
+    // its own
     parameter bit          POOLS       = 1'b1,
+    parameter bit          GROUPS      = 1'b1,
     parameter bit          QUEUES      = 1'b1,
     parameter bit          REPLICAS    = 1'b1,
     parameter bit          IDS         = 1'b1
@@ -128,18 +130,20 @@ module ltm_adm_pair_check
   assign lossy_egress = charge_on && !lossless && charge_egress != '0;
   assign ids_on = charge_on && charge_ids != '0;
 
+  // Ingress shared pool, and the egress pool with every kept replica counted
   if (POOLS) begin : g_pools
-    // Ingress shared pool, and the group's dynamic limit on it
     a_pair_ingress_free :
     assert property (@(posedge clk) !shared_on || int'(charge_over) <= ingress_free);
 
+    a_pair_egress_free :
+    assert property (@(posedge clk) !lossy_egress || int'(charge_egress) <= egress_free);
+  end
+
+  // The group's dynamic limit on the ingress pool
+  if (GROUPS) begin : g_groups
     a_pair_group_limit :
     assert property (@(posedge clk) !shared_on || g_alpha > ALPHA_MAX ||
                      (int'(g_shared_now) + int'(charge_over)) <<< 7 <= ingress_free <<< g_alpha);
-
-    // Egress pool, every kept replica counted
-    a_pair_egress_free :
-    assert property (@(posedge clk) !lossy_egress || int'(charge_egress) <= egress_free);
   end
 
   // Shared limit of the queue, or of every kept replica's queue
