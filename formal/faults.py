@@ -26,7 +26,7 @@ def run(row, work):
     tree = work / row["id"]
     shutil.rmtree(tree, ignore_errors=True)
     tree.mkdir(parents=True)
-    for folder in ("rtl", "formal"):
+    for folder in ("rtl", "formal", "dv/check"):
         shutil.copytree(folder, tree / folder)
     if not plant(tree, row):
         return row, "not planted"
@@ -43,12 +43,15 @@ def run(row, work):
 
 
 def main():
-    table, work = Path(sys.argv[1]), Path(sys.argv[2])
+    # Row ids after the two paths pick those rows alone
+    table, work, picked = Path(sys.argv[1]), Path(sys.argv[2]), set(sys.argv[3:])
     rows = []
     for line in table.read_text().splitlines():
         if not line or line.startswith("#"):
             continue
         ident, file, occurrence, old, new, proof, fault = line.split("\t")
+        if picked and ident not in picked:
+            continue
         rows.append({"id": ident, "file": file, "occurrence": int(occurrence), "old": old,
                      "new": new, "proof": proof, "fault": fault})
     caught = 0
@@ -58,6 +61,9 @@ def main():
             ok = verdict.startswith("(FAIL")
             caught += ok
             print(f"{row['id']} {row['proof']:<18} {'caught' if ok else 'MISSED'} {verdict}: {row['fault']}")
+    if picked - {row["id"] for row in rows}:
+        print(f"no such rows: {' '.join(sorted(picked - {row['id'] for row in rows}))}")
+        sys.exit(1)
     print(f"{caught} of {len(rows)} planted faults caught")
     sys.exit(0 if caught == len(rows) else 1)
 
