@@ -6,7 +6,7 @@ Each entry gives one line and its reason. An entry of the Failing tests section 
 Failing tests
 -------------
 
-None at present.
+- ``formal.adm_pair.queues``: when lane 0's unicast packet is admitted whole into the reserved part of a queue and lane 1's packet of the same cycle to that queue is split, lane 1's queue limit counts lane 0's cells as reserved instead of as shared, so lane 1 can be admitted where the interface's count, higher by lane 0's cells, is past the limit (counterexample at step 6, a decision of cycle 5). The RTL is unchanged.
 
 Checks not in CI yet
 --------------------
@@ -21,7 +21,7 @@ Checks not in CI yet
 - ``.ci/run`` took 37 minutes on 8 cores on a clean clone with an empty HOME and ended 404 passed, 0 failed, 22 skipped, with ``make check-tl-extra`` sharing the machine for its first ten minutes, over the half hour aimed at. The long pole is the Verilator model's build with coverage and the longest top-level modules. The two-lane incast now runs four cables in CI (about 3 minutes) instead of eleven (about 13).
 - The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1 make top-test_sched_share`` (about 19 minutes of simulation), not in CI. CI reports it as skipped.
 
-- Proofs, mutants, line and branch coverage and the layout of the two-lane build are later work. Its RTL is checked in CI by lint and the synthesis front end on both two-lane builds, the two-lane cases of the unit testbenches and the two-lane top-level modules, with every bound checker on. Admission's cover points of the decision stage (``ltm_adm_cover``) are bound in the one-lane build only, and admission still carries lane 0's stages under their one-lane names for them and for the admission proof harness.
+- Mutants, line and branch coverage and the layout of the two-lane build are later work, and its proofs are the replica id list's (``formal.repl.ids_two``) and admission's (``formal.adm_pair``). Its RTL is checked in CI by lint and the synthesis front end on both two-lane builds, the two-lane cases of the unit testbenches and the two-lane top-level modules, with every bound checker on. Admission's cover points of the decision stage (``ltm_adm_cover``) are bound in the one-lane build only, and admission still carries lane 0's stages under their one-lane names for them and for the admission proof harness.
 - The two-lane build's cover points are counted only by a Verilator run outside CI (see the test plan, Two-lane build). In the one run made, 57 of 145 were not hit over the ten modules of that time, among them the multicast hold's four points (the hold case of ``test_tl_maintenance`` never raises it, which ``test_tl_hold`` now does), the shapers holding, the replica id and side FIFO depths, several event causes and PFC bins, and the eight 2x100G bins, which the two-lane build cannot reach (its modes 4x100G and 8x50G land in the bins named 4x50G and 8x25G).
 - The two-lane unit cases and top-level modules run in CI on the full two-lane build and on the simulator only. ``make check-tl-extra`` runs them on the reduced two-lane build, outside CI, with its results in ``build/results-tl-extra``. It leaves out ``test_tl_incast``, whose 1 km case needs 2,520 cells of headroom where the reduced build has 1,454, and ``test_tl_ecn``, which holds 1,240 packets in a paused queue, more than the reduced build's reset ingress pool of 1,102. On the current RTL it gave 40 passed and 0 failed (nine unit testbenches and 31 top-level cases in ten modules).
 - ``test_tl_incast`` runs 1 m, 100 m, 1 km and the longest cable that fits (8 km) in CI. Every kilometre from 1 km to 8 km runs with ``LTM_LONG=1 make top-tl-test_tl_incast`` (about 8 minutes of simulation), and CI reports that case as skipped. Both passed on the current RTL.
@@ -38,7 +38,7 @@ Weaknesses
 - Two-lane build: the ownership model runs at 2 cells with one maintenance walker, no multicast hold, and the rest of the block paused while a counted release is in the pipeline; the queue link model runs at 1 queue and 6 nodes with one descriptor value. Larger sizes did not finish within five minutes.
 - Two-lane build: the top-level model's largest charge of lane 0's packet leaves out lane 0's reserved cells and a lane-0 packet that fails at its own first beat, both of which the interface counts for lane 1, so near the egress pool's end the model can admit a lane-1 packet that the block drops. A probe with ``EGRESS_POOL`` 10 saw both. The admission unit testbench models the interface's rule exactly, and ``test_tl_failures`` corrects the first-beat failure in its own module.
 - Two-lane build: while admission stalls, a first beat can wait in its lane's input skid, and its ECN ramp count o is then that of a cycle between t + 1 and D - 2, which the admission testbench accepts as a window rather than one cycle.
-- Two-lane build: admission's lane-1 threshold assertions add lane 0's exact charge, which is weaker than the RTL's largest-charge rule that only the unit model checks, and the order checks follow at most 8 beats per lane. ``ltm_cell_link_check`` runs only at the top of the two-lane build, because the queue link unit testbench reads a half's own stale copy on purpose.
+- Two-lane build: the lane-1 rule proofs (``formal.adm_pair``) are bounded at 7 cycles, so they cover only the first row of decisions after reset, from empty counts, and k-induction fails in its step on states that reset does not reach. The proofs of the group limit and of the replicas' queue limits (``formal.adm_pair.groups``, ``formal.adm_pair.replicas``) are not in ``make formal`` and have no result, because their first row was not decided in 8 and 6 minutes. The same assertions check every decision in every two-lane test. The order checks follow at most 8 beats per lane. ``ltm_cell_link_check`` runs only at the top of the two-lane build, because the queue link unit testbench reads a half's own stale copy on purpose.
 - Two-lane build: ``test_tl_hold`` ends each hold with the end of its own burst of returns, so the longest hold seen (34 cycles) stays well below M + 8, and it raises the hold by flushes only, with multicast ports at the reset credit depth of 16.
 
 - The top-level model takes a release off the ingress view at once, while a decision sees it five cycles later (interface, Admission thresholds), so a lossy decision within about two cells of the ingress pool's edge can differ from the block. The random traffic test stays a jumbo packet away from the edge.

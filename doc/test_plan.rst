@@ -180,7 +180,7 @@ The two-lane build runs its own checks. Lint and the synthesis front end cover t
    * - ``test_tl_fairness``
      - Guarantee plus weighted share of the excess within 2% over 50 rounds, one loaded port in each half, in 4x100G and 8x50G.
 
-Beside the one-lane checkers, the two-lane build binds checks of its own: equal ``enq_ready`` bits, the popped lane of the watched packet, each lane's PFC arrival against the XOFF and XON rule, and ``ltm_cell_link_check``, which asserts at the top that every walker read in either half returns the link that the packet's lane wrote last. ``ltm_top_cover`` is bound in both builds and adds ten cover points of the two-lane build (two appends to one queue, the same with a pop, a merge between two heads, both halves emitting, both allocation streams taken, the last offer on stream 0, one cell released on both lanes, two PFC arrivals, two decisions on one port, a wrong-lane packet). The two-lane build's cover points are counted only by a Verilator run outside CI (``VL_BUILD=build/top-verilator-tl FULL_F=rtl/ltm_two_lane.f VL_COVERAGE=--coverage-user`` with the ``top-vl-<module>`` targets of the two-lane modules).
+Beside the one-lane checkers, the two-lane build binds checks of its own: lane 1's decisions against lane 0's largest charge on every shared count and the appends of both lanes in acceptance order (``ltm_adm_pair_check``, ``ltm_adm_lockstep_check``, the properties of the ``formal.adm_pair`` proofs), equal ``enq_ready`` bits, the popped lane of the watched packet, each lane's PFC arrival against the XOFF and XON rule, and ``ltm_cell_link_check``, which asserts at the top that every walker read in either half returns the link that the packet's lane wrote last. ``ltm_top_cover`` is bound in both builds and adds ten cover points of the two-lane build (two appends to one queue, the same with a pop, a merge between two heads, both halves emitting, both allocation streams taken, the last offer on stream 0, one cell released on both lanes, two PFC arrivals, two decisions on one port, a wrong-lane packet). The two-lane build's cover points are counted only by a Verilator run outside CI (``VL_BUILD=build/top-verilator-tl FULL_F=rtl/ltm_two_lane.f VL_COVERAGE=--coverage-user`` with the ``top-vl-<module>`` targets of the two-lane modules).
 
 Planned tests
 -------------
@@ -287,6 +287,8 @@ SymbiYosys proves the buffer core at 16 cells. The build define ``LTM_FORMAL`` s
 
 Admission has one proof of its own, on the full build, in which every input of ``ltm_admission`` is free and reset is applied in the first cycle and then left free. It backs the input restriction of the equivalence proof of mutant M45.
 
+The two-lane build has seven admission proofs of its own on the full two-lane build, in the harness ``ltm_formal_adm_pair``. Five check lane 1's rule of the interface (Two-lane build, Decisions) on the counts that the lanes share, and two check that the lanes move in lockstep. Their properties are the assertions of the bound checkers ``ltm_adm_pair_check`` and ``ltm_adm_lockstep_check``, each a clocked ``assert property`` of one expression, which the harness binds into ``ltm_admission`` unchanged, so simulation and proof check the same statements.
+
 Properties are written over a symbolic cell or symbolic packets, free constants that the solver picks, with a small shadow in the harness that follows where the watched item is. Because yosys takes only immediate assertions or a one-expression ``assert property``, the harnesses use immediate assertions. The properties of the pool, queue and replicator proofs also run as concurrent SVA in every simulation (see Checkers below).
 
 ``make formal`` runs every proof in ``FORMAL_PROOFS`` (``formal/formal.mk``), one result each (``formal.<harness>.<proof>``), and is part of ``make check``. A proof that fails, is undecided or runs past 15 minutes is a failure. ``make formal-cover`` shows which of the harnesses' main events the depths reach, and ``make formal-faults`` runs the planted faults below. Neither is part of CI.
@@ -319,6 +321,9 @@ Harnesses
    * - ``ltm_formal_adm``, bound into ``ltm_admission``
      - ``ltm_admission`` (all three stages, counters and replica ids)
      - Nothing. Every port and interface signal is free, and the checker only reads the S1 and S2 registers.
+   * - ``ltm_formal_adm_pair``, bound into ``ltm_admission`` (two-lane build)
+     - ``ltm_admission`` (both lanes, all three stages, counters and replica ids)
+     - The queue side and the cell pool, with one rule: a pop or a discharge never takes cells or ids that an open admitted packet of the decision stage still holds. Without it the free pops and discharges run a count below zero, where it wraps. Every other port and interface signal is free, and reset is applied in the first cycle and is free after it.
    * - ``ltm_formal_repl``
      - ``ltm_mc_replicator`` (side FIFO, show-ahead stage, replica id free list)
      - Admission and the dequeue engine. Admission reserves 2 to 8 ids, never more than ``available``, appends unicast packets with an empty mask and multicast packets with 2 to 8 ports on ids reserved in an earlier cycle (``rcount_m1`` = R - 1, marks only on ports of the mask, no reserved cells), and cancels only ids it holds unspent. The dequeue engine returns one id per cycle, any id that was appended in an earlier cycle and not yet returned, at any time. That covers a replica flushed right after its append and a port that goes down while its packet is still being replicated, because the replicator has no port state. A symbolic cell heads a new multicast packet only after the last replica of its previous packet has come back.
@@ -329,7 +334,7 @@ Harnesses
 Proofs
 ~~~~~~
 
-Times are the elapsed time of each proof in one ``make formal`` run with one job at a time, which took 3 min 15 s in all, model building included, before ``formal.pool.maint_share``, ``formal.adm.fits`` and the replicator proofs were added (each measured alone with ``make formal-<harness>.<proof>``, the replicator proofs while other proofs ran on the machine). Most of the 85 s of ``formal.adm.fits`` is the reading of admission at full size. The times of ``formal.pool.conservation`` and ``formal.path.round_trip`` come from ``make formal-pool.conservation`` and ``make formal-path.round_trip``, run one after the other while other work loaded the machine. The times of ``formal.queue.ordering``, ``formal.queue.state`` and the three dequeue proofs were also measured alone, after the harness changes for them.
+Times are the elapsed time of each proof in one ``make formal`` run with one job at a time, which took 3 min 15 s in all, model building included, before ``formal.pool.maint_share``, ``formal.adm.fits`` and the replicator proofs were added (each measured alone with ``make formal-<harness>.<proof>``, the replicator proofs while other proofs ran on the machine). Most of the 85 s of ``formal.adm.fits`` is the reading of admission at full size. The times of the ``formal.adm_pair`` proofs come from ``make formal-adm_pair.<proof>``, and for the pool and id proofs from the same ``sby`` command, each run beside one other proof or simulation. About two minutes of each is the reading of the two-lane admission at full size. The times of ``formal.pool.conservation`` and ``formal.path.round_trip`` come from ``make formal-pool.conservation`` and ``make formal-path.round_trip``, run one after the other while other work loaded the machine. The times of ``formal.queue.ordering``, ``formal.queue.state`` and the three dequeue proofs were also measured alone, after the harness changes for them.
 
 .. list-table::
    :header-rows: 1
@@ -384,6 +389,34 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
      - From the third cycle after reset, a queue check of S2 that passes on any port means that the egress pool takes one replica (``replica_fits[0]``), whether the beat is valid or not, and before that cycle S2 holds no valid beat. Both compare the packet's cells with the same free count, and the first replica count equals the cells in S1 and S2, which is proved beside it and makes the step inductive. A valid beat first reaches S2 in cycle 6, within the depth (``make formal-cover``).
      - k-induction, unbounded (k = 8)
      - 85 s
+   * - ``formal.adm_pair.pools``
+     - A lane-1 charge of shared cells fits the ingress pool, and a lossy lane-1 charge fits the egress pool, with lane 0's packet of the same cycle counted at its largest charge: all its cells in the ingress pool, its cells times its ports in the egress pool, and nothing when its first beat is dropped before the storm rule (``a_pair_ingress_free``, ``a_pair_egress_free``). The egress use is the one the decision saw, with the departures that the count takes off one cycle late.
+     - BMC, 7 cycles
+     - 4 min 45 s
+   * - ``formal.adm_pair.groups`` (outside ``make formal``)
+     - A lane-1 charge of shared cells is within its group's dynamic limit on the ingress pool, with lane 0's cells counted in the pool (``a_pair_group_limit``).
+     - BMC, 7 cycles
+     - not decided in 8 min (with the pool assertions)
+   * - ``formal.adm_pair.queues``
+     - A lossy unicast lane-1 charge is within its queue's dynamic limit, with lane 0's cells counted as shared where lane 0's packet names the queue (``a_pair_queue_limit``). Fails, see the known issues.
+     - BMC, 7 cycles
+     - 1 min 52 s (fails at step 6)
+   * - ``formal.adm_pair.replicas`` (outside ``make formal``)
+     - Every kept replica of a lossy multicast lane-1 packet is within its queue's dynamic limit, counted the same way (``a_pair_replica_limit``).
+     - BMC, 7 cycles
+     - not decided in 6 min
+   * - ``formal.adm_pair.ids``
+     - A lane-1 packet that takes R replica ids has C0 + R within the free ids, and, when its ids are not in id headroom, the ids in use plus C0 + R within the id pool, where C0 is the number of ports of lane 0's multicast packet of the same cycle (``a_pair_ids_free``, ``a_pair_ids_pool``).
+     - BMC, 7 cycles
+     - 2 min 52 s
+   * - ``formal.adm_pair.ready``
+     - Both ``enq_ready`` bits are equal in every cycle (``a_ready_equal``).
+     - k-induction, unbounded (k = 8)
+     - 1 min 40 s
+   * - ``formal.adm_pair.order``
+     - Every append on admission's link ports comes one cycle after its lane decided a last beat, and the appends leave in the order in which those last beats were accepted, by cycle and then lane 0 before lane 1 (``a_append_due``, ``a_append_order``). The checker follows up to 8 beats per lane (``a_track_room``, ``a_decided_tracked``).
+     - BMC, 12 cycles
+     - 3 min 34 s
    * - ``formal.repl.ids``
      - Every appended replica carries a node above the cells (``REPLICA_BASE`` plus its id) and an id that is not on loan. The id list's free count plus the ids on loan is 8, and ``available`` is the smaller of 8 and the ids neither on loan nor reserved. So every id taken comes back to the list exactly once and is offered again.
      - k-induction, unbounded (k = 8)
@@ -446,6 +479,8 @@ We tried to make these checks an induction proof of ordering (the ``state_induct
 
 The bounded depths are cycles counted from the reset cycle. In the pool harness the release-count sweep takes the first 17 cycles, so 25 cycles leave 8 cycles of traffic. The replicator proofs carry lemmas that tie the harness counts to the replicator's own state: the packets of the side FIFO in order (stage, the RAM read in flight, the RAM), the replicas each still owes, where the watched packet and cell sit in it, and each of the 8 ids in exactly one place (on loan, in the prefetch FIFO, in a never-used word or in the word being refilled). With them the induction step already closes at length 1. The proofs run base case and step at 8 cycles, which is enough for each planted fault below to show as a counterexample from reset. The lemmas were written after BMC with yices had reached only 11 cycles in 90 seconds and ABC's ``pdr`` only its tenth frame in three minutes. The replicator proofs use bitwuzla, where yices took over four minutes on one induction step. For the other harnesses the depths are where the solver time turns steep: the pool harness needed over two minutes for its 26th cycle alone, and the queue harness did not finish its 9th cycle within one minute, with yices, bitwuzla, btormc or ABC's ``bmc3``. The dequeue depths are discussed below. ABC's ``pdr`` on the pool and queue harnesses had not converged after fifteen minutes. Longer runs are not part of any target.
 
+The two-lane admission proofs count cycles the same way. A first beat accepted in cycle 2, the first in which ``enq_ready`` can be high, is decided in cycle 5, and a clocked assertion reports the decision one cycle later, so 7 cycles take in the first row of decisions after reset. That row starts from empty counts with every setting free, so lane 0's largest charge can meet a pool or a limit of any size, but there are no earlier charges, reversals or departures in it. Deeper runs were not tried. k-induction at k = 3 failed in its step on states that reset does not reach, such as an id pool use of 12,283 where there are 8,192 ids and reversals of more ids than their group holds, so an induction proof would need invariants that tie the pool uses to their counts and every count to the open packets' charges. With the group limit in the pool proof, its first row was not decided in 8 minutes with yices or 5 with bitwuzla, and the replicas' queue limits did not decide it in 6 minutes with yices. So ``formal.adm_pair.groups`` holds the group limit alone, and it and ``formal.adm_pair.replicas`` are kept out of ``make formal`` and have no result yet. Both compare a free count shifted by a free alpha code, which the solvers take far longer over than the plain pool sums. The order proof runs 12 cycles so that a stall can hold one lane's beats while the other lane's stage is empty, which fault L2 needs.
+
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
 
@@ -453,6 +488,7 @@ What the proofs leave out
 * With 8 ids the id list never fills its prefetch FIFO, so its spill buffer and RAM stay empty in the replicator proofs (a lemma states it). The pool proof covers that path at 16 cells.
 * Admission, the scheduler, the port calendar, registers, aging and the watchdog are replaced by free inputs. Reset is applied once at the start, never in mid-traffic.
 * The admission proof covers only the property that the M45 equivalence proof needs. Thresholds, replica ids and decisions are checked by the admission testbench, not by a proof.
+* The two-lane admission proofs check lane 1's rule only on the first row of decisions after reset, where every count starts at zero and only the settings and lane 0's packet bring a limit near. Decisions on counts that earlier traffic, reversals and departures left are checked by the same assertions in simulation only. Lane 0's decisions, the reserved split, headroom and ECN are not proved.
 * Conservation across the whole core is split at the cell pool's ports: the pool harness proves the free list and the release counts against any legal release order, and the dequeue harness proves that the cells it sends and walks are the queued ones. The path harness follows a cell from allocation through a queue back to the free list, but only for unicast packets of up to two cells on one port, without drops, flushes, partial chains or the maintenance walker, and only to 30 cycles.
 * A later cell of a packet goes out in cycle 8 at the earliest, and the second cell of a packet that follows another packet of its queue through the same port in cycle 9. ``formal.deq.conservation`` runs 9 cycles with bitwuzla, which reaches the first case. With yices, cycle 8 alone had not finished after five minutes. The second case needs 10 cycles, and with the full harness bitwuzla had not finished cycle 9 after six minutes. So ``formal.deq.order`` runs the same assertions for 10 cycles in a narrowed harness (packets of at most two cells, no multicast, maintenance work or down ports). ``make formal-deq.order_cover`` shows what the narrowed harness reaches. Its replica and maintenance covers stay unreached, so that cover run ends as a failure. ``formal.deq.progress`` runs 16 cycles with bitwuzla. Its k-induction at k = 16, without strengthening invariants, fails in the induction step on a state that reset does not reach.
 * ``formal.maint.wait`` takes the dequeue engine's side of the multicast hold (no multicast cell sent while it is up) as an assumption, and ``formal.hold.emission`` proves it on the dequeue engine alone. The two proofs are joined by reading ``ltm_top``, where the hold comes from the pool's flop and the engine's emission goes straight to the ports, not by a proof of the two units together. ``ltm_maint_wait_check`` asserts the same property at the top in every simulation. With the hold taken out of the dequeue engine's emission on a copy of the tree, ``top.test_maint_release`` (its first three cases) fails every case on ``a_no_mcast_in_hold`` and on the bound ``a_wait_hold``. An earlier proof of the pool harness asked for a wait of at most eight cycles, which no design with one count update per cycle and an egress port that is never stalled can meet. It was replaced by ``formal.maint.wait``.
@@ -481,6 +517,12 @@ The same properties run as concurrent SVA in every simulation, bound in ``dv/che
    * - ``ltm_maint_wait_check``
      - ``ltm_top``, in ``dv/check/ltm_maint_wait_bind.sv``
      - No multicast cell leaves while the hold is up. The hold rises after the walker's held release has lost 16 cycles to counted egress releases, and lasts until its grant. The held release waits at most 23 cycles before the hold and at most 23 + M cycles in all (the bound of ``formal.maint.wait``), with M counted from the multicast addresses on ``egr_cell`` and ``rel_valid``.
+   * - ``ltm_adm_pair_check``
+     - lane 1's ``ltm_admission_check`` (two-lane build)
+     - The properties of the five lane-1 rule proofs, on every decision of every two-lane test.
+   * - ``ltm_adm_lockstep_check``
+     - ``ltm_admission`` (two-lane build, ``dv/check/ltm_admission_bind.sv``)
+     - The properties of ``formal.adm_pair.ready`` and ``formal.adm_pair.order``.
    * - ``ltm_mc_replicator_check``
      - ``ltm_mc_replicator`` (its own bind file)
      - The replicator proofs over every packet with a full shadow of the side FIFO instead of a symbolic packet: pass-through, replica order and descriptor (``a_replica_order``), the node of each replica (``a_replica_form``), its replica count (``a_replica_count``), fresh ids and their returns, the id count and ``available``. Per head cell, no replica is appended beyond the counts of the packets waiting with that cell and no id comes back for a cell with none on loan (``a_cell_owed``, ``a_cell_return``). These add over packets, because the unit testbench reuses head cells freely.
@@ -490,7 +532,7 @@ The properties of the dequeue harness are checked in simulation by the existing 
 Planted faults
 ~~~~~~~~~~~~~~
 
-The faults are deliberate test bugs. Each is a one-line change in ``formal/faults.tsv``, applied by ``make formal-faults`` to a copy of ``rtl/`` and ``formal/`` and run against its proof, which must fail with a counterexample. An undecided proof counts as a missed fault. The RTL has no switch for them.
+The faults are deliberate test bugs. Each is a one-line change in ``formal/faults.tsv``, applied by ``make formal-faults`` to a copy of ``rtl/``, ``formal/`` and ``dv/check/`` and run against its proof, which must fail with a counterexample. An undecided proof counts as a missed fault. The RTL has no switch for them.
 
 .. list-table::
    :header-rows: 1
@@ -600,5 +642,27 @@ The faults are deliberate test bugs. Each is a one-line change in ``formal/fault
      - A later cell is sent from the address after the cell before it instead of its link (``ltm_port_walker``).
      - ``formal.deq.order``
      - fails (BMC counterexample)
+   * - A1
+     - Lane 1 leaves lane 0's packet of the same cycle out of the ingress pool when its beat enters S2 (``ltm_adm_pair``).
+     - ``formal.adm_pair.pools``
+     - fails (BMC counterexample, ``a_pair_ingress_free``, step 6)
+   * - A2
+     - Lane 1 leaves lane 0's packet of the same cycle out of the shared counts of its queues (``ltm_adm_pair``).
+     - ``formal.adm_pair.replicas``
+     - A2_OUT
+   * - A3
+     - Lane 1 counts no replica ids for lane 0's multicast packet of the same cycle (``ltm_adm_pair``).
+     - ``formal.adm_pair.ids``
+     - fails (BMC counterexample, ``a_pair_ids_free``, step 6)
+   * - L1
+     - Lane 0 takes beats before the cell pool has finished its sweep (``ltm_adm_parse``).
+     - ``formal.adm_pair.ready``
+     - fails (base case, ``a_ready_equal``, step 2)
+   * - L2
+     - Each lane's skid takes only its own beats, so the lanes' rows drift apart in a stall (``ltm_adm_parse``).
+     - ``formal.adm_pair.order``
+     - fails (BMC counterexample, ``a_append_order``, step 11)
+
+``formal.adm_pair.queues`` has no planted fault, because it fails on the shipped RTL and a fault could not be told apart. ``python3 formal/faults.py formal/faults.tsv build/formal/faults A1 A2`` runs the named rows alone.
 
 ``formal/vcd_rows.py`` prints chosen signals of a counterexample trace, one line per cycle, for example ``python3 formal/vcd_rows.py build/formal/faults/M1/run/engine_0/trace.vcd u_cell_pool.maint_held u_cell_pool.grant_maint``.
