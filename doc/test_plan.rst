@@ -649,7 +649,7 @@ The faults are deliberate test bugs. Each is a one-line change in ``formal/fault
    * - A2
      - Lane 1 leaves lane 0's packet of the same cycle out of the shared counts of its queues (``ltm_adm_pair``).
      - ``formal.adm_pair.replicas``
-     - A2_OUT
+     - fails (BMC counterexample, ``a_pair_replica_limit``, step 6)
    * - A3
      - Lane 1 counts no replica ids for lane 0's multicast packet of the same cycle (``ltm_adm_pair``).
      - ``formal.adm_pair.ids``
