@@ -287,7 +287,7 @@ SymbiYosys proves the buffer core at 16 cells. The build define ``LTM_FORMAL`` s
 
 Admission has one proof of its own, on the full build, in which every input of ``ltm_admission`` is free and reset is applied in the first cycle and then left free. It backs the input restriction of the equivalence proof of mutant M45.
 
-The two-lane build has seven admission proofs of its own on the full two-lane build, in the harness ``ltm_formal_adm_pair``. Five check lane 1's rule of the interface (Two-lane build, Decisions) on the counts that the lanes share, and two check that the lanes move in lockstep. Their properties are the assertions of the bound checkers ``ltm_adm_pair_check`` and ``ltm_adm_lockstep_check``, each a clocked ``assert property`` of one expression, which the harness binds into ``ltm_admission`` unchanged, so simulation and proof check the same statements.
+The two-lane build has seven admission proofs of its own on the full two-lane build, six of them in ``make formal``, in the harness ``ltm_formal_adm_pair``. Five check lane 1's rule of the interface (Two-lane build, Decisions) on the counts that the lanes share, and two check that the lanes move in lockstep. Their properties are the assertions of the bound checkers ``ltm_adm_pair_check`` and ``ltm_adm_lockstep_check``, each a clocked ``assert property`` of one expression, which the harness binds into ``ltm_admission`` unchanged, so simulation and proof check the same statements.
 
 Properties are written over a symbolic cell or symbolic packets, free constants that the solver picks, with a small shadow in the harness that follows where the watched item is. Because yosys takes only immediate assertions or a one-expression ``assert property``, the harnesses use immediate assertions. The properties of the pool, queue and replicator proofs also run as concurrent SVA in every simulation (see Checkers below).
 
@@ -393,10 +393,10 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
      - A lane-1 charge of shared cells fits the ingress pool, and a lossy lane-1 charge fits the egress pool, with lane 0's packet of the same cycle counted at its largest charge: all its cells in the ingress pool, its cells times its ports in the egress pool, and nothing when its first beat is dropped before the storm rule (``a_pair_ingress_free``, ``a_pair_egress_free``). The egress use is the one the decision saw, with the departures that the count takes off one cycle late.
      - BMC, 7 cycles
      - 4 min 45 s
-   * - ``formal.adm_pair.groups`` (outside ``make formal``)
+   * - ``formal.adm_pair.groups``
      - A lane-1 charge of shared cells is within its group's dynamic limit on the ingress pool, with lane 0's cells counted in the pool (``a_pair_group_limit``).
      - BMC, 7 cycles
-     - not decided in 8 min (with the pool assertions)
+     - 1 min 34 s
    * - ``formal.adm_pair.queues``
      - A lossy unicast lane-1 charge is within its queue's dynamic limit, with lane 0's cells counted as shared where lane 0's packet names the queue (``a_pair_queue_limit``). Fails, see the known issues.
      - BMC, 7 cycles
@@ -479,7 +479,7 @@ We tried to make these checks an induction proof of ordering (the ``state_induct
 
 The bounded depths are cycles counted from the reset cycle. In the pool harness the release-count sweep takes the first 17 cycles, so 25 cycles leave 8 cycles of traffic. The replicator proofs carry lemmas that tie the harness counts to the replicator's own state: the packets of the side FIFO in order (stage, the RAM read in flight, the RAM), the replicas each still owes, where the watched packet and cell sit in it, and each of the 8 ids in exactly one place (on loan, in the prefetch FIFO, in a never-used word or in the word being refilled). With them the induction step already closes at length 1. The proofs run base case and step at 8 cycles, which is enough for each planted fault below to show as a counterexample from reset. The lemmas were written after BMC with yices had reached only 11 cycles in 90 seconds and ABC's ``pdr`` only its tenth frame in three minutes. The replicator proofs use bitwuzla, where yices took over four minutes on one induction step. For the other harnesses the depths are where the solver time turns steep: the pool harness needed over two minutes for its 26th cycle alone, and the queue harness did not finish its 9th cycle within one minute, with yices, bitwuzla, btormc or ABC's ``bmc3``. The dequeue depths are discussed below. ABC's ``pdr`` on the pool and queue harnesses had not converged after fifteen minutes. Longer runs are not part of any target.
 
-The two-lane admission proofs count cycles the same way. A first beat accepted in cycle 2, the first in which ``enq_ready`` can be high, is decided in cycle 5, and a clocked assertion reports the decision one cycle later, so 7 cycles take in the first row of decisions after reset. That row starts from empty counts with every setting free, so lane 0's largest charge can meet a pool or a limit of any size, but there are no earlier charges, reversals or departures in it. Deeper runs were not tried. k-induction at k = 3 failed in its step on states that reset does not reach, such as an id pool use of 12,283 where there are 8,192 ids and reversals of more ids than their group holds, so an induction proof would need invariants that tie the pool uses to their counts and every count to the open packets' charges. With the group limit in the pool proof, its first row was not decided in 8 minutes with yices or 5 with bitwuzla, and the replicas' queue limits did not decide it in 6 minutes with yices. So ``formal.adm_pair.groups`` holds the group limit alone, and it and ``formal.adm_pair.replicas`` are kept out of ``make formal`` and have no result yet. Both compare a free count shifted by a free alpha code, which the solvers take far longer over than the plain pool sums. The order proof runs 12 cycles so that a stall can hold one lane's beats while the other lane's stage is empty, which fault L2 needs.
+The two-lane admission proofs count cycles the same way. A first beat accepted in cycle 2, the first in which ``enq_ready`` can be high, is decided in cycle 5, and a clocked assertion reports the decision one cycle later, so 7 cycles take in the first row of decisions after reset. That row starts from empty counts with every setting free, so lane 0's largest charge can meet a pool or a limit of any size, but there are no earlier charges, reversals or departures in it. Deeper runs were not tried. k-induction at k = 3 failed in its step on states that reset does not reach, such as an id pool use of 12,283 where there are 8,192 ids and reversals of more ids than their group holds, so an induction proof would need invariants that tie the pool uses to their counts and every count to the open packets' charges. With the group limit in the pool proof, its first row was not decided in 5 minutes with bitwuzla, while each alone closes in a few minutes, so the group limit has a proof of its own. The replicas' queue limits did not decide their first row in 6 minutes with yices, so ``formal.adm_pair.replicas`` is kept out of ``make formal``. The order proof runs 12 cycles so that a stall can hold one lane's beats while the other lane's stage is empty, which fault L2 needs.
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
@@ -654,6 +654,10 @@ The faults are deliberate test bugs. Each is a one-line change in ``formal/fault
      - Lane 1 counts no replica ids for lane 0's multicast packet of the same cycle (``ltm_adm_pair``).
      - ``formal.adm_pair.ids``
      - fails (BMC counterexample, ``a_pair_ids_free``, step 6)
+   * - G1
+     - The fault of A1, against the group limit (``ltm_adm_pair``).
+     - ``formal.adm_pair.groups``
+     - fails (BMC counterexample, ``a_pair_group_limit``, step 6)
    * - L1
      - Lane 0 takes beats before the cell pool has finished its sweep (``ltm_adm_parse``).
      - ``formal.adm_pair.ready``

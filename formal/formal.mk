@@ -4,7 +4,7 @@ FORMAL_PROOFS  := pool.conservation pool.progress maint.wait pool.maint_share qu
   queue.occupancy deq.conservation deq.progress adm.fits repl.ids repl.order repl.release hold.emission \
   path.round_trip queue.state deq.order repl.ids_two
 # Two-lane admission: lane 1's rule on the shared counts, and the lanes in lockstep
-FORMAL_PROOFS  += adm_pair.pools adm_pair.queues adm_pair.ids adm_pair.ready adm_pair.order
+FORMAL_PROOFS  += adm_pair.pools adm_pair.groups adm_pair.queues adm_pair.ids adm_pair.ready adm_pair.order
 FORMAL_CHECKS  := $(addprefix formal.,$(FORMAL_PROOFS))
 FORMAL_TIMEOUT ?= 900
 
