@@ -38,7 +38,7 @@ Weaknesses
 - Two-lane build: the ownership model runs at 2 cells with one maintenance walker, no multicast hold, and the rest of the block paused while a counted release is in the pipeline; the queue link model runs at 1 queue and 6 nodes with one descriptor value. Larger sizes did not finish within five minutes.
 - Two-lane build: the top-level model's largest charge of lane 0's packet leaves out lane 0's reserved cells and a lane-0 packet that fails at its own first beat, both of which the interface counts for lane 1, so near the egress pool's end the model can admit a lane-1 packet that the block drops. A probe with ``EGRESS_POOL`` 10 saw both. The admission unit testbench models the interface's rule exactly, and ``test_tl_failures`` corrects the first-beat failure in its own module.
 - Two-lane build: while admission stalls, a first beat can wait in its lane's input skid, and its ECN ramp count o is then that of a cycle between t + 1 and D - 2, which the admission testbench accepts as a window rather than one cycle.
-- Two-lane build: the lane-1 rule proofs (``formal.adm_pair``) are bounded at 7 cycles, so they cover only the first row of decisions after reset, from empty counts, and k-induction fails in its step on states that reset does not reach. The proof of the replicas' queue limits (``formal.adm_pair.replicas``) is not in ``make formal`` and has no result, because its first row was not decided in 6 minutes. The same assertions check every decision in every two-lane test. The order checks follow at most 8 beats per lane. ``ltm_cell_link_check`` runs only at the top of the two-lane build, because the queue link unit testbench reads a half's own stale copy on purpose.
+- Two-lane build: the lane-1 rule proofs (``formal.adm_pair``) are bounded at 7 cycles, so they cover only the first row of decisions after reset, from empty counts, and k-induction fails in its step on states that reset does not reach. The proof of the replicas' queue limits (``formal.adm_pair.replicas``) is not in ``make formal`` and has no result, because its first row was not decided in 14 minutes. The same assertions check every decision in every two-lane test. The order checks follow at most 8 beats per lane. ``ltm_cell_link_check`` runs only at the top of the two-lane build, because the queue link unit testbench reads a half's own stale copy on purpose.
 - Two-lane build: ``test_tl_hold`` ends each hold with the end of its own burst of returns, so the longest hold seen (34 cycles) stays well below M + 8, and it raises the hold by flushes only, with multicast ports at the reset credit depth of 16.
 
 - The top-level model takes a release off the ingress view at once, while a decision sees it five cycles later (interface, Admission thresholds), so a lossy decision within about two cells of the ingress pool's edge can differ from the block. The random traffic test stays a jumbo packet away from the edge.

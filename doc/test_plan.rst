@@ -404,7 +404,7 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
    * - ``formal.adm_pair.replicas`` (outside ``make formal``)
      - Every kept replica of a lossy multicast lane-1 packet is within its queue's dynamic limit, counted the same way (``a_pair_replica_limit``).
      - BMC, 7 cycles
-     - not decided in 6 min
+     - not decided in 15 min
    * - ``formal.adm_pair.ids``
      - A lane-1 packet that takes R replica ids has C0 + R within the free ids, and, when its ids are not in id headroom, the ids in use plus C0 + R within the id pool, where C0 is the number of ports of lane 0's multicast packet of the same cycle (``a_pair_ids_free``, ``a_pair_ids_pool``).
      - BMC, 7 cycles
@@ -479,7 +479,7 @@ We tried to make these checks an induction proof of ordering (the ``state_induct
 
 The bounded depths are cycles counted from the reset cycle. In the pool harness the release-count sweep takes the first 17 cycles, so 25 cycles leave 8 cycles of traffic. The replicator proofs carry lemmas that tie the harness counts to the replicator's own state: the packets of the side FIFO in order (stage, the RAM read in flight, the RAM), the replicas each still owes, where the watched packet and cell sit in it, and each of the 8 ids in exactly one place (on loan, in the prefetch FIFO, in a never-used word or in the word being refilled). With them the induction step already closes at length 1. The proofs run base case and step at 8 cycles, which is enough for each planted fault below to show as a counterexample from reset. The lemmas were written after BMC with yices had reached only 11 cycles in 90 seconds and ABC's ``pdr`` only its tenth frame in three minutes. The replicator proofs use bitwuzla, where yices took over four minutes on one induction step. For the other harnesses the depths are where the solver time turns steep: the pool harness needed over two minutes for its 26th cycle alone, and the queue harness did not finish its 9th cycle within one minute, with yices, bitwuzla, btormc or ABC's ``bmc3``. The dequeue depths are discussed below. ABC's ``pdr`` on the pool and queue harnesses had not converged after fifteen minutes. Longer runs are not part of any target.
 
-The two-lane admission proofs count cycles the same way. A first beat accepted in cycle 2, the first in which ``enq_ready`` can be high, is decided in cycle 5, and a clocked assertion reports the decision one cycle later, so 7 cycles take in the first row of decisions after reset. That row starts from empty counts with every setting free, so lane 0's largest charge can meet a pool or a limit of any size, but there are no earlier charges, reversals or departures in it. Deeper runs were not tried. k-induction at k = 3 failed in its step on states that reset does not reach, such as an id pool use of 12,283 where there are 8,192 ids and reversals of more ids than their group holds, so an induction proof would need invariants that tie the pool uses to their counts and every count to the open packets' charges. With the group limit in the pool proof, its first row was not decided in 5 minutes with bitwuzla, while each alone closes in a few minutes, so the group limit has a proof of its own. The replicas' queue limits did not decide their first row in 6 minutes with yices, so ``formal.adm_pair.replicas`` is kept out of ``make formal``. The order proof runs 12 cycles so that a stall can hold one lane's beats while the other lane's stage is empty, which fault L2 needs.
+The two-lane admission proofs count cycles the same way. A first beat accepted in cycle 2, the first in which ``enq_ready`` can be high, is decided in cycle 5, and a clocked assertion reports the decision one cycle later, so 7 cycles take in the first row of decisions after reset. That row starts from empty counts with every setting free, so lane 0's largest charge can meet a pool or a limit of any size, but there are no earlier charges, reversals or departures in it. Deeper runs were not tried. k-induction at k = 3 failed in its step on states that reset does not reach, such as an id pool use of 12,283 where there are 8,192 ids and reversals of more ids than their group holds, so an induction proof would need invariants that tie the pool uses to their counts and every count to the open packets' charges. With the group limit in the pool proof, its first row was not decided in 5 minutes with bitwuzla, while each alone closes in a few minutes, so the group limit has a proof of its own. The replicas' queue limits did not decide their first row in 14 minutes with yices (a run stopped at 15 minutes), so ``formal.adm_pair.replicas`` is kept out of ``make formal`` and has no result. The order proof runs 12 cycles so that a stall can hold one lane's beats while the other lane's stage is empty, which fault L2 needs.
 
 What the proofs leave out
 ~~~~~~~~~~~~~~~~~~~~~~~~~
