@@ -7,6 +7,7 @@ Failing tests
 -------------
 
 - ``coverage-tl``: the two-lane gate of ``make coverage`` passes on lines and branches and fails on cover points that no two-lane module hits yet (see Checks not in CI yet). The one-lane gate ``coverage`` passes.
+- ``formal.adm_pair.queues``: when lane 0's unicast packet is admitted whole into the reserved part of a queue and lane 1's packet of the same cycle to that queue is split, lane 1's queue limit counts lane 0's cells as reserved instead of as shared, so lane 1 can be admitted where the interface's count, higher by lane 0's cells, is past the limit (counterexample at step 6, a decision of cycle 5). The RTL is unchanged.
 
 Checks not in CI yet
 --------------------
@@ -22,7 +23,7 @@ Checks not in CI yet
 - ``.ci/run`` took 37 minutes on 8 cores on a clean clone with an empty HOME and ended 404 passed, 0 failed, 22 skipped, with ``make check-tl-extra`` sharing the machine for its first ten minutes, over the half hour aimed at. The long pole is the Verilator model's build with coverage and the longest top-level modules. The two-lane incast now runs four cables in CI (about 3 minutes) instead of eleven (about 13).
 - The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1 make top-test_sched_share`` (about 19 minutes of simulation), not in CI. CI reports it as skipped.
 
-- The layout of the two-lane build is later work. Its proofs cover the cell pool, the replicator's id list, the queue order of one half and the path of a cell (``formal.pool.conservation_two``, ``formal.repl.ids_two``, ``formal.queue.ordering_two``, ``formal.path.round_trip_two``), and all but the id list are bounded.
+- The layout of the two-lane build is later work. Its proofs cover the cell pool, the replicator's id list, the queue order of one half and the path of a cell (``formal.pool.conservation_two``, ``formal.repl.ids_two``, ``formal.queue.ordering_two``, ``formal.path.round_trip_two``) and admission's lane-1 rule and lockstep (``formal.adm_pair``), and all but the id list and ``formal.adm_pair.ready`` are bounded.
 - The two-lane gate of ``make coverage`` (``coverage-tl``) measured 98.2% of the lines and 96.1% of the branches of the RTL that the two-lane build elaborates, with no exclusion, and 210 of 224 cover points hit over the 17 two-lane modules, lane 1's 44 admission points among them. Not hit on either lane: a multicast packet admitted after a port in a pause storm left its mask, a failed packet reversed in the cycle a cell of its group departs and while its group holds headroom, a first beat failing its cell count while it ends a failed open packet, and a decision stopped by the id list alone (``c_row_block_ids``). Not hit at the top: a replica aged, a pick of an aged head, and a flush meeting a pick or an append of its queue. The one-lane gate hits all of them in the one-lane build.
 - The two-lane Verilator model took 800 s to build (about 11.5 minutes of CPU time at six compile jobs) on the shared 8-core machine under a load of about 25, and the 17 two-lane modules took 34 to 514 s each on it, 45 minutes one after the other, the longest ``test_tl_corners`` (514 s) and ``test_tl_failures`` (382 s) under the heaviest load. So ``make coverage`` needs that much more CPU time than before in CI. The model makes only the top's ports public and compiles at ``-O1``. A build with every signal public at the default ``-Os`` was stopped after ten minutes with fewer than a tenth of its files compiled.
 - The two-lane unit cases and top-level modules run in CI on the full two-lane build and on the simulator only. ``make check-tl-extra`` runs them on the reduced two-lane build, outside CI, with its results in ``build/results-tl-extra``. It leaves out ``test_tl_incast``, whose 1 km case needs 2,520 cells of headroom where the reduced build has 1,454, and ``test_tl_ecn``, which holds 1,240 packets in a paused queue, more than the reduced build's reset ingress pool of 1,102. On the current RTL it gave 40 passed and 0 failed (nine unit testbenches and 31 top-level cases in ten modules). ``test_tl_admission_rows``, ``test_tl_pfc``, ``test_tl_replicas``, ``test_tl_shapers``, ``test_tl_stream_errors`` and the depth-64 case of ``test_tl_hold`` have not been run on the reduced two-lane build yet.
@@ -39,7 +40,7 @@ Weaknesses
 - Two-lane build: a released address is offered again from t + 5, one cycle later than in the one-lane build.
 - Two-lane build: the ownership model runs at 2 cells with one maintenance walker, no multicast hold, and the rest of the block paused while a counted release is in the pipeline; the queue link model runs at 1 queue and 6 nodes with one descriptor value. Larger sizes did not finish within five minutes.
 - Two-lane build: while admission stalls, a first beat can wait in its lane's input skid, and its ECN ramp count o is then that of a cycle between t + 1 and D - 2, which the admission testbench accepts as a window rather than one cycle.
-- Two-lane build: admission's lane-1 threshold assertions add lane 0's exact charge, which is weaker than the RTL's largest-charge rule that the unit model and the top-level model check, and the order checks follow at most 8 beats per lane. ``ltm_cell_link_check`` runs only at the top of the two-lane build, because the queue link unit testbench reads a half's own stale copy on purpose.
+- Two-lane build: the lane-1 rule proofs (``formal.adm_pair``) are bounded at 7 cycles, so they cover only the first row of decisions after reset, from empty counts, and k-induction fails in its step on states that reset does not reach. The proof of the replicas' queue limits (``formal.adm_pair.replicas``) is not in ``make formal`` and has no result, because its first row was not decided in 14 minutes. The same assertions check every decision in every two-lane test. The order checks follow at most 8 beats per lane. ``ltm_cell_link_check`` runs only at the top of the two-lane build, because the queue link unit testbench reads a half's own stale copy on purpose.
 - Two-lane build: ``formal.queue.ordering_two`` is a BMC of 8 cycles on half 0 and ``formal.path.round_trip_two`` one of 26 cycles, one short of a cell that follows a packet of the other lane back to the free list. k-induction without invariants of the sub-queues fails from unreachable states within seconds, and no such invariants were written for two lanes, since the one-lane set did not close either. A queue's append stamps go round only after about 80 cycles at the proof size (24 nodes, a pop every second cycle), so no proof reaches a pop across the wrap. Planted on a copy, a stamp compare that ignores the wrap (a < b) passed ``formal.queue.ordering_two``, so it has no row in the planted-fault table. The order checker numbers appends without a wrap, but no two-lane test appends enough packets to one queue to wrap its stamps (``make unit-tl-queue_link`` and ``make unit-tl-reduced-queue_link`` count no pop across the wrap), so a pop across the stamp wrap is neither proved nor simulated.
 - Two-lane build: in ``test_tl_throughput`` the order checker ``ltm_queue_order_two_check`` counts no two appends to one queue in one cycle, and in ``test_tl_maintenance`` 17 of them but none that meets the pop of a one-packet queue. The other two-lane modules were not counted. The queue link unit testbench reaches both cases (22,606 and 86 times in ``make unit-tl-queue_link``).
 - Two-lane build: ``test_tl_hold`` raises the hold by flushes only. At the reset credit depth of 16 each hold ends with its own burst of returns (the longest seen was 34 cycles, well below M + 8). The depth-64 case reaches M + 2 (holds of about 254 cycles with M about 253), on the walker of half 1 with bursts on lane 1 only.
