@@ -6,6 +6,11 @@ module tb_queue_link_lanes;
   localparam int unsigned NODE_POOL = 1024;
   localparam int unsigned STAMP_SPAN = 2 ** (NODE_W + 1);
   localparam int unsigned DRAIN_LIMIT = 20000;
+  // Packets of the lead run and of the run after each stamp wrap
+  localparam int unsigned WRAP_RUN = 512;
+  // Wraps of the stamp wrap case: as many as 32,768 appends hold, at least one
+  localparam int unsigned WRAP_BUDGET = 32768;
+  localparam int unsigned WRAP_CROSSINGS = STAMP_SPAN < WRAP_BUDGET ? WRAP_BUDGET / STAMP_SPAN : 1;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
@@ -140,6 +145,13 @@ module tb_queue_link_lanes;
   int unsigned cov_one_half = 0;
   longint      stamp_appends = 0;
 
+  // Stamps as appends counted per queue, each queued node's append number and cycle
+  longint      queue_appends          [NUM_QUEUES];
+  longint      node_number            [ NUM_NODES];
+  longint      node_cycle             [ NUM_NODES];
+  longint      wrap_pops              [         2];
+  int unsigned wrap_pair_pops = 0;
+
   function automatic void fail(input string what);
     model.fail(what);
   endfunction
@@ -157,6 +169,9 @@ module tb_queue_link_lanes;
       req_app[l] = 1'b0;
     end
     free_nodes.fill(NODE_POOL, NUM_NODES);
+    for (int unsigned q = 0; q < NUM_QUEUES; q++) begin
+      queue_appends[q] = 0;
+    end
   endfunction
 
   // Port actions, each updating the reference as the port is driven
@@ -172,6 +187,32 @@ module tb_queue_link_lanes;
     app_desc[l]  = packet.desc;
     model.append(l, q, packet);
     appends++;
+    node_number[packet.node] = queue_appends[q];
+    node_cycle[packet.node] = model.cycle;
+    queue_appends[q]++;
+  endfunction
+
+  // A pop across the wrap takes a head whose stamp is above the other head's. Both
+  // heads are in the table, which holds the appends of two cycles ago and earlier.
+  function automatic void count_wrap_pop(input queue_t q);
+    packet_t taken;
+    packet_t other;
+    taken = model.fifo[q][0];
+    if (node_cycle[taken.node] > model.cycle - 2) begin
+      return;
+    end
+    for (int unsigned index = 1; index < model.fifo[q].size(); index++) begin
+      other = model.fifo[q][index];
+      if (node_cycle[other.node] > model.cycle - 2) begin
+        return;
+      end
+      if (other.lane != taken.lane) begin
+        if (node_number[taken.node] % STAMP_SPAN > node_number[other.node] % STAMP_SPAN) begin
+          wrap_pops[taken.lane]++;
+        end
+        return;
+      end
+    end
   endfunction
 
   function automatic void do_pop(input queue_t q);
@@ -181,6 +222,7 @@ module tb_queue_link_lanes;
       fail($sformatf("testbench broke the pop rules on queue %0d", q));
       return;
     end
+    count_wrap_pop(q);
     pop_valid[h] = 1'b1;
     pop_queue[h] = q;
     pop_tier[h] = tier_e'($urandom_range(3, 0));
@@ -497,19 +539,91 @@ module tb_queue_link_lanes;
     idle(2);
   endtask
 
-  // More appends to one queue than the stamp range holds, heads on both lanes
+  // Pops across the stamp wrap. A queue's stamps count its appends modulo STAMP_SPAN,
+  // and the case appends more than STAMP_SPAN packets to one queue while it is popped
+  // every second cycle. Away from the wrap the queue holds one to three packets, with
+  // single appends on both lanes and pairs staged for the pop of the one-packet queue.
+  // Before each wrap it grows, and the lead lane alone takes the last WRAP_RUN / 2
+  // stamps. Once the other lane's head has wrapped, every pop of that run compares a
+  // head from before the wrap with one from after it. The lead lane alternates from one
+  // wrap to the next, and a lane-0 lead ends in a pair whose lane-1 packet takes stamp 0.
   task automatic stamp_wrap(input queue_t q);
     longint start;
+    longint cycle_index = 0;
+    int unsigned singles = 0;
+    lane_t single_lane = '0;
+    int unsigned held;
+    int unsigned before_wrap;
+    int unsigned post_left = 0;
+    int unsigned crossings = 0;
+    lane_t lead = '0;
+    bit pop;
+    bit lane0;
+    bit lane1;
     drain(q);
     start = appends;
-    while (appends - start < longint'(STAMP_SPAN) + 64) begin
-      for (int unsigned index = 0; index < 12; index++) begin
-        step(q, index == 0 || index == 6 || index == 9, index == 0 || index == 3 || index == 6,
-             model.pop_ready(q));
+    while (appends - start <= longint'(STAMP_SPAN) || crossings < WRAP_CROSSINGS || post_left > 0
+           || model.fifo[q].size() > 2) begin
+      held = model.fifo[q].size();
+      // Appends still to come before the one that takes stamp 0
+      before_wrap = (STAMP_SPAN - int'(queue_appends[q] % STAMP_SPAN)) % STAMP_SPAN;
+      pop = model.pop_ready(q);
+      lane0 = 1'b0;
+      lane1 = 1'b0;
+      if (post_left > 0) begin
+        // After the wrap: pairs and the other lane's singles
+        lane0 = cycle_index[0] == 1'b0 || lead == 1'b1;
+        lane1 = cycle_index[0] == 1'b0 || lead == 1'b0;
+      end else if (before_wrap <= WRAP_RUN / 2) begin
+        // The lead run, a lane-0 lead ending in a pair across the wrap
+        lane0 = lead == 1'b0;
+        lane1 = lead == 1'b1 || before_wrap == 1;
+      end else if (before_wrap <= WRAP_RUN) begin
+        // Growing: a pair, then a single on each lane
+        lane0 = cycle_index % 3 != 2;
+        lane1 = cycle_index % 3 != 1;
+      end else if (held > 2) begin
+        // Draining back to the steady pattern, a single every eighth cycle
+        lane0 = cycle_index % 16 == 0;
+        lane1 = cycle_index % 16 == 8;
+      end else if (pop) begin
+        // Steady: two singles, one per lane in turn, after each pair
+        if (held == 2 && singles < 2) begin
+          lane0 = single_lane == 1'b0;
+          lane1 = single_lane == 1'b1;
+          single_lane = ~single_lane;
+          singles++;
+        end
+      end else if (held <= 1) begin
+        // A pair staged for the pop of the queue holding one packet
+        lane0 = 1'b1;
+        lane1 = 1'b1;
+        singles = 0;
       end
+      if (pop && model.avail[q] == 1 && model.exp_report[0] && model.exp_report[1]
+          && model.exp_report_queue[0] == q && model.exp_report_queue[1] == q) begin
+        wrap_pair_pops++;
+      end
+      // Appends of this step that reach stamp 0 start the run after the wrap
+      if (before_wrap < 32'(lane0) + 32'(lane1) && post_left == 0) begin
+        crossings++;
+        post_left = WRAP_RUN;
+      end else if (post_left > 0) begin
+        post_left -= post_left < 32'(lane0) + 32'(lane1) ? post_left : 32'(lane0) + 32'(lane1);
+        if (post_left == 0) begin
+          lead = ~lead;
+        end
+      end
+
+      step(q, lane0, lane1, pop);
+      cycle_index++;
     end
     stamp_appends = appends - start;
     drain(q);
+    $display("tb_queue_link_lanes: stamp wrap of queue %0d: %0d appends, %0d wraps, %s", q,
+             stamp_appends, crossings, $sformatf(
+             "%0d pops across the wrap (%0d from lane 0, %0d from lane 1), %0d pairs meeting a pop of the one-packet queue",
+             wrap_pops[0] + wrap_pops[1], wrap_pops[0], wrap_pops[1], wrap_pair_pops));
   endtask
 
   task automatic random_phase(input int unsigned cycles, input int unsigned app,
@@ -545,6 +659,8 @@ module tb_queue_link_lanes;
       rd_lane[h]    = '0;
       stat_queue[h] = '0;
     end
+    wrap_pops[0] = 0;
+    wrap_pops[1] = 0;
     hot[0] = queue_t'($urandom_range(NUM_QUEUES - 1, 0));
     hot[1] = hot[0] ^ queue_t'(8);
     hot[2] = hot[0] ^ queue_t'(1);
@@ -581,6 +697,8 @@ module tb_queue_link_lanes;
     model.require(cov_both_halves > 0, "cell links written into both halves");
     model.require(cov_one_half > 0, "cell links written into one half");
     model.require(stamp_appends > longint'(STAMP_SPAN), "stamp wrap");
+    model.require(wrap_pops[0] + wrap_pops[1] > 0, "pops across the stamp wrap");
+    model.require(wrap_pair_pops > 0, "pairs meeting a pop of the one-packet queue in the wrap case");
 
     if (model.errors != 0) begin
       $fatal(1, "tb_queue_link_lanes: FAIL, %0d mismatches", model.errors);
