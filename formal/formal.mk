@@ -4,6 +4,8 @@ FORMAL_PROOFS  := pool.conservation pool.progress maint.wait pool.maint_share qu
   queue.occupancy deq.conservation deq.progress adm.fits repl.ids repl.order repl.release hold.emission \
   path.round_trip queue.state deq.order repl.ids_two
 FORMAL_PROOFS  += pool.conservation_two queue.ordering_two path.round_trip_two
+# Two-lane pop order with every queue's stamps started from a free value, so pops cross the wrap
+FORMAL_PROOFS  += queue.ordering_wrap
 FORMAL_CHECKS  := $(addprefix formal.,$(FORMAL_PROOFS))
 FORMAL_TIMEOUT ?= 900
 
@@ -41,3 +43,11 @@ formal-cover-two:
 	  sby -f formal/$$harness.sby cover_two -d $(FORMAL_BUILD)/$$harness.cover_two > $(FORMAL_BUILD)/$$harness.cover_two.log 2>&1; \
 	  grep -h "Reached cover\|Unreached cover\|DONE" $(FORMAL_BUILD)/$$harness.cover_two.log; \
 	done
+
+# Reachability of the stamp wrap proof's cases at its depth, outside CI
+.PHONY: formal-cover-wrap
+formal-cover-two: formal-cover-wrap
+formal-cover-wrap:
+	mkdir -p $(FORMAL_BUILD)
+	sby -f formal/queue.sby cover_wrap -d $(FORMAL_BUILD)/queue.cover_wrap > $(FORMAL_BUILD)/queue.cover_wrap.log 2>&1; \
+	  grep -h "Reached cover\|Unreached cover\|DONE" $(FORMAL_BUILD)/queue.cover_wrap.log

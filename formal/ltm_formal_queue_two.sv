@@ -298,7 +298,8 @@ module ltm_formal_queue_two
 `ifdef COVER
   // Two appends to the watched queue in one cycle, the same with a pop of the queue
   // holding one packet, a lane-1 packet behind a lane-0 packet of its cycle leaving in
-  // turn, and a pop whose two heads straddle the stamp wrap
+  // turn, a pop whose two heads straddle the stamp wrap, and two appends in one cycle
+  // whose stamps straddle it
   local_t       watch_local;
   logic   [1:0] staged;
   stamp_t       head_stamp[2];
@@ -327,6 +328,7 @@ module ltm_formal_queue_two
           && u_queue_link.g_lane[1].fill_queue == watch_local);
       c_stamp_wrap : cover (watch_pop && both_heads
           && head_stamp[u_queue_link.pop_lane] > head_stamp[!u_queue_link.pop_lane]);
+      c_pair_wrap : cover (staged == 2'b11 && u_queue_link.lane_app_stamp[1] == '0);
     end
   end
 `endif

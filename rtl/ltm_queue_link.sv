@@ -141,9 +141,13 @@ module ltm_queue_link
       assign hits = 2'(app_in[0] && app_in_queue[0] == local_t'(q))
           + 2'(app_in[1] && app_in_queue[1] == local_t'(q));
 
+      // The stamp wrap proof leaves the stamps out of reset, so they start from a free
+      // value and the wrap falls within its depth
       always_ff @(posedge clk) begin
         if (!rst_n) begin
+`ifndef LTM_FORMAL_FREE_STAMPS
           next_stamp[q] <= '0;
+`endif
         end else begin
           next_stamp[q] <= next_stamp[q] + stamp_t'(hits);
         end
