@@ -39,8 +39,8 @@ Weaknesses
 - Two-lane build: the ownership model runs at 2 cells with one maintenance walker, no multicast hold, and the rest of the block paused while a counted release is in the pipeline; the queue link model runs at 1 queue and 6 nodes with one descriptor value. Larger sizes did not finish within five minutes.
 - Two-lane build: while admission stalls, a first beat can wait in its lane's input skid, and its ECN ramp count o is then that of a cycle between t + 1 and D - 2, which the admission testbench accepts as a window rather than one cycle.
 - Two-lane build: admission's lane-1 threshold assertions add lane 0's exact charge, which is weaker than the RTL's largest-charge rule that the unit model and the top-level model check, and the order checks follow at most 8 beats per lane. ``ltm_cell_link_check`` runs only at the top of the two-lane build, because the queue link unit testbench reads a half's own stale copy on purpose.
-- Two-lane build: ``formal.queue.ordering_two`` is a BMC of 8 cycles on half 0 and ``formal.path.round_trip_two`` one of 26 cycles, one short of a cell that follows a packet of the other lane back to the free list. k-induction without invariants of the sub-queues fails from unreachable states within seconds, and no such invariants were written for two lanes, since the one-lane set did not close either. A queue's append stamps go round only after about 80 cycles at the proof size (24 nodes, a pop every second cycle), so no proof reaches a pop across the wrap. Planted on a copy, a stamp compare that ignores the wrap (a < b) passed ``formal.queue.ordering_two``, so it has no row in the planted-fault table. The order checker numbers appends without a wrap, but no two-lane test appends enough packets to one queue to wrap its stamps (``make unit-tl-queue_link`` and ``make unit-tl-reduced-queue_link`` count no pop across the wrap), so a pop across the stamp wrap is neither proved nor simulated.
-- Two-lane build: in ``test_tl_throughput`` the order checker ``ltm_queue_order_two_check`` counts no two appends to one queue in one cycle, and in ``test_tl_maintenance`` 17 of them but none that meets the pop of a one-packet queue. The other two-lane modules were not counted. The queue link unit testbench reaches both cases (22,606 and 86 times in ``make unit-tl-queue_link``).
+- Two-lane build: ``formal.queue.ordering_two`` is a BMC of 8 cycles on half 0 and ``formal.path.round_trip_two`` one of 26 cycles, one short of a cell that follows a packet of the other lane back to the free list. k-induction without invariants of the sub-queues fails from unreachable states within seconds, and no such invariants were written for two lanes, since the one-lane set did not close either. From reset a queue's append stamps go round only after about 80 cycles at the proof size, so ``formal.queue.ordering_two`` does not reach a pop across the wrap. ``formal.queue.ordering_wrap`` starts the stamps from a free value and reaches it, but also only within 8 cycles. In simulation only the queue link unit testbench drives a queue round its stamps. ``make unit-tl-queue_link`` runs one wrap, so its 255 pops across the wrap all take lane 0, and only ``make unit-tl-reduced-queue_link`` (four wraps) pops lane 1 across the wrap.
+- Two-lane build: in ``test_tl_throughput`` the order checker ``ltm_queue_order_two_check`` counts no two appends to one queue in one cycle, and in ``test_tl_maintenance`` 17 of them but none that meets the pop of a one-packet queue. The other two-lane modules were not counted. The queue link unit testbench reaches both cases (17,050 and 16,161 times in ``make unit-tl-queue_link``).
 - Two-lane build: ``test_tl_hold`` ends each hold with the end of its own burst of returns, so the longest hold seen (34 cycles) stays well below M + 8, and it raises the hold by flushes only, with multicast ports at the reset credit depth of 16.
 
 - The top-level model takes a release off the ingress view at once, while a decision sees it five cycles later (interface, Admission thresholds), so a lossy decision within about two cells of the ingress pool's edge can differ from the block. The random traffic test stays a jumbo packet away from the edge.

@@ -139,7 +139,7 @@ The two-lane build runs its own checks. Lint and the synthesis front end cover t
    * - ``unit-tl.cell_pool``
      - The ownership model's four counterexamples, both egress lanes releasing one cell in one cycle for R = 2 to 8, forwarding back to back, the last free cell going to stream 0, the multicast hold in both halves, and overload with every cell dropped, where both streams allocate and both internal ports free a cell in every cycle.
    * - ``unit-tl.queue_link``
-     - The pipeline model's counterexamples, appends of both lanes meeting pops of queues holding zero or one packet, both lanes appending to one queue every cycle while it is popped every second cycle, cell links written into one half or both, a stamp wrap after 65,600 appends to one queue, and random traffic.
+     - The pipeline model's counterexamples, appends of both lanes meeting pops of queues holding zero or one packet, both lanes appending to one queue every cycle while it is popped every second cycle, cell links written into one half or both, random traffic, and a queue driven round its append stamps. In that case both lanes append singles and pairs, pairs are staged for the pop of the one-packet queue, and the queue is popped every second cycle. Before each wrap the queue grows and one lane alone takes the last 256 stamps, so its heads are popped while the other lane's head has already wrapped. The testbench counts these pops across the wrap from its own append numbers and fails if it sees none. ``make unit-tl-queue_link`` appends 65,537 packets to one queue for one wrap and sees 255 such pops, all taking lane 0. ``make unit-tl-reduced-queue_link`` runs four wraps and sees 1,026, 513 taking each lane. With ``older`` comparing stamps as plain numbers on a copy of the tree (T6 below), both targets fail at their first wrap.
    * - ``unit-tl.mc_replicator``
      - Both lanes replicating at once, two returns and two reserves in one cycle, a lane-1 packet dropped because of lane 0's charge, one ready id shared by two waiting lanes, and every id handed out with no returns and then refilled.
    * - ``unit-tl.port_calendar``, ``unit-tl.scheduler``
@@ -474,7 +474,7 @@ Harnesses
 Proofs
 ~~~~~~
 
-Times are the elapsed time of each proof in one ``make formal`` run with one job at a time, which took 3 min 15 s in all, model building included, before ``formal.pool.maint_share``, ``formal.adm.fits`` and the replicator proofs were added (each measured alone with ``make formal-<harness>.<proof>``, the replicator proofs while other proofs ran on the machine). Most of the 85 s of ``formal.adm.fits`` is the reading of admission at full size. The times of ``formal.pool.conservation`` and ``formal.path.round_trip`` come from ``make formal-pool.conservation`` and ``make formal-path.round_trip``, run one after the other while other work loaded the machine. The times of ``formal.queue.ordering``, ``formal.queue.state`` and the three dequeue proofs were also measured alone, after the harness changes for them. The times of ``formal.pool.conservation_two`` and ``formal.repl.ids_two`` come from ``make formal-pool.conservation_two`` and ``make formal-repl.ids_two`` on a machine loaded by other work. Beside another proof of ours they took 3 min 19 s and 2 min 24 s. The times of ``formal.queue.ordering_two`` and ``formal.path.round_trip_two`` were taken together, each with its own make target, while other work loaded the machine.
+Times are the elapsed time of each proof in one ``make formal`` run with one job at a time, which took 3 min 15 s in all, model building included, before ``formal.pool.maint_share``, ``formal.adm.fits`` and the replicator proofs were added (each measured alone with ``make formal-<harness>.<proof>``, the replicator proofs while other proofs ran on the machine). Most of the 85 s of ``formal.adm.fits`` is the reading of admission at full size. The times of ``formal.pool.conservation`` and ``formal.path.round_trip`` come from ``make formal-pool.conservation`` and ``make formal-path.round_trip``, run one after the other while other work loaded the machine. The times of ``formal.queue.ordering``, ``formal.queue.state`` and the three dequeue proofs were also measured alone, after the harness changes for them. The times of ``formal.pool.conservation_two`` and ``formal.repl.ids_two`` come from ``make formal-pool.conservation_two`` and ``make formal-repl.ids_two`` on a machine loaded by other work. Beside another proof of ours they took 3 min 19 s and 2 min 24 s. The times of ``formal.queue.ordering_two`` and ``formal.path.round_trip_two`` were taken together, each with its own make target, while other work loaded the machine. The time of ``formal.queue.ordering_wrap`` was taken beside a unit simulation.
 
 .. list-table::
    :header-rows: 1
@@ -561,6 +561,10 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
      - Two-lane build, half 0. Two symbolic packets appended to one queue in that order, on either lane and in one cycle or two, leave it in that order, and the first leaves exactly at its turn, with its descriptor and the lane that appended it on ``done_lane``. Every popped node was queued, and every pop reports its node's lane and the popped queue. Each queue's count over both sub-queues and both staged appends is the harness's, its empty flag follows it, and half 1's queues read empty.
      - BMC, 8 cycles (ABC ``bmc3``)
      - 1 min 13 s (``make formal-queue.ordering_two``)
+   * - ``formal.queue.ordering_wrap``
+     - The properties of ``formal.queue.ordering_two``, with the stamp counter of every queue started from a free value instead of zero, so the 8 cycles can fall anywhere around the stamp wrap.
+     - BMC, 8 cycles (ABC ``bmc3``)
+     - 1 min 5 s (``make formal-queue.ordering_wrap``)
    * - ``formal.path.round_trip_two``
      - The assertions of ``formal.path.round_trip`` in the two-lane build. The tracked cell is also handed to one lane at a time and sent only by the half of its packet's queue. The earlier packet may be on either lane, and appended in the tracked packet's cycle on lane 0.
      - BMC, 26 cycles (ABC ``bmc3``)
@@ -586,7 +590,7 @@ The path harness needs 30 cycles for its main case. The release-count sweep take
 
 Two attempts at an unbounded proof of the path harness failed. k-induction at k = 10 (smtbmc with bitwuzla) meets a counterexample from an unreachable state within 12 s, because the harness asserts no invariants of the queue link manager and the dequeue engine, and ABC's ``pdr`` had proved none of its four properties after 10 minutes. So ``formal.path.round_trip`` is a BMC of 30 cycles.
 
-The two-lane queue harness proves half 0 only. The halves are one unit with another ``HALF``, and half 1's queues are still appended to, so the half filter is part of the proof. With both halves in the model, ABC's ``bmc3`` needed 105 s of solver time for 7 cycles and yices had not finished the 7th after three minutes, and one half's 8 cycles took 155 s on the same loaded machine. The cover task (``make formal-cover``) reaches two appends to the watched queue in one cycle at cycle 2, the same with a pop of that queue while its table holds one packet at cycle 3, a lane-1 packet leaving right behind the lane-0 packet of its cycle at cycle 3, and a pop that takes lane 1's refilled second at cycle 7. The append stamps do not wrap within 8 cycles. A queue holds at most ``NUM_NODES`` (24) packets and is popped at most every second cycle, so its 64 stamps go round only after about 80 cycles, and ``c_stamp_wrap`` stays unreached. A stamp compare that ignores the wrap passes the proof (see Known issues, Weaknesses). The k-induction of the harness as it is (the ``ordering_two_induct`` task, outside CI) fails its step at k = 8 within 3 s on ``a_count``, from a state that reset cannot reach, because the harness asserts nothing about the sub-queues' tables, refill pipelines and link RAMs. The one-lane set of such invariants (``formal.queue.state`` below) did not close for one lane, and a two-lane set needs both lanes' sub-queues and the stamps besides, so the proof stays a BMC. ABC's ``pdr`` on the same task had proved 3 of its properties after 8 minutes.
+The two-lane queue harness proves half 0 only. The halves are one unit with another ``HALF``, and half 1's queues are still appended to, so the half filter is part of the proof. With both halves in the model, ABC's ``bmc3`` needed 105 s of solver time for 7 cycles and yices had not finished the 7th after three minutes, and one half's 8 cycles took 155 s on the same loaded machine. The cover task (``make formal-cover``) reaches two appends to the watched queue in one cycle at cycle 2, the same with a pop of that queue while its table holds one packet at cycle 3, a lane-1 packet leaving right behind the lane-0 packet of its cycle at cycle 3, and a pop that takes lane 1's refilled second at cycle 7. From reset the append stamps do not wrap within 8 cycles. A queue holds at most ``NUM_NODES`` (24) packets and is popped at most every second cycle, so its 64 stamps go round only after about 80 cycles. ``c_stamp_wrap`` and ``c_pair_wrap`` stay unreached in ``cover_two``, and a stamp compare that ignores the wrap passes ``formal.queue.ordering_two``. ``formal.queue.ordering_wrap`` therefore leaves the stamp counters out of reset, under the define ``LTM_FORMAL_FREE_STAMPS`` that only its tasks set, so they start from a free value. An empty queue whose next stamp is s is the state that s appends and pops leave after reset, so each trace of this proof is one that reset can lead to, and the stamps keep their full width. Its cover task (``cover_wrap``, in ``make formal-cover``) reaches two appends in one cycle whose stamps straddle the wrap (``c_pair_wrap``) at cycle 2 and a pop across the wrap with both sub-queues holding packets (``c_stamp_wrap``) at cycle 3. The wrap-blind compare (T6) fails the proof at cycle 4. The k-induction of the harness as it is (the ``ordering_two_induct`` task, outside CI) fails its step at k = 8 within 3 s on ``a_count``, from a state that reset cannot reach, because the harness asserts nothing about the sub-queues' tables, refill pipelines and link RAMs. The one-lane set of such invariants (``formal.queue.state`` below) did not close for one lane, and a two-lane set needs both lanes' sub-queues and the stamps besides, so the proof stays a BMC. ABC's ``pdr`` on the same task had proved 3 of its properties after 8 minutes.
 
 ``formal.path.round_trip_two`` is a BMC of 26 cycles. After the 17-cycle sweep, a cell comes back to the free list through each lane and through each half at cycle 25 (``c_lane0``, ``c_lane1``, ``c_half0``, ``c_half1``), and a cell appended behind an earlier packet of the other lane in the same queue is sent at cycle 23 (``c_sent_behind_other``), so the order assertion is reached. Such a cell is back in the free list only at cycle 27 (``c_behind_other``, outside the depth). ABC's ``bmc3`` took 166 s for cycle 25 alone and had not finished cycle 26 after two minutes, and smtbmc with bitwuzla had not finished cycle 26 after four minutes, so a depth of 28 would not fit the five minutes a proof may take in CI.
 
@@ -822,5 +826,9 @@ The faults are deliberate test bugs. Each is a one-line change in ``formal/fault
      - Every popped packet reports lane 0, so the walker of a lane-1 packet reads lane 0's cell links (``ltm_queue_link``).
      - ``formal.path.round_trip_two``
      - fails (BMC counterexample, cycle 24)
+   * - T6
+     - The pop merge compares stamps as plain numbers, so across the wrap it takes the younger head (``ltm_queue_link``).
+     - ``formal.queue.ordering_wrap``
+     - fails (BMC counterexample, cycle 4, ``a_first_desc``)
 
 ``formal/vcd_rows.py`` prints chosen signals of a counterexample trace, one line per cycle, for example ``python3 formal/vcd_rows.py build/formal/faults/M1/run/engine_0/trace.vcd u_cell_pool.maint_held u_cell_pool.grant_maint``.
