@@ -6,6 +6,8 @@ FORMAL_PROOFS  := pool.conservation pool.progress maint.wait pool.maint_share qu
 FORMAL_PROOFS  += pool.conservation_two queue.ordering_two path.round_trip_two
 # Two-lane admission: lane 1's rule on the shared counts, and the lanes in lockstep
 FORMAL_PROOFS  += adm_pair.pools adm_pair.groups adm_pair.queues adm_pair.ids adm_pair.ready adm_pair.order
+# Two-lane pop order with every queue's stamps started from a free value, so pops cross the wrap
+FORMAL_PROOFS  += queue.ordering_wrap
 FORMAL_CHECKS  := $(addprefix formal.,$(FORMAL_PROOFS))
 FORMAL_TIMEOUT ?= 900
 
@@ -43,3 +45,11 @@ formal-cover-two:
 	  sby -f formal/$$harness.sby cover_two -d $(FORMAL_BUILD)/$$harness.cover_two > $(FORMAL_BUILD)/$$harness.cover_two.log 2>&1; \
 	  grep -h "Reached cover\|Unreached cover\|DONE" $(FORMAL_BUILD)/$$harness.cover_two.log; \
 	done
+
+# Reachability of the stamp wrap proof's cases at its depth, outside CI
+.PHONY: formal-cover-wrap
+formal-cover-two: formal-cover-wrap
+formal-cover-wrap:
+	mkdir -p $(FORMAL_BUILD)
+	sby -f formal/queue.sby cover_wrap -d $(FORMAL_BUILD)/queue.cover_wrap > $(FORMAL_BUILD)/queue.cover_wrap.log 2>&1; \
+	  grep -h "Reached cover\|Unreached cover\|DONE" $(FORMAL_BUILD)/queue.cover_wrap.log
