@@ -5,17 +5,21 @@ LAYPNR  ?= laypnr
 EQCHECK ?= eqcheck
 PNR_CORES ?= 4
 
-# The flow's make with laypnr in place of openroad: $(call pnr_flow,WORKDIR,WORDS)
-pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath pnr/config.mk) \
-  WORK_HOME=$(abspath $(1)) NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(shell command -v $(LAYPNR)) \
-  PNR_TOOL=laypnr $(2)
+# The flow's make with laypnr in place of openroad: $(call pnr_flow,CONFIG,WORKDIR,WORDS)
+pnr_flow = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
+  WORK_HOME=$(abspath $(2)) NUM_CORES=$(PNR_CORES) OPENROAD_EXE=$(shell command -v $(LAYPNR)) \
+  PNR_TOOL=laypnr $(3)
 
 # Netlist, equivalence reference and inner stages from the flow's variables, in DIR:
-# $(call pnr_synth,WORKDIR,DIR)
-pnr_synth = $(call pnr_flow,$(1),-f $(abspath tools/pnr_synth.mk) LTM_SYNTH_DIR=$(abspath $(2)) ltm-netlist)
+# $(call pnr_synth,CONFIG,WORKDIR,DIR)
+pnr_synth = $(call pnr_flow,$(1),$(2),-f $(abspath tools/pnr_synth.mk) LTM_SYNTH_DIR=$(abspath $(3)) ltm-netlist)
 
-# Place and route of that netlist: $(call pnr_layout,WORKDIR,NETLIST)
-pnr_layout = $(call pnr_flow,$(1),SYNTH_NETLIST_FILES=$(abspath $(2)))
+# The equivalence reference alone, from the RTL as it is now, for a netlist of an earlier run:
+# $(call pnr_reference,CONFIG,WORKDIR,DIR)
+pnr_reference = $(call pnr_flow,$(1),$(2),-f $(abspath tools/pnr_synth.mk) LTM_SYNTH_DIR=$(abspath $(3)) ltm-reference)
+
+# Place and route of that netlist: $(call pnr_layout,CONFIG,WORKDIR,NETLIST)
+pnr_layout = $(call pnr_flow,$(1),$(2),SYNTH_NETLIST_FILES=$(abspath $(3)))
 
 # Routed netlist against the reference: $(call pnr_eqcheck,DIR,REFERENCE,NETLIST,STAGES)
 pnr_eqcheck = EQCHECK=$(EQCHECK) NUM_CORES=$(PNR_CORES) tools/eqcheck.sh $(1) $(2) $(3) $(4)
