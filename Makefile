@@ -81,30 +81,48 @@ synth-two_lane:
 	@$(call synth_run,$(TWO_LANE_F),$(TOP),syn/ltm_top.sdc,$(SYNTH_TL_DIR))
 	@$(call synth_summary,$(SYNTH_TL_DIR))
 
-# Layout of the reduced build under the stock flow, outside CI, in $(BUILD)/pnr. It fails
-# on an unrouted net, a router DRC violation, negative setup slack at the slow corner or
-# negative hold slack at the fast one.
-PNR_DIR     := $(BUILD)/pnr
-PNR_NETLIST := $(PNR_DIR)/synth/$(TOP).v
-PNR_REPORTS := $(PNR_DIR)/reports/asap7/ltm_reduced/base
-PNR_LOGS    := $(PNR_DIR)/logs/asap7/ltm_reduced/base
-PNR_RESULTS := $(PNR_DIR)/results/asap7/ltm_reduced/base
+# Layout of a reduced build under the stock flow, outside CI. PNR_BUILD picks the build, the
+# one-lane reduced build (pnr/config.mk, in $(BUILD)/pnr) or two_lane_reduced
+# (pnr/config_two_lane.mk, in $(BUILD)/pnr-two_lane), and each target NAME-two_lane below runs
+# NAME on the second. A layout fails on an unrouted net, a router DRC violation, negative setup
+# slack at the slow corner or negative hold slack at the fast one.
+PNR_BUILD ?= reduced
+PNR_CONFIG.reduced           := pnr/config.mk
+PNR_CONFIG.two_lane_reduced  := pnr/config_two_lane.mk
+PNR_FOLDER.reduced           := pnr
+PNR_FOLDER.two_lane_reduced  := pnr-two_lane
+GLS_FOLDER.reduced           := gls
+GLS_FOLDER.two_lane_reduced  := gls-two_lane
+PNR_DEFINES.reduced          := +define+LTM_REDUCED
+PNR_DEFINES.two_lane_reduced := +define+LTM_TWO_LANE +define+LTM_REDUCED
+GLS_TEST.reduced             := test_throughput
+GLS_TEST.two_lane_reduced    := test_tl_throughput
+ifeq ($(PNR_CONFIG.$(PNR_BUILD)),)
+$(error PNR_BUILD must be reduced or two_lane_reduced)
+endif
 
-.PHONY: pnr pnr-synth pnr-layout pnr-summary eqcheck
+PNR_CONFIG  := $(PNR_CONFIG.$(PNR_BUILD))
+PNR_DIR     := $(BUILD)/$(PNR_FOLDER.$(PNR_BUILD))
+PNR_NETLIST := $(PNR_DIR)/synth/$(TOP).v
+PNR_REPORTS := $(PNR_DIR)/reports/asap7/ltm_$(PNR_BUILD)/base
+PNR_LOGS    := $(PNR_DIR)/logs/asap7/ltm_$(PNR_BUILD)/base
+PNR_RESULTS := $(PNR_DIR)/results/asap7/ltm_$(PNR_BUILD)/base
+
+.PHONY: pnr pnr-synth pnr-layout pnr-summary eqcheck eqcheck-ref
 pnr: pnr-synth
 	$(MAKE) pnr-layout
 	$(MAKE) pnr-summary
 
 pnr-synth:
 	mkdir -p $(PNR_DIR)
-	@echo "pnr: synthesis of $(REDUCED_F), log in $(PNR_DIR)/synth/synth.log"
-	@start=$$(date +%s) && $(call pnr_synth,$(PNR_DIR),$(PNR_DIR)/synth) && \
+	@echo "pnr: synthesis of $(BUILD_F.$(PNR_BUILD)), log in $(PNR_DIR)/synth/synth.log"
+	@start=$$(date +%s) && $(call pnr_synth,$(PNR_CONFIG),$(PNR_DIR),$(PNR_DIR)/synth) && \
 	  echo "synthesis $$(( $$(date +%s) - start )) s" > $(PNR_DIR)/synth/elapsed.txt
 
 pnr-layout:
 	rm -rf $(PNR_DIR)/logs $(PNR_DIR)/reports $(PNR_DIR)/results $(PNR_DIR)/objects
 	@echo "pnr: layout, log in $(PNR_DIR)/flow.log"
-	@$(call pnr_layout,$(PNR_DIR),$(PNR_NETLIST)) > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
+	@$(call pnr_layout,$(PNR_CONFIG),$(PNR_DIR),$(PNR_NETLIST)) > $(PNR_DIR)/flow.log 2>&1 || { tail -30 $(PNR_DIR)/flow.log; exit 1; }
 
 pnr-summary:
 	@cat $(PNR_DIR)/synth/elapsed.txt
@@ -112,17 +130,23 @@ pnr-summary:
 
 # Routed netlist against the RTL of the reduced build. EQ_NETLIST names another netlist of
 # the same synthesis run, for example one written from an earlier step of the layout.
+# eqcheck-ref writes the reference again from the RTL as it is now and leaves the netlist,
+# so that a layout of earlier RTL can be proved against later RTL without a new layout.
 EQ_NETLIST ?= $(PNR_RESULTS)/6_final.v
 
 eqcheck:
 	$(call pnr_eqcheck,$(PNR_DIR)/eqcheck,$(PNR_DIR)/synth/ref.v,$(EQ_NETLIST),$(PNR_DIR)/synth/stages) $(SYNTH_LIBS)
 
+eqcheck-ref:
+	@echo "eqcheck-ref: reference of $(BUILD_F.$(PNR_BUILD)) as it is now, log in $(PNR_DIR)/synth/ref.log"
+	@$(call pnr_reference,$(PNR_CONFIG),$(PNR_DIR),$(PNR_DIR)/synth)
+
 # Top-level test and reset from X on the netlist of the reduced build, outside CI: the routed
 # one once the layout has written it, else the synthesized one. The top-level test runs on
 # the netlist built for two states with a random start state, and the reset check in four
 # states from X.
-GLS_TEST    ?= test_throughput
-GLS_DIR     := $(BUILD)/gls
+GLS_TEST    ?= $(GLS_TEST.$(PNR_BUILD))
+GLS_DIR     := $(BUILD)/$(GLS_FOLDER.$(PNR_BUILD))
 GLS_RESULTS := $(GLS_DIR)/results
 GLS_NETLIST ?= $(firstword $(wildcard $(PNR_RESULTS)/6_final.v) $(PNR_NETLIST))
 
@@ -144,9 +168,15 @@ gls: $(GLS_DIR)/vl/Vtop
 gls-reset:
 	mkdir -p $(GLS_DIR)
 	@echo "gls-reset: $(GLS_NETLIST)"
-	$(call sv_sim,+define+LTM_REDUCED rtl/ltm_pkg.sv dv/gls/tb_gls_reset.sv $(call gls_sources,$(GLS_NETLIST)),tb_gls_reset,$(SEED),$(GLS_DIR)/reset.log) \
+	$(call sv_sim,$(PNR_DEFINES.$(PNR_BUILD)) rtl/ltm_pkg.sv dv/gls/tb_gls_reset.sv $(call gls_sources,$(GLS_NETLIST)),tb_gls_reset,$(SEED),$(GLS_DIR)/reset.log) \
 	  || { tail -5 $(GLS_DIR)/reset.log; exit 1; }
 	tail -1 $(GLS_DIR)/reset.log
+
+# The same targets on the reduced two-lane build, in its own folders
+PNR_TWO_LANE := pnr pnr-synth pnr-layout pnr-summary eqcheck eqcheck-ref gls gls-reset
+.PHONY: $(addsuffix -two_lane,$(PNR_TWO_LANE))
+$(addsuffix -two_lane,$(PNR_TWO_LANE)):
+	$(MAKE) $(@:-two_lane=) PNR_BUILD=two_lane_reduced
 
 # Unit testbenches: dv/unit/NAME/tb.f with top module tb_NAME
 unit: $(addprefix unit-,$(UNITS))

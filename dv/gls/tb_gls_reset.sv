@@ -14,17 +14,17 @@ module tb_gls_reset
   logic rst_n = 1'b0;
 
   // Outputs
-  logic alloc_valid;
-  logic [CELL_W-1:0] alloc_cell;
-  logic enq_ready;
+  logic [LANES-1:0] alloc_valid;
+  cell_t [LANES-1:0] alloc_cell;
+  logic [LANES-1:0] enq_ready;
   logic [NUM_PORTS-1:0] egr_valid;
-  logic [CELL_W-1:0] egr_cell;
-  logic egr_sop;
-  logic egr_eop;
-  logic [LEN_W-1:0] egr_len;
-  logic [CLASS_W-1:0] egr_tc;
-  logic egr_ce;
-  logic [TAG_W-1:0] egr_tag;
+  cell_t [HALVES-1:0] egr_cell;
+  logic [HALVES-1:0] egr_sop;
+  logic [HALVES-1:0] egr_eop;
+  logic [HALVES-1:0][LEN_W-1:0] egr_len;
+  logic [HALVES-1:0][CLASS_W-1:0] egr_tc;
+  logic [HALVES-1:0] egr_ce;
+  logic [HALVES-1:0][TAG_W-1:0] egr_tag;
   logic [NUM_PORTS*NUM_PRIS-1:0] pfc_xoff;
   logic [NUM_PORTS-1:0] pfc_send;
   logic [NUM_PORTS*16-1:0] pfc_quanta;
@@ -41,20 +41,20 @@ module tb_gls_reset
       .clk          (clk),
       .rst_n        (rst_n),
       .alloc_valid  (alloc_valid),
-      .alloc_ready  (1'b0),
+      .alloc_ready  ('0),
       .alloc_cell   (alloc_cell),
-      .enq_valid    (1'b0),
+      .enq_valid    ('0),
       .enq_ready    (enq_ready),
       .enq_cell     ('0),
-      .enq_sop      (1'b0),
-      .enq_eop      (1'b0),
+      .enq_sop      ('0),
+      .enq_eop      ('0),
       .enq_len      ('0),
       .enq_src_port ('0),
       .enq_pri      ('0),
       .enq_tc       ('0),
       .enq_port_mask('0),
-      .enq_ect      (1'b0),
-      .enq_discard  (1'b0),
+      .enq_ect      ('0),
+      .enq_discard  ('0),
       .egr_valid    (egr_valid),
       .egr_cell     (egr_cell),
       .egr_sop      (egr_sop),
@@ -64,7 +64,7 @@ module tb_gls_reset
       .egr_ce       (egr_ce),
       .egr_tag      (egr_tag),
       .egr_credit   ('0),
-      .rel_valid    (1'b0),
+      .rel_valid    ('0),
       .rel_cell     ('0),
       .rel_tag      ('0),
       .pfc_xoff     (pfc_xoff),
