@@ -46,8 +46,38 @@ foreach inst [$block getInsts] {
 }
 set macros [lsort -index 0 $macros]
 
-# Columns fill from the left edge and the right edge in turn. A left column turns its pin
-# edge to the right (MY) and a right column to the left (R0).
+# Dequeue half of a macro, or -1 for the shared arrays
+proc half_of {name} {
+  if {[regexp {^\\?g_half\\?\[([0-9]+)\\?\]} $name -> half]} {
+    return $half
+  }
+  return -1
+}
+
+# In the two-lane build the arrays of half 0 stand on the left and those of half 1 on the
+# right. A half's queue link logic then lies next to all four of its RAMs, where filling
+# the columns in turn would split each packet link copy across the die.
+set two_halves 0
+foreach entry $macros {
+  if {[half_of [lindex $entry 0]] > 0} {
+    set two_halves 1
+  }
+}
+
+proc side_of {name} {
+  if {!$::two_halves} {
+    return ""
+  }
+  switch [half_of $name] {
+    0 { return left }
+    1 { return right }
+    default { return "" }
+  }
+}
+
+# Columns fill from the left edge and the right edge in turn, except where a half asks for
+# its own side. A left column turns its pin edge to the right (MY) and a right column to the
+# left (R0).
 set left_x $core_lx
 set right_x $core_ux
 set left_end $core_lx
@@ -61,8 +91,9 @@ foreach entry $macros {
   set width [expr {[$master getWidth] / $unit}]
   set height [expr {[$master getHeight] / $unit}]
 
-  # Next column when this macro no longer fits below the last one
-  if {$column_width == 0.0 || $y - $height < $core_ly} {
+  # Next column when this macro no longer fits below the last one or wants the other side
+  set wanted [side_of [lindex $entry 0]]
+  if {$column_width == 0.0 || $y - $height < $core_ly || ($wanted ne "" && $wanted ne $side)} {
     if {$column_width > 0.0} {
       if {$side eq "left"} {
         set left_x [expr {$left_x + $column_width + $channel}]
@@ -71,6 +102,9 @@ foreach entry $macros {
         set right_x [expr {$right_x - $column_width - $channel}]
         set side left
       }
+    }
+    if {$wanted ne ""} {
+      set side $wanted
     }
     set column_width $width
     set y $core_uy
