@@ -78,7 +78,7 @@ The first layout of the whole block with the two settings above (on the RTL befo
 Whole block
 -----------
 
-The table gives the three layouts of the whole reduced build with these settings, on a shared machine. The first two ran on four threads or fewer. The second passed ``make pnr`` on an earlier RTL: synthesis took 171 s and the layout about 22 minutes, of which detailed routing took 6.4 minutes and closed after six iterations (31,819, 4,923, 1,153, 474, 257 and then 0 violations). The third is the current RTL, with the multicast hold and the split replica id path, on six threads: synthesis took 101 s and the layout about 13 minutes, of which detailed routing took 2.8 minutes.
+The table gives the four layouts of the whole reduced build with these settings, on a shared machine. The first two ran on four threads or fewer. The second passed ``make pnr`` on an earlier RTL: synthesis took 171 s and the layout about 22 minutes, of which detailed routing took 6.4 minutes and closed after six iterations (31,819, 4,923, 1,153, 474, 257 and then 0 violations). The third is the RTL of release 1.0, with the multicast hold and the split replica id path, on six threads: synthesis took 101 s and the layout about 13 minutes, of which detailed routing took 2.8 minutes. The fourth is the current RTL, which has the ``LANES`` generate blocks of the two-lane build, on three threads of a heavily loaded machine: synthesis took 306 s and the layout 61 minutes, of which detailed routing took 10.6 minutes and closed after eight iterations (33,064, 6,187, 2,301, 2,855, 1,138, 16, 6 and then 0 violations).
 
 .. list-table::
    :header-rows: 1
@@ -111,7 +111,7 @@ The table gives the three layouts of the whole reduced build with these settings
      - 495,736
      - 82,760 um2
    * - 3
-     - as run 2, current RTL
+     - as run 2, RTL of release 1.0
      - 68
      - 0
      - 0
@@ -119,9 +119,109 @@ The table gives the three layouts of the whole reduced build with these settings
      - +15.4 ps
      - 475,391
      - 81,260 um2
+   * - 4
+     - as run 2, current RTL
+     - 68
+     - 0
+     - 0
+     - +158.8 ps
+     - +17.1 ps
+     - 444,376
+     - 78,730 um2
 
-The cells and area leave out fillers and tap cells, and the area includes the macros. Setup slack at the fast corner was +754.3 ps in run 2 and +733.1 ps in run 3, and hold slack at the slow corner +42.2 ps and +44.9 ps.
+The cells and area leave out fillers and tap cells, and the area includes the macros. Setup slack at the fast corner was +754.3 ps, +733.1 ps and +747.3 ps in runs 2, 3 and 4, and hold slack at the slow corner +42.2 ps, +44.9 ps and +42.1 ps. The worst setup path of run 4 runs from the APB address input (``paddr``) into the register block's write flag.
 
-The routed netlists of runs 2 and 3 (``6_final.v``) were each proved equal to the RTL they were built from (``make eqcheck``, 5 and 7.4 minutes on four threads). From unknown values each leaves reset with every control output known, from the first cycle after reset through cycle 2,248, and raises ``init_done`` 2,048 cycles after reset (``make gls-reset``).
+The routed netlists of runs 2 and 3 (``6_final.v``) were each proved equal to the RTL they were built from (``make eqcheck``, 5 and 7.4 minutes on four threads). That of run 4 was proved equal to the current RTL, whose admission lost its one-lane aliases after the layout's synthesis, against a reference written again by ``make eqcheck-ref`` (14 s), in 8.9 minutes on three threads. From unknown values each leaves reset with every control output known, from the first cycle after reset through cycle 2,248, and raises ``init_done`` 2,048 cycles after reset (``make gls-reset``).
 
-The throughput test passes on the routed netlists of runs 2 and 3 in two-state simulation from a random start state, at 1.0000 enqueue beats and cells emitted per cycle over 20,000 cycles in every breakout mode (``make gls``, 13 and 18 minutes with the model's build).
+The throughput test passes on the routed netlists of runs 2, 3 and 4 in two-state simulation from a random start state, at 1.0000 enqueue beats and cells emitted per cycle over 20,000 cycles in every breakout mode (``make gls``, 13, 18 and 14 minutes with the model's build).
+
+Two-lane build
+--------------
+
+The reduced two-lane build (``rtl/ltm_two_lane_reduced.f``) is laid out by ``make pnr-two_lane`` from ``pnr/config_two_lane.mk`` and the same ``syn/ltm_top.sdc``, in ``build/pnr-two_lane``, to the same criteria at both corners. Its config reads the one-lane config and changes only the defines, the design's name and the core utilization, so the corners, halos, channels, hooks and pin-edge settings are the same. ``make eqcheck-two_lane``, ``make gls-two_lane`` (with ``test_tl_throughput``) and ``make gls-reset-two_lane`` run the checks above on its netlist.
+
+Each dequeue half keeps its own queue link manager with one packet link and one cell link RAM per enqueue lane, the release counts are kept once per pair of writing and reading lanes, and each lane has its own replica FIFO and its own list of replica ids. That gives 231 macros, over three times as many as the one-lane build:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Array
+     - Reduced size
+     - Macros
+     - Fill
+   * - Free list
+     - 512 x 44
+     - 4 ``fakeram7_128x64``
+     - 69%
+   * - Replica ids
+     - 2 x 128 x 36
+     - 2 ``fakeram7_128x64``
+     - 56%
+   * - Release counts
+     - 4 x 2,048 x 3
+     - 4 ``fakeregfile_128x64``
+     - 75%
+   * - Cell link
+     - 4 x 2,048 x 11
+     - 16 ``fakeregfile_128x64``
+     - 69%
+   * - Packet link
+     - 4 x 3,072 x 83
+     - 192 ``fakeregfile_128x64``
+     - 65%
+   * - Replica FIFO
+     - 2 x 512 x 58
+     - 8 ``fakeregfile_128x64``
+     - 91%
+   * - Per-queue counters
+     - 128 x 288
+     - 5 ``fakeregfile_128x64``
+     - 90%
+   * - All
+     -
+     - 231 (6 ``fakeram7_128x64``, 225 ``fakeregfile_128x64``)
+     - 67%
+
+The packet link entry is 13 bits wider than in the one-lane build because it carries the append stamp.
+
+The columns are built by the same script with one change. Filled in turn from the left and the right, as in the one-lane build, each packet link copy of 48 macros would be split over both sides of the die, and its read data would cross the core. So in the two-lane build every macro of dequeue half 0 stands on the left and every macro of half 1 on the right, and the shared arrays (free list, replica ids, release counts, replica FIFOs and counters) fill the innermost columns. The one-lane build has no macro of a second half, so its placement is exactly as before. With 16 register files to a column, each side holds eight columns and reaches about 175 um into the core.
+
+At the one-lane utilization of 50% the core would be 532 um wide, and the cells would have about 130,000 um2 between and beside the columns for their 77,000 um2, above the placement density of 0.55. ``CORE_UTILIZATION`` is therefore 44%, which gives a die of 572 x 572 um with about 250 um of core between the innermost columns.
+
+The pin-edge rules of the sections above are applied to each macro on its own (outer pin edge on an M5 track, rows 4 um from the macro sides, V4 blocked inside every pin edge), so they carry over unchanged to the 231 macros. What is new is the number of columns whose wires must cross the inner ones: a column of the outer half of a side sends its pin wires over up to seven other columns on M5 and above.
+
+One layout of the current RTL was made, on three threads of a shared machine, and it passed ``make pnr-two_lane`` at the first attempt. Synthesis took 968 s and the layout 32 minutes (floorplan 1.2, placement 10.0, clock tree 6.3, routing 10.4 and finish 4.4 minutes). Detailed routing took 6.6 minutes and closed after eight iterations (62,300, 12,700, 4,421, 2,075, 1,228, 46, 3 and then 0 violations). After global routing 0.4% of the die was above the detailed router's capacity, with the tightest spot in the core between the columns rather than at a pin edge. The run times of the two builds are not comparable, because the machine was far more heavily loaded during the one-lane run 4.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Build
+     - Die
+     - Macros
+     - Router violations
+     - Unrouted nets
+     - Setup slack, slow corner
+     - Hold slack, fast corner
+     - Cells
+     - Area
+   * - Reduced (run 4 above)
+     - 389 x 389 um
+     - 68
+     - 0
+     - 0
+     - +158.8 ps
+     - +17.1 ps
+     - 444,376
+     - 78,730 um2
+   * - Reduced two-lane
+     - 572 x 572 um
+     - 231
+     - 0
+     - 0
+     - +157.9 ps
+     - +10.1 ps
+     - 685,938
+     - 152,840 um2
+
+Setup slack at the fast corner was +740.0 ps and hold slack at the slow corner +35.8 ps. The worst setup path runs from lane 0's ``enq_valid`` input into the input skid of lane 0's admission, and the worst hold path lies inside the release counts. Hold repair after the clock tree added 40,541 buffers, against 11,106 in the one-lane run 4.
+
