@@ -11,7 +11,7 @@ None at present.
 Checks not in CI yet
 --------------------
 
-- ``make pnr``, ``make eqcheck``, ``make gls`` and ``make gls-reset`` were last run on the RTL of release 1.0. The RTL has since gained the ``LANES`` generate blocks of the two-lane build, which leave the one-lane build cycle for cycle as released in every simulation run (the unit testbenches print the released run statistics, and every released test passes), but the layout, its equivalence proof and the gate-level checks have not been repeated on it. ``make pnr`` passed on the release RTL in one whole-block run (no router violation, slow corner setup +138.1 ps, fast corner hold +15.4 ps), and on an earlier RTL in one other run with the same settings. No other placement seed has been tried. The router needed the pin-edge settings of the layout notes (Layout of the reduced build, Pin edge of the macros) to close, so a change of macro count, channel width or core size should be taken through a full run before it is trusted.
+- ``make pnr``, ``make eqcheck``, ``make gls`` and ``make gls-reset`` passed on the current RTL in one run each (no router violation, slow corner setup +158.8 ps, fast corner hold +17.1 ps), and ``make pnr`` passed in two earlier runs with the same settings, on the RTL of release 1.0 and before it. ``make pnr-two_lane`` passed on the reduced two-lane build in one run (231 macros, no router violation, slow corner setup +157.9 ps, fast corner hold +10.1 ps). No other placement seed has been tried for either build. The router needed the pin-edge settings of the layout notes (Layout of the reduced build, Pin edge of the macros) to close, so a change of macro count, channel width or core size should be taken through a full run before it is trusted. The one-lane layout was synthesized before admission lost its one-lane aliases, and its netlist was proved against a reference of the current RTL (``make eqcheck-ref``). A routed netlist proves equal only to RTL that behaves alike at the ports, so after any later change of the RTL ``make eqcheck-ref`` and ``make eqcheck`` (or their ``-two_lane`` forms) must be run again, and a new layout made if they fail.
 - The equivalence proof of the routed netlist (``make eqcheck``, about 5 minutes) takes the reference's unknown values (a RAM read meeting a write of the same entry) as don't-care and compares the 68 macros at their pins only, because the macros have no logic view. It lets the reference start in whatever state matches, so the start state is left to the reset check of ``make gls-reset``.
 - The gate-level top-level test (``make gls``) runs the netlist in two-state simulation from a random start state, because four-state simulation with cocotb runs about one cycle a second on 400,000 cells. The four-state check from unknown values is the reset testbench of ``make gls-reset``.
 - The fast corner's extra unconditional XOR and XNOR arcs are skipped by the timer. The conditional arcs of those cells are still timed for hold.
@@ -21,7 +21,7 @@ Checks not in CI yet
 - ``.ci/run`` took 37 minutes on 8 cores on a clean clone with an empty HOME and ended 404 passed, 0 failed, 22 skipped, with ``make check-tl-extra`` sharing the machine for its first ten minutes, over the half hour aimed at. The long pole is the Verilator model's build with coverage and the longest top-level modules. The two-lane incast now runs four cables in CI (about 3 minutes) instead of eleven (about 13).
 - The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1 make top-test_sched_share`` (about 19 minutes of simulation), not in CI. CI reports it as skipped.
 
-- Proofs, mutants, line and branch coverage and the layout of the two-lane build are later work. Its RTL is checked in CI by lint and the synthesis front end on both two-lane builds, the two-lane cases of the unit testbenches and the two-lane top-level modules, with every bound checker on. Admission's cover points of the decision stage (``ltm_adm_cover``) are bound once per lane, and lane 1's points are counted apart from lane 0's (see the test plan, Two-lane build).
+- Proofs, mutants and line and branch coverage of the two-lane build are later work, and only its reduced build has been laid out. Its RTL is checked in CI by lint and the synthesis front end on both two-lane builds, the two-lane cases of the unit testbenches and the two-lane top-level modules, with every bound checker on. Admission's cover points of the decision stage (``ltm_adm_cover``) are bound once per lane, and lane 1's points are counted apart from lane 0's (see the test plan, Two-lane build).
 - The two-lane build's cover points are counted only by a Verilator run outside CI (see the test plan, Two-lane build). In the one run made, 57 of 145 were not hit over the ten modules of that time, among them the multicast hold's four points (the hold case of ``test_tl_maintenance`` never raises it, which ``test_tl_hold`` now does), the shapers holding, the replica id and side FIFO depths, several event causes and PFC bins, and the eight 2x100G bins, which the two-lane build cannot reach (its modes 4x100G and 8x50G land in the bins named 4x50G and 8x25G).
 - The two-lane unit cases and top-level modules run in CI on the full two-lane build and on the simulator only. ``make check-tl-extra`` runs them on the reduced two-lane build, outside CI, with its results in ``build/results-tl-extra``. It leaves out ``test_tl_incast``, whose 1 km case needs 2,520 cells of headroom where the reduced build has 1,454, and ``test_tl_ecn``, which holds 1,240 packets in a paused queue, more than the reduced build's reset ingress pool of 1,102. On the current RTL it gave 40 passed and 0 failed (nine unit testbenches and 31 top-level cases in ten modules).
 - ``test_tl_incast`` runs 1 m, 100 m, 1 km and the longest cable that fits (8 km) in CI. Every kilometre from 1 km to 8 km runs with ``LTM_LONG=1 make top-tl-test_tl_incast`` (about 8 minutes of simulation), and CI reports that case as skipped. Both passed on the current RTL.
@@ -31,7 +31,7 @@ Weaknesses
 ----------
 
 - Two-lane build: admission's unit testbench drives at most 8 free replica ids, so lane 1's view of up to 16 free ids is exercised only by the top-level tests. The two-lane id proof runs with 8 ids, so the count's saturation at 16 is checked in simulation only.
-- Two-lane build: the full two-lane build meets 384 MHz in synthesis with 135.7 ps and its layout estimate with 98.0 ps (``SYNTH_THREADS=2 make synth-two_lane``, 671,951 cells), on a group headroom count of admission into its second stage. An earlier RTL gave 103.4 ps and 29.3 ps (671,153 cells) on the second stage into the egress pool count, so the estimate of one path moves by tens of picoseconds with changes elsewhere. The layout of the two-lane build has not been run.
+- Two-lane build: the full two-lane build meets 384 MHz in synthesis with 135.7 ps and its layout estimate with 98.0 ps (``SYNTH_THREADS=2 make synth-two_lane``, 671,951 cells), on a group headroom count of admission into its second stage. An earlier RTL gave 103.4 ps and 29.3 ps (671,153 cells) on the second stage into the egress pool count, so the estimate of one path moves by tens of picoseconds with changes elsewhere. The reduced two-lane build's layout meets the clock with 157.9 ps at the slow corner (``make pnr-two_lane``), but the full two-lane build has not been laid out.
 - Two-lane build: the egress pool count takes pops off one cycle late and its check leaves out the cycle's own departures, so ``EGRESS_USED`` reads high by one cycle of pops and a lossy packet near the end of the egress pool can be refused where an exact count would take it.
 - Two-lane build: of two failed packets of one cycle bound for the same half's walker, lane 1's waits in its hand-off behind lane 0's, and admission stalls only when that hand-off is already full. ``test_tl_failures`` saw ``enq_ready`` low in about half the cycles of bursts of 35-cell failures on both lanes to one half, which only logs it.
 - Two-lane build: a released address is offered again from t + 5, one cycle later than in the one-lane build.
@@ -43,7 +43,7 @@ Weaknesses
 
 - The top-level model takes a release off the ingress view at once, while a decision sees it five cycles later (interface, Admission thresholds), so a lossy decision within about two cells of the ingress pool's edge can differ from the block. The random traffic test stays a jumbo packet away from the edge.
 - The reset ``INGRESS_POOL`` keeps the buffer partition only for an ingress side that holds at most 32 addresses. One that holds more must lower the pool before it sends traffic.
-- The synthesized full build meets 384 MHz with 197 ps, and the layout estimate of the same run leaves 83 ps (3.2% of the period), on the decision record into admission's second stage (``make synth``). Synthesis repeats exactly for the same RTL, but the estimate of one path moves a lot with changes elsewhere. The unicast free check into the second stage came out between 18 and 90 ps over four runs whose RTL differed only in the replica id counts, so none of the second stage's paths has a wide margin for layout.
+- The synthesized full build meets 384 MHz with 88.3 ps, and the layout estimate of the same run leaves 19.2 ps (0.7% of the period), on a path within admission's second stage (``make synth``, 455,263 cells, current RTL). Release 1.0 gave 197 ps and 83 ps. The RTL has since gained the two-lane build's generate blocks, and which change took the margin has not been examined. Synthesis repeats exactly for the same RTL, but the estimate of one path moves a lot with changes elsewhere. The unicast free check into the second stage came out between 18 and 90 ps over four runs whose RTL differed only in the replica id counts, so none of the second stage's paths has a wide margin for layout.
 - The 48-bit counter wrap and a latched high half that is not zero are tested only in the register block's unit testbench, which presets a counter row through the RAM model.
 - While ``WD_TIMEOUT`` is 0 a watchdog timer holds its count, so raising the timeout from 0 under a long pause fires a storm after the new timeout, measured from the commit.
 - The dynamic limits use the pool use after a decision's own-cycle charge but before its own-cycle departures, so a limit can be lower than exact by the alpha-scaled cells that leave in that cycle. It can only drop a packet that an exact limit would admit. The interface document states it.
