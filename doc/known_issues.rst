@@ -11,7 +11,7 @@ None at present.
 Checks not in CI yet
 --------------------
 
-- ``make pnr``, ``make eqcheck``, ``make gls`` and ``make gls-reset`` passed on the current RTL in one run each (no router violation, slow corner setup +158.8 ps, fast corner hold +17.1 ps), and ``make pnr`` passed in two earlier runs with the same settings, on the RTL of release 1.0 and before it. ``make pnr-two_lane`` passed on the reduced two-lane build in one run (231 macros, no router violation, slow corner setup +157.9 ps, fast corner hold +10.1 ps). No other placement seed has been tried for either build. The router needed the pin-edge settings of the layout notes (Layout of the reduced build, Pin edge of the macros) to close, so a change of macro count, channel width or core size should be taken through a full run before it is trusted. The one-lane layout was synthesized before admission lost its one-lane aliases, and its netlist was proved against a reference of the current RTL (``make eqcheck-ref``). A routed netlist proves equal only to RTL that behaves alike at the ports, so after any later change of the RTL ``make eqcheck-ref`` and ``make eqcheck`` (or their ``-two_lane`` forms) must be run again, and a new layout made if they fail.
+- ``make pnr``, ``make eqcheck``, ``make gls`` and ``make gls-reset`` passed on the current RTL in one run each (no router violation, slow corner setup +158.8 ps, fast corner hold +17.1 ps), and ``make pnr`` passed in two earlier runs with the same settings, on the RTL of release 1.0 and before it. ``make pnr-two_lane`` passed on the reduced two-lane build in one run (231 macros, no router violation, slow corner setup +157.9 ps, fast corner hold +10.1 ps), and ``make eqcheck-two_lane``, ``make gls-two_lane`` (``test_tl_throughput``, both modes) and ``make gls-reset-two_lane`` passed on its routed netlist. The two-lane layout's other top-level tests have not been run at gate level. No other placement seed has been tried for either build. The router needed the pin-edge settings of the layout notes (Layout of the reduced build, Pin edge of the macros) to close, so a change of macro count, channel width or core size should be taken through a full run before it is trusted. The one-lane layout was synthesized before admission lost its one-lane aliases, and its netlist was proved against a reference of the current RTL (``make eqcheck-ref``). A routed netlist proves equal only to RTL that behaves alike at the ports, so after any later change of the RTL ``make eqcheck-ref`` and ``make eqcheck`` (or their ``-two_lane`` forms) must be run again, and a new layout made if they fail.
 - The equivalence proof of the routed netlist (``make eqcheck``, about 5 minutes) takes the reference's unknown values (a RAM read meeting a write of the same entry) as don't-care and compares the 68 macros at their pins only, because the macros have no logic view. It lets the reference start in whatever state matches, so the start state is left to the reset check of ``make gls-reset``.
 - The gate-level top-level test (``make gls``) runs the netlist in two-state simulation from a random start state, because four-state simulation with cocotb runs about one cycle a second on 400,000 cells. The four-state check from unknown values is the reset testbench of ``make gls-reset``.
 - The fast corner's extra unconditional XOR and XNOR arcs are skipped by the timer. The conditional arcs of those cells are still timed for hold.

@@ -225,3 +225,7 @@ One layout of the current RTL was made, on three threads of a shared machine, an
 
 Setup slack at the fast corner was +740.0 ps and hold slack at the slow corner +35.8 ps. The worst setup path runs from lane 0's ``enq_valid`` input into the input skid of lane 0's admission, and the worst hold path lies inside the release counts. Hold repair after the clock tree added 40,541 buffers, against 11,106 in the one-lane run 4.
 
+The routed two-lane netlist was proved equal to the current RTL, with the 231 macros compared at their pins (``make eqcheck-two_lane``, 11.8 minutes on three threads). From unknown values it leaves reset with every control output known from the first cycle after reset through cycle 2,248, and raises ``init_done`` 2,048 cycles after reset (``make gls-reset-two_lane``, in which the reset testbench takes the build's lane count from the package).
+
+The two-lane throughput test (``test_tl_throughput``) passes on the routed two-lane netlist in two-state simulation from a random start state, in 4x100G and 8x50G, at 1.0000 enqueue beats per cycle on each lane and 1.0000 cells per cycle from each half over 20,000 cycles, with ``enq_ready`` never low (``make gls-two_lane``, 16 minutes with the model's build).
+
