@@ -184,7 +184,7 @@ Each dequeue half keeps its own queue link manager with one packet link and one 
 
 The packet link entry is 13 bits wider than in the one-lane build because it carries the append stamp.
 
-The columns are built by the same script with one change. Filled in turn from the left and the right, as in the one-lane build, each packet link copy of 48 macros would be split over both sides of the die, and its read data would cross the core. So in the two-lane build every macro of dequeue half 0 stands on the left and every macro of half 1 on the right, and the shared arrays (free list, replica ids, release counts, replica FIFOs and counters) fill the innermost columns. The one-lane build has no macro of a second half, so its placement is exactly as before. With 16 register files to a column, each side holds eight columns and reaches about 175 um into the core.
+The columns are built by the same script with one change. Filled in turn from the left and the right, as in the one-lane build, each packet link copy of 48 macros would be split over both sides of the die, and its read data would cross the core. So in the two-lane build every macro of dequeue half 0 stands on the left and every macro of half 1 on the right, and the shared arrays (free list, replica ids, release counts, replica FIFOs and counters) fill the innermost columns. The one-lane build has no macro of a second half, so its placement is exactly as before. With 16 register files to a column, the left side holds eight columns and reaches 175 um into the core, and the right side seven columns and 143 um.
 
 At the one-lane utilization of 50% the core would be 532 um wide, and the cells would have about 130,000 um2 between and beside the columns for their 77,000 um2, above the placement density of 0.55. ``CORE_UTILIZATION`` is therefore 44%, which gives a die of 572 x 572 um with about 250 um of core between the innermost columns.
 
