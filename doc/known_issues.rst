@@ -12,7 +12,7 @@ Failing tests
 Checks not in CI yet
 --------------------
 
-- ``make pnr``, ``make eqcheck``, ``make gls`` and ``make gls-reset`` were last run on the RTL of release 1.0. The RTL has since gained the ``LANES`` generate blocks of the two-lane build, which leave the one-lane build cycle for cycle as released in every simulation run (the unit testbenches print the released run statistics, and every released test passes), but the layout, its equivalence proof and the gate-level checks have not been repeated on it. ``make pnr`` passed on the release RTL in one whole-block run (no router violation, slow corner setup +138.1 ps, fast corner hold +15.4 ps), and on an earlier RTL in one other run with the same settings. No other placement seed has been tried. The router needed the pin-edge settings of the layout notes (Layout of the reduced build, Pin edge of the macros) to close, so a change of macro count, channel width or core size should be taken through a full run before it is trusted.
+- ``make pnr``, ``make eqcheck``, ``make gls`` and ``make gls-reset`` passed on the current RTL in one run each (no router violation, slow corner setup +158.8 ps, fast corner hold +17.1 ps), and ``make pnr`` passed in two earlier runs with the same settings, on the RTL of release 1.0 and before it. ``make pnr-two_lane`` passed on the reduced two-lane build in one run (231 macros, no router violation, slow corner setup +157.9 ps, fast corner hold +10.1 ps), and ``make eqcheck-two_lane``, ``make gls-two_lane`` (``test_tl_throughput``, both modes) and ``make gls-reset-two_lane`` passed on its routed netlist. The two-lane layout's other top-level tests have not been run at gate level. No other placement seed has been tried for either build. The router needed the pin-edge settings of the layout notes (Layout of the reduced build, Pin edge of the macros) to close, so a change of macro count, channel width or core size should be taken through a full run before it is trusted. The one-lane layout was synthesized before admission lost its one-lane aliases, and its netlist was proved against a reference of the current RTL (``make eqcheck-ref``). A routed netlist proves equal only to RTL that behaves alike at the ports, so after any later change of the RTL ``make eqcheck-ref`` and ``make eqcheck`` (or their ``-two_lane`` forms) must be run again, and a new layout made if they fail.
 - The equivalence proof of the routed netlist (``make eqcheck``, about 5 minutes) takes the reference's unknown values (a RAM read meeting a write of the same entry) as don't-care and compares the 68 macros at their pins only, because the macros have no logic view. It lets the reference start in whatever state matches, so the start state is left to the reset check of ``make gls-reset``.
 - The gate-level top-level test (``make gls``) runs the netlist in two-state simulation from a random start state, because four-state simulation with cocotb runs about one cycle a second on 400,000 cells. The four-state check from unknown values is the reset testbench of ``make gls-reset``.
 - The fast corner's extra unconditional XOR and XNOR arcs are skipped by the timer. The conditional arcs of those cells are still timed for hold.
@@ -23,7 +23,7 @@ Checks not in CI yet
 - ``.ci/run`` took 37 minutes on 8 cores on a clean clone with an empty HOME and ended 404 passed, 0 failed, 22 skipped, with ``make check-tl-extra`` sharing the machine for its first ten minutes, over the half hour aimed at. The long pole is the Verilator model's build with coverage and the longest top-level modules. The two-lane incast now runs four cables in CI (about 3 minutes) instead of eleven (about 13).
 - The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1 make top-test_sched_share`` (about 19 minutes of simulation), not in CI. CI reports it as skipped.
 
-- The layout of the two-lane build is later work. Its proofs cover the cell pool, the replicator's id list, the queue order of one half and the path of a cell (``formal.pool.conservation_two``, ``formal.repl.ids_two``, ``formal.queue.ordering_two``, ``formal.path.round_trip_two``) and admission's lane-1 rule and lockstep (``formal.adm_pair``), and all but the id list and ``formal.adm_pair.ready`` are bounded.
+- Only the reduced two-lane build has been laid out (``make pnr-two_lane``). The two-lane proofs cover the cell pool, the replicator's id list, the queue order of one half and the path of a cell (``formal.pool.conservation_two``, ``formal.repl.ids_two``, ``formal.queue.ordering_two``, ``formal.path.round_trip_two``) and admission's lane-1 rule and lockstep (``formal.adm_pair``), and all but the id list and ``formal.adm_pair.ready`` are bounded.
 - The two-lane gate of ``make coverage`` (``coverage-tl``) measured 98.2% of the lines and 96.1% of the branches of the RTL that the two-lane build elaborates, with no exclusion, and 210 of 224 cover points hit over the 17 two-lane modules, lane 1's 44 admission points among them. Not hit on either lane: a multicast packet admitted after a port in a pause storm left its mask, a failed packet reversed in the cycle a cell of its group departs and while its group holds headroom, a first beat failing its cell count while it ends a failed open packet, and a decision stopped by the id list alone (``c_row_block_ids``). Not hit at the top: a replica aged, a pick of an aged head, and a flush meeting a pick or an append of its queue. The one-lane gate hits all of them in the one-lane build.
 - The two-lane Verilator model took 800 s to build (about 11.5 minutes of CPU time at six compile jobs) on the shared 8-core machine under a load of about 25, and the 17 two-lane modules took 34 to 514 s each on it, 45 minutes one after the other, the longest ``test_tl_corners`` (514 s) and ``test_tl_failures`` (382 s) under the heaviest load. So ``make coverage`` needs that much more CPU time than before in CI. The model makes only the top's ports public and compiles at ``-O1``. A build with every signal public at the default ``-Os`` was stopped after ten minutes with fewer than a tenth of its files compiled.
 - The two-lane unit cases and top-level modules run in CI on the full two-lane build and on the simulator only. ``make check-tl-extra`` runs them on the reduced two-lane build, outside CI, with its results in ``build/results-tl-extra``. It leaves out ``test_tl_incast``, whose 1 km case needs 2,520 cells of headroom where the reduced build has 1,454, and ``test_tl_ecn``, which holds 1,240 packets in a paused queue, more than the reduced build's reset ingress pool of 1,102. On the current RTL it gave 40 passed and 0 failed (nine unit testbenches and 31 top-level cases in ten modules). ``test_tl_admission_rows``, ``test_tl_pfc``, ``test_tl_replicas``, ``test_tl_shapers``, ``test_tl_stream_errors`` and the depth-64 case of ``test_tl_hold`` have not been run on the reduced two-lane build yet.
@@ -49,7 +49,7 @@ Weaknesses
 - The top-level model takes a decision's ECN ramp count o with every decision before it, where the interface leaves out those of the two cycles before and, in the two-lane build, lane 0's packet of the same cycle for lane 1. A top-level check of a mark or drop on a ramp that changes over the last few packets of a queue must allow for it.
 - The top-level model gives back the replica ids of a packet that fails at the next packet's first beat (sop inside) before that packet's decision, where the interface gives them back only after it. At a replica id limit the model can then admit a packet that the block drops.
 - The reset ``INGRESS_POOL`` keeps the buffer partition only for an ingress side that holds at most 32 addresses. One that holds more must lower the pool before it sends traffic.
-- The synthesized full build meets 384 MHz with 197 ps, and the layout estimate of the same run leaves 83 ps (3.2% of the period), on the decision record into admission's second stage (``make synth``). Synthesis repeats exactly for the same RTL, but the estimate of one path moves a lot with changes elsewhere. The unicast free check into the second stage came out between 18 and 90 ps over four runs whose RTL differed only in the replica id counts, so none of the second stage's paths has a wide margin for layout.
+- The synthesized full build meets 384 MHz with 88.3 ps, and the layout estimate of the same run leaves 19.2 ps (0.7% of the period), on a path within admission's second stage (``make synth``, 455,263 cells, current RTL). Release 1.0 gave 197 ps and 83 ps. The RTL has since gained the two-lane build's generate blocks, and which change took the margin has not been examined. Synthesis repeats exactly for the same RTL, but the estimate of one path moves a lot with changes elsewhere. The unicast free check into the second stage came out between 18 and 90 ps over four runs whose RTL differed only in the replica id counts, so none of the second stage's paths has a wide margin for layout.
 - The 48-bit counter wrap and a latched high half that is not zero are tested only in the register block's unit testbench, which presets a counter row through the RAM model.
 - While ``WD_TIMEOUT`` is 0 a watchdog timer holds its count, so raising the timeout from 0 under a long pause fires a storm after the new timeout, measured from the commit.
 - The dynamic limits use the pool use after a decision's own-cycle charge but before its own-cycle departures, so a limit can be lower than exact by the alpha-scaled cells that leave in that cycle. It can only drop a packet that an exact limit would admit. The interface document states it.
