@@ -55,6 +55,11 @@ module ltm_path_two_check
   order_t                 last_sop  [NUM_QUEUES];
   logic   [NUM_QUEUES-1:0] sop_seen;
 
+  // Head of the packet in progress on each port, taken at its first cell. A head cell can be
+  // freed and appended again in a new packet while later cells of its old packet are still
+  // queued, so a later cell is checked against its port's packet, not the head's queue.
+  cell_t                  port_head [NUM_PORTS];
+
   logic  [HALVES-1:0] sent;
   tag_t  [HALVES-1:0] sent_tag;
   logic  [HALVES-1:0] sent_unicast;
@@ -134,6 +139,11 @@ module ltm_path_two_check
           sent_half[egr_cell[h]] <= half_t'(h);
         end
         if (sent_unicast[h] && egr_sop[h]) begin
+          for (int unsigned p = 0; p < NUM_PORTS; p++) begin
+            if (egr_valid[p] && half_of_port(port_t'(p)) == half_t'(h)) begin
+              port_head[p] <= egr_cell[h];
+            end
+          end
           sop_seen[head_queue[egr_cell[h]]] <= 1'b1;
           last_sop[head_queue[egr_cell[h]]] <= head_order[egr_cell[h]];
         end
@@ -163,11 +173,19 @@ module ltm_path_two_check
     a_sent_once :
     assert property (sent_unicast[h] |-> !sent_once[egr_cell[h]]);
     a_sent_half :
-    assert property (sent_unicast[h]
-        |-> half_of_queue(head_queue[cell_head[egr_cell[h]]]) == half_t'(h));
+    assert property (sent_unicast[h] && egr_sop[h]
+        |-> half_of_queue(head_queue[egr_cell[h]]) == half_t'(h));
     a_order_kept :
     assert property (sent_unicast[h] && egr_sop[h] && sop_seen[head_queue[egr_cell[h]]]
         |-> head_order[egr_cell[h]] > last_sop[head_queue[egr_cell[h]]]);
+  end
+
+  // A later cell belongs to the packet that its port started
+  for (genvar p = 0; p < NUM_PORTS; p++) begin : g_later
+    a_later_of_packet :
+    assert property (egr_valid[p] && !sent_tag[half_of_port(port_t'(p))].mcast
+        && !egr_sop[half_of_port(port_t'(p))]
+        |-> cell_head[egr_cell[half_of_port(port_t'(p))]] == port_head[p]);
   end
 
   // Freed only while held, and only once every address sent has been released
