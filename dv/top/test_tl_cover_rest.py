@@ -1,0 +1,284 @@
+"""Two-lane corners of aging, flush and failed packets that the other two-lane modules leave out."""
+import random
+
+import cocotb
+
+from ltm_env import regs
+from ltm_env.env import LtmEnv
+from ltm_env.hooks import CycleHooks, DirectApb, EmitLog
+from ltm_env.maintenance import FreedEarly, free_queue, read_flush_done, wait_flush_done
+from ltm_env.multicast import Replica, check_no_ready_low, start_multicast
+from ltm_env.params import MODE_4X100G, NUM_CLASSES, Event, queue_of
+from ltm_env.sched_model import AGE_REMOVE_CYCLES, AgedHeads, AgingBounds, QueueBytes, SchedSettings
+from ltm_env.scoreboard import ScoreboardError
+from ltm_env.sources import PacedSource
+from ltm_env.thresholds import Admission, fail_if, hold_classes
+from ltm_env.traffic import PacketFactory, delayed
+from test_flush import settle_queue
+from test_tl_failures import check_events, conservation, start
+
+# Pick limit of a 4x100G port in committed cells
+COMMIT_LIMIT = 4
+# Two slots of a 4x100G port
+RELEASE_WINDOW = 4
+DECISION_CYCLES = 4
+PICK_SLACK = 16
+AGE_TICK = 64
+AGE_LIMIT_TICKS = 6
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def flush_meets_picks_and_appends_4x100g(dut):
+    """4x100G: queue 2 (port 0, half 0) is picked in every slot of its port while both lanes
+    append to it, and is flushed eight times, each write 0 to 7 cycles after the queue is seen
+    backlogged. At most the pick limit of packets leaves after the write, the packets appended
+    while the flush is pending are removed too, and FLUSH_DONE returns to 1."""
+    env = LtmEnv(dut, seed=761, max_cycles=150_000)
+    emits = EmitLog(env)
+    freed_early = FreedEarly(env)
+    await env.start_and_init()
+    await env.bring_up(MODE_4X100G)
+    hooks = CycleHooks(env)
+    direct = DirectApb(env, hooks)
+    env.egress.set_mode("fast")
+    env.egress.release_delay = (1, 16)
+    flushed = queue_of(0, 2)
+    source = PacedSource(env, seed=761)
+    flows = [source.add(0, 2, rate=0.35, cap=48, lengths=(1, 256), src_port=src_port, pri=2) for src_port in (2, 3)]
+    source.add(1, 6, rate=0.2, cap=64, lengths=(64, 3000), src_port=1, pri=0)
+    env.ingress.source = source
+    await env.cycles(1_500)
+    problems = []
+    figures = []
+
+    for offset in range(8):
+        await env.wait_until(lambda: env.model.unpopped(flushed) > 8, 2_000, f"queue {flushed} backlogged")
+        await env.cycles(offset)
+        freed_early.queues.add(flushed)
+        direct.start(regs.QUEUE_FLUSH, flushed)
+        await env.wait_until(lambda: direct.result is not None, 32, "flush write")
+        access = direct.result["end"] - 1
+        waiting = len(env.model.pending[flushed])
+        known = {id(packet) for packet in env.model.pending[flushed]}
+        admitted = set()
+        await env.cycles(4)
+        pending_read = await read_flush_done(env, flushed)
+
+        # Arrivals go on while the flush is pending
+        for _ in range(300):
+            await env.cycles(1)
+            admitted |= {id(packet) for packet in env.model.pending[flushed]} - known
+        for flow in flows:
+            flow.enabled = False
+        model = env.model
+        await env.wait_until(lambda: not any(lane.packet is not None and lane.packet.queue == flushed
+                                             for lane in model.open_packets()),
+                             2_000, f"last packet of queue {flushed} received")
+        appended = len(admitted)
+        await wait_flush_done(env, flushed, 20_000)
+        await settle_queue(env, emits, flushed, quiet_cycles=400)
+        late = emits.starts_after(flushed, access)
+        free_queue(env.model, flushed)
+        freed_early.queues.discard(flushed)
+        figures.append(f"offset {offset}: {waiting} waiting, {appended} appended while pending, "
+                       f"{len(late)} left after the write")
+        if pending_read:
+            problems.append(f"offset {offset}: FLUSH_DONE of queue {flushed} read 1 while the flush was pending")
+        if len(late) > min(COMMIT_LIMIT, waiting):
+            problems.append(f"offset {offset}: {len(late)} packets of queue {flushed} started after the flush "
+                            f"write, {[int(start - access) for start in late]} cycles after its access cycle")
+        if not appended:
+            problems.append(f"offset {offset}: no packet arrived while the flush was pending")
+        for flow in flows:
+            flow.enabled = True
+        await env.cycles(600)
+        if not emits.starts_after(flushed, env.cycle - 600):
+            problems.append(f"offset {offset}: queue {flushed} sent nothing in 600 cycles after its flush")
+
+    source.stopped = True
+    await env.quiet(queues="all", groups="all")
+    env.log.info("flushes of queue %d against its picks: %s", flushed, "; ".join(figures))
+    if problems:
+        raise ScoreboardError("\n  ".join(problems))
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def pick_while_head_ages_4x100g(dut):
+    """DR-3 in 4x100G. In each queue of ports 0 and 1 (one per half) a head X is queued from its
+    own lane, and a young packet Y behind it just before the class is released for two slots of
+    its port, at an offset that sweeps from before X may age to after it must have been removed.
+    X leaves or is aged, never both, and Y always leaves normally."""
+    env = LtmEnv(dut, seed=762, max_cycles=100_000)
+    settings = SchedSettings(env)
+    await env.start_and_init()
+    await env.bring_up(MODE_4X100G)
+    env.egress.set_mode("fast")
+    env.egress.release_delay = (1, 8)
+    tick, limit = 64, 12
+    classes = range(NUM_CLASSES)
+    bounds = AgingBounds(tick, {tc: limit for tc in classes})
+    counted = QueueBytes(env)
+    aged = AgedHeads(env, bounds)
+    await settings.age_tick(tick)
+    for tc in classes:
+        await settings.age_limit(tc, limit)
+    await settings.commit()
+    queues = [queue_of(port, tc) for port in range(2) for tc in classes]
+    for queue in queues:
+        env.link.pause(queue // 8, queue % 8, True, env.cycle)
+    await env.cycles(8)
+
+    earliest = limit * tick - 8
+    latest = (limit + 1) * tick + DECISION_CYCLES + AGE_REMOVE_CYCLES + 8
+    offsets = list(range(earliest, latest, 2))
+    random.Random(762).shuffle(offsets)
+    factory = PacketFactory()
+    outcomes = {"picked before aging": 0, "picked after aging": 0, "aged before the pick": 0}
+    problems = []
+    trials = 0
+
+    while offsets:
+        batch = [(queue, offsets.pop()) for queue in queues[:len(offsets)]]
+        heads = {}
+        for queue, _ in batch:
+            plans = factory.packet(64, port=queue // 8, tc=queue % 8, src_port=queue // 8, pri=queue % 8)
+            heads[queue] = plans[0].serial
+            env.ingress.send(plans)
+        await env.wait_until(lambda: all(serial in aged.last_beat for serial in heads.values()), 500, "heads sent")
+
+        # Y and the release windows, in cycle order
+        events = []
+        behind = {}
+        for queue, offset in batch:
+            opens = aged.last_beat[heads[queue]] + offset
+            events.append((opens - 12, "send", queue))
+            events.append((opens, "open", queue))
+            events.append((opens + RELEASE_WINDOW, "close", queue))
+        events.sort()
+        for cycle, what, queue in events:
+            if what == "send":
+                plans = delayed(factory.packet(64, port=queue // 8, tc=queue % 8, src_port=queue // 8,
+                                               pri=queue % 8), cycle)
+                behind[queue] = plans[0].serial
+                env.ingress.send(plans)
+        for cycle, what, queue in events:
+            if what != "send":
+                env.link.pause(queue // 8, queue % 8, what == "close", max(cycle, env.cycle + 1))
+        end = max(cycle for cycle, _, _ in events) + 16
+        await env.cycles(max(0, end - env.cycle))
+
+        for queue in queues:
+            env.link.pause(queue // 8, queue % 8, False, env.cycle + 1)
+        await env.cycles(300)
+        for queue in queues:
+            env.link.pause(queue // 8, queue % 8, True, env.cycle + 1)
+        await env.cycles(20)
+        await aged.settle(queues)
+
+        removed = {serial for _, serial, _ in aged.removed}
+        for queue, offset in batch:
+            head, young = heads[queue], behind[queue]
+            trials += 1
+            if young in removed:
+                problems.append(f"queue {queue}: Y (packet {young}) was removed, with its head X released "
+                                f"{offset} cycles after X's last beat")
+            aged_by = bounds.aged_by(aged.first_beat[head] + DECISION_CYCLES, queue % 8)
+            left = [cycle for cycle, _, serial in counted.starts.get(queue, []) if serial == head]
+            if head in removed:
+                outcomes["aged before the pick"] += 1
+            elif not left:
+                problems.append(f"queue {queue}: X (packet {head}) neither left nor was aged")
+            elif left[0] > aged_by + AGE_REMOVE_CYCLES + PICK_SLACK:
+                problems.append(f"queue {queue}: X left normally {left[0] - aged_by} cycles after it had "
+                                f"aged, beyond the 512 cycles of its removal")
+            elif left[0] > aged_by:
+                outcomes["picked after aging"] += 1
+            else:
+                outcomes["picked before aging"] += 1
+
+    count = await env.apb.read_ok(regs.counter(regs.CNT_AGED))
+    env.log.info("DR-3 sweep over %d trials, offsets %d to %d cycles after X's last beat: %s; CNT_AGED %d, "
+                 "aged in the model %d", trials, earliest, latest, outcomes, count, env.model.aged)
+    if count != env.model.aged:
+        problems.append(f"CNT_AGED {count}, the model aged {env.model.aged}")
+    for queue in queues:
+        env.link.pause(queue // 8, queue % 8, False, env.cycle + 1)
+    await env.quiet(queues="all", groups="all")
+    problems += aged.problems
+    if problems:
+        raise ScoreboardError(f"{len(problems)} problems:\n  " + "\n  ".join(problems[:40]))
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def replicas_aged_in_paused_queues(dut):
+    """4x100G: multicast packets to ports 0, 1 and 2 from both lanes, with class 2 paused on
+    ports 1 (half 1) and 2 (half 0). The replicas of port 0 leave at once, the others age in
+    their paused queues, are removed by the block and counted as aged, and every cell is
+    freed at its last release."""
+    env, multicast = await start_multicast(dut, 763, MODE_4X100G)
+    model = env.model
+    admission = Admission(env)
+    factory = PacketFactory()
+    rng = random.Random(763)
+    env.egress.set_mode("fast")
+    aged_queues = [queue_of(1, 2), queue_of(2, 2)]
+    hold_classes(env, [1, 2], classes=[2])
+    await admission.apply([(regs.AGE_TICK, AGE_TICK), (regs.age_limit(2), AGE_LIMIT_TICKS)])
+    env.ingress.stats.clear()
+    plans = []
+    for index in range(6):
+        plans += delayed(factory.packet(rng.randint(1, 4000), port_mask=0b0111, tc=2, src_port=index % 2 + 2 * rng.randrange(4),
+                                        pri=rng.randrange(8)), env.cycle + 40 * index)
+    plans += factory.packet(rng.randint(1, 2000), port=1, tc=2, src_port=3, pri=3)
+    env.ingress.send(plans)
+    await env.wait_until(env.ingress.idle, 2_000, "packets sent")
+
+    # Every packet of the paused queues will age; one freed early shows up as an allocation
+    waiting = [entry for queue in aged_queues for entry in model.pending[queue]]
+    for entry in waiting:
+        entry.flushed = True
+    await env.cycles(AGE_TICK * AGE_LIMIT_TICKS + 512 * (len(waiting) + 1))
+    freed = model.settle_flushes()
+    model.aged += len(waiting)
+    replicas = sum(isinstance(entry, Replica) for entry in waiting)
+    env.log.info("%d packets aged in queues %s, %d of them replicas, %d cells released inside", len(waiting),
+                 aged_queues, replicas, freed)
+    if not replicas:
+        fail_if(["no replica waited in the paused queues"], "replicas aged")
+    await multicast.held(queues="all", admission=admission)
+    count = await env.apb.read_ok(regs.counter(regs.CNT_AGED))
+    if count != model.aged:
+        fail_if([f"CNT_AGED {count}, the model aged {model.aged}"], "replicas aged")
+    hold_classes(env, [1, 2], on=False, classes=[2])
+    await multicast.quiet(admission=admission)
+    check_no_ready_low(env, "replicas aged")
+
+
+@cocotb.test(timeout_time=3, timeout_unit="ms")
+async def first_beat_fails_while_ending_failed_packet(dut):
+    """4x100G, on each lane: a packet fails by a sop inside, and the beat that ends it is a
+    single-beat packet whose length needs more cells, so both fail in one cycle. The model sees
+    both failures, and every cell comes back."""
+    env, multicast, admission, rng = await start(dut, 764, mode=MODE_4X100G)
+    factory = PacketFactory()
+    planned = {}
+    for round_index in range(4):
+        for lane in (0, 1):
+            src_port = lane + 2 * rng.randrange(4)
+            linked = rng.choice((2, 3, 5, 17))
+            fields = dict(tc=rng.randrange(7), src_port=src_port, pri=rng.randrange(8))
+            if round_index % 2:
+                fields["port_mask"] = 0b0110
+            else:
+                fields["port"] = rng.randrange(4)
+            opened = factory.packet(rng.randint(linked * 256 + 1, 9216), **fields)[:linked]
+            closer = factory.packet(rng.randint(257, 9216), port=rng.randrange(4), tc=7, src_port=src_port,
+                                    pri=7, beats=1)
+            planned[opened[0].serial] = ("sop inside", closer[0].serial)
+            planned[closer[0].serial] = ("early eop", None)
+            await env.wait_until(env.ingress.idle, 2_000, "previous packets sent")
+            env.ingress.send(opened + closer)
+    await env.wait_until(env.ingress.idle, 2_000, "packets sent")
+    await env.cycles(16)
+    check_events(env, planned, "first beat failing while it ends a failed packet")
+    await conservation(env, admission, multicast)
