@@ -426,8 +426,8 @@ class AgedHeads:
         on_emit = scoreboard.on_emit
         on_alloc = model.on_alloc
 
-        def beat(cycle, plan, cell, events):
-            on_beat(cycle, plan, cell, events)
+        def beat(cycle, plan, cell, events, **lane):
+            on_beat(cycle, plan, cell, events, **lane)
             if plan.sop:
                 self.first_beat[plan.serial] = cycle
             if plan.eop:
