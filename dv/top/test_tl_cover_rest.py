@@ -1,21 +1,25 @@
 """Two-lane corners of aging, flush and failed packets that the other two-lane modules leave out."""
 import random
+from dataclasses import replace
 
 import cocotb
 
 from ltm_env import regs
+from ltm_env.counters import Q_DROP_STORM, Q_ENQ_PKTS, DirectReads, QueueCounters
 from ltm_env.env import LtmEnv
 from ltm_env.hooks import CycleHooks, DirectApb, EmitLog
-from ltm_env.maintenance import FreedEarly, free_queue, read_flush_done, wait_flush_done
-from ltm_env.multicast import Replica, check_no_ready_low, start_multicast
-from ltm_env.params import MODE_4X100G, NUM_CLASSES, Event, queue_of
+from ltm_env.maintenance import FreedEarly, free_queue, poll, read_flush_done, wait_flush_done
+from ltm_env.multicast import Multicast, Replica, check_no_ready_low, num_replicas, start_multicast
+from ltm_env.params import MODE_4X100G, MODE_8X50G, NUM_CLASSES, NUM_PORTS, Event, group_of, queue_of
 from ltm_env.sched_model import AGE_REMOVE_CYCLES, AgedHeads, AgingBounds, QueueBytes, SchedSettings
 from ltm_env.scoreboard import ScoreboardError
 from ltm_env.sources import PacedSource
-from ltm_env.thresholds import Admission, fail_if, hold_classes
+from ltm_env.thresholds import Admission, bring_up, fail_if, hold_classes
 from ltm_env.traffic import PacketFactory, delayed
 from test_flush import settle_queue
 from test_tl_failures import check_events, conservation, start
+from test_tl_replicas import broadcasts, ids_used
+from test_watchdog import PinLog, clear_pause, enable_storm_irq, set_watchdog
 
 # Pick limit of a 4x100G port in committed cells
 COMMIT_LIMIT = 4
@@ -282,3 +286,169 @@ async def first_beat_fails_while_ending_failed_packet(dut):
     await env.cycles(16)
     check_events(env, planned, "first beat failing while it ends a failed packet")
     await conservation(env, admission, multicast)
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def storm_port_leaves_multicast_mask_4x100g(dut):
+    """4x100G: multicast packets from both lanes to class 3, whose queue on port 0 is in a
+    pause storm. Port 0 leaves each mask, the packet keeps its other replicas, and the storm
+    queue counts a storm drop for each, as does CNT_WD_DROP."""
+    env = LtmEnv(dut, seed=765, max_cycles=150_000)
+    Multicast(env)
+    admission = await bring_up(env, MODE_4X100G)
+    reads = DirectReads(env)
+    pins = PinLog(env, reads.hooks)
+    counters = QueueCounters(env)
+    freed = FreedEarly(env)
+    factory = PacketFactory()
+    port, tc = 0, 3
+    storm_queue = queue_of(port, tc)
+    timeout, restore = 1_000, 200
+    await admission.apply([(regs.lossless(port), 1 << tc)])
+    await set_watchdog(env, admission, counters, timeout, restore)
+    await enable_storm_irq(env)
+    env.egress.set_mode("fast")
+    problems = []
+
+    # Storm on queue 3 of port 0
+    env.link.pause(port, tc, True, env.cycle)
+    await env.cycles(8)
+    freed.queues.add(storm_queue)
+    raised = env.cycle
+    for index in range(4):
+        env.ingress.send(factory.packet(600, port=port, tc=tc, src_port=6 + index % 2, pri=1))
+    await env.wait_until(lambda: pins.rises_after(raised), timeout + 400, "irq from the storm")
+    counters.storm_begins(storm_queue)
+    await poll(env, lambda: env.apb.read_ok(regs.queue_stats(storm_queue)[0]), lambda packets: packets == 0,
+               5_000, f"queue {storm_queue} flushed by the watchdog")
+    await env.cycles(200)
+    free_queue(env.model, storm_queue)
+    freed.queues.discard(storm_queue)
+
+    # Masks with the storm port from each lane
+    masks = [0b0111, 0b1111, 0b1101, 0b0011, 0b1011, 0b0111, 0b1111, 0b1101]
+    kept = {queue_of(p, tc): 0 for p in range(1, 4)}
+    for index, mask in enumerate(masks):
+        env.ingress.send(factory.packet(300 + 500 * index, port_mask=mask, tc=tc, src_port=4 + index % 2, pri=0))
+        await env.wait_until(env.ingress.idle, 2_000, "packet sent")
+        await env.cycles(40)
+        for p in range(1, 4):
+            if (mask >> p) & 1:
+                kept[queue_of(p, tc)] += 1
+    await env.cycles(500)
+    if counters.wd_drops != len(masks):
+        problems.append(f"model: {counters.wd_drops} watchdog drops, the masks give {len(masks)}")
+    for queue, count in kept.items():
+        seen = await counters.read(queue, Q_ENQ_PKTS)
+        if seen != count:
+            problems.append(f"Q_ENQ_PKTS{queue} is {seen}, the masks give {count} replicas")
+    seen = await counters.read(storm_queue, Q_DROP_STORM)
+    if seen != 4 + len(masks):
+        problems.append(f"Q_DROP_STORM{storm_queue} is {seen}, the case gives {4 + len(masks)}")
+
+    await clear_pause(env, pins, port, tc)
+    await env.cycles(restore + 16)
+    counters.storm_ends(storm_queue)
+    try:
+        await admission.quiet(queues="all", groups="all")
+    except ScoreboardError as error:
+        problems.append(str(error))
+    await counters.check(problems)
+    fail_if(problems, "storm port in a multicast mask")
+
+
+@cocotb.test(timeout_time=6, timeout_unit="ms")
+async def lossless_failures_among_departures(dut):
+    """4x100G, on each lane: a lossless group with no shared room and 400 cells of headroom
+    sends packets to ports 0 and 1 while 35-cell packets of it fail at their last beat, their
+    beats spread so that cells of the group depart between them. The model sees every failure,
+    the counters match at the quiet points, and every cell comes back."""
+    env, multicast, admission, rng = await start(dut, 766, mode=MODE_4X100G)
+    env.egress.release_delay = (1, 6)
+    factory = PacketFactory()
+    pri, tc = 4, 3
+    settings = []
+    for src_port in (2, 3):
+        group = group_of(src_port, pri)
+        settings += [(regs.lossless(src_port), 1 << pri), (regs.g_alpha(group), 0), (regs.g_headroom(group), 400)]
+    await admission.apply(settings)
+    await admission.commit()
+    problems = []
+    failed = []
+    for index in range(12):
+        src_port = 2 + index % 2
+        plans = []
+        for _ in range(12):
+            plans += factory.packet(rng.randint(257, 2048), port=0, tc=tc, src_port=src_port, pri=pri)
+            plans += factory.packet(rng.randint(1, 1024), port=1, tc=rng.randrange(8), src_port=src_port, pri=pri)
+        env.ingress.send(plans)
+        failing = factory.packet(9216, port=0, tc=tc, src_port=src_port, pri=pri, beats=35)
+        start_cycle = env.cycle + len(plans) + 20
+        failing = [replace(plan, not_before=start_cycle + 5 * beat + index % 3) for beat, plan in enumerate(failing)]
+        env.ingress.send(failing)
+        env.ingress.send(factory.packet(64, port=0, tc=tc, src_port=src_port, pri=pri))
+        failed.append(failing[0].serial)
+        await env.wait_until(env.ingress.idle, 3_000, "failing packet sent")
+        if index % 4 == 3:
+            await admission.quiet(queues="all", groups="all")
+    for serial in failed:
+        beats = [entry for entry in env.scoreboard.beat_log if entry[1].serial == serial]
+        if Event.ADMIT not in beats[0][3] or Event.CELL_COUNT not in beats[-1][3]:
+            problems.append(f"packet {serial}: the model gave {[entry[3] for entry in beats]}, the case needs "
+                            f"an admission and a cell count failure at the last beat")
+    fail_if(problems, "stimulus")
+    await conservation(env, admission, multicast)
+
+
+@cocotb.test(timeout_time=4, timeout_unit="ms")
+async def id_list_short_for_lossless_group(dut):
+    """8x50G with every port paused and the id partition broken on purpose: a lossless group on
+    each lane has 64 ids of id headroom beside an MC_ID_POOL of every id. Lossy broadcasts take
+    every id, and a broadcast of each lossless group then fits its id headroom but finds no
+    free id in the block, so it is a multicast drop as the model says."""
+    env, multicast = await start_multicast(dut, 767, MODE_8X50G, max_cycles=120_000)
+    model = env.model
+    admission = Admission(env)
+    factory = PacketFactory()
+    env.egress.set_mode("fast")
+    env.egress.release_delay = (1, 16)
+    lossless_pri = 3
+    lossless_sources = (2, 3)
+    settings = []
+    for src_port in lossless_sources:
+        settings += [(regs.lossless(src_port), 1 << lossless_pri),
+                     (regs.g_mc_ids(group_of(src_port, lossless_pri)), regs.g_mc_ids_value(num_replicas(env.num_cells), 64))]
+    await admission.apply(settings)
+    await admission.commit()
+    hold_classes(env, range(NUM_PORTS))
+    await env.cycles(4)
+    total_ids = num_replicas(env.num_cells)
+    env.ingress.send(broadcasts(factory, total_ids // NUM_PORTS))
+    await env.wait_until(env.ingress.idle, total_ids // NUM_PORTS + 2_000, "broadcasts sent")
+    await env.cycles(8)
+    problems = []
+    used = await ids_used(env)
+    if used != total_ids or model.events[Event.MCAST]:
+        problems.append(f"MC_IDS_USED {used} with {model.events[Event.MCAST]} multicast drops in the model, "
+                        f"the case needs all {total_ids} ids taken")
+
+    plans = []
+    for src_port in lossless_sources:
+        plans += factory.packet(64, port_mask=0xFF, tc=2, src_port=src_port, pri=lossless_pri)
+    env.ingress.send(plans)
+    await env.wait_until(env.ingress.idle, 200, "lossless broadcasts sent")
+    await env.cycles(8)
+    drops = await env.apb.read_ok(regs.counter(Event.MCAST))
+    env.log.info("lossless broadcasts with no free id: CNT_MCAST %d, the model drops %d", drops,
+                 model.events[Event.MCAST])
+    if model.events[Event.MCAST] != 2:
+        problems.append(f"the model drops {model.events[Event.MCAST]} of the two lossless broadcasts, expected both")
+    if drops != model.events[Event.MCAST]:
+        problems.append(f"CNT_MCAST {drops}, the model drops {model.events[Event.MCAST]}")
+    fail_if(problems, "id list short")
+
+    hold_classes(env, range(NUM_PORTS), on=False)
+    await multicast.quiet(admission=admission, limit=40_000)
+    used = await ids_used(env)
+    if used:
+        fail_if([f"MC_IDS_USED {used} after every replica left"], "id list short")
