@@ -359,15 +359,15 @@ async def storm_port_leaves_multicast_mask_4x100g(dut):
 
 @cocotb.test(timeout_time=6, timeout_unit="ms")
 async def lossless_failures_among_departures(dut):
-    """4x100G, on each lane: a lossless group with no shared room and 400 cells of headroom
-    sends packets to ports 0 and 1 while 35-cell packets of it fail at their last beat, their
-    beats spread so that cells of the group depart between them. The model sees every failure,
-    the counters match at the quiet points, and every cell comes back."""
+    """4x100G, on each lane: a lossless group with a shared limit of a few cells and 400 cells
+    of headroom queues packets to held ports 0 and 1. The ports are then let go, and while the
+    group's cells depart a 35-cell packet of it fails at its last beat. The model sees every
+    failure, the counters match at the quiet points, and every cell comes back."""
     env, multicast, admission, rng = await start(dut, 766, mode=MODE_4X100G)
     env.egress.release_delay = (1, 6)
     factory = PacketFactory()
     pri, tc = 4, 3
-    settings = []
+    settings = [(regs.INGRESS_POOL, 1000)]
     for src_port in (2, 3):
         group = group_of(src_port, pri)
         settings += [(regs.lossless(src_port), 1 << pri), (regs.g_alpha(group), 0), (regs.g_headroom(group), 400)]
@@ -375,16 +375,22 @@ async def lossless_failures_among_departures(dut):
     await admission.commit()
     problems = []
     failed = []
-    for index in range(12):
+    for index in range(16):
         src_port = 2 + index % 2
+        env.egress.set_mode("hold", [0, 1])
         plans = []
         for _ in range(12):
             plans += factory.packet(rng.randint(257, 2048), port=0, tc=tc, src_port=src_port, pri=pri)
             plans += factory.packet(rng.randint(1, 1024), port=1, tc=rng.randrange(8), src_port=src_port, pri=pri)
         env.ingress.send(plans)
+        await env.wait_until(env.ingress.idle, 3_000, "packets of the group sent")
+        await env.cycles(8)
+
+        # Its cells depart while the failing packet comes in
+        env.egress.set_mode("fast", [0, 1])
         failing = factory.packet(9216, port=0, tc=tc, src_port=src_port, pri=pri, beats=35)
-        start_cycle = env.cycle + len(plans) + 20
-        failing = [replace(plan, not_before=start_cycle + 5 * beat + index % 3) for beat, plan in enumerate(failing)]
+        start_cycle = env.cycle + 8 + index % 4
+        failing = [replace(plan, not_before=start_cycle + 2 * beat) for beat, plan in enumerate(failing)]
         env.ingress.send(failing)
         env.ingress.send(factory.packet(64, port=0, tc=tc, src_port=src_port, pri=pri))
         failed.append(failing[0].serial)
