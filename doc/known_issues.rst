@@ -6,7 +6,7 @@ Each entry gives one line and its reason. An entry of the Failing tests section 
 Failing tests
 -------------
 
-- ``coverage-tl``: the two-lane gate of ``make coverage`` passes on lines and branches and fails on cover points that no two-lane module hits yet (see Checks not in CI yet). The one-lane gate ``coverage`` passes.
+- ``coverage-tl``: the two-lane gate of ``make coverage`` passes on lines and branches and fails on one cover point, lane 0's ``c_reversal_meets_departure``, that no two-lane module hits yet (see Checks not in CI yet). The one-lane gate ``coverage`` passes.
 
 Checks not in CI yet
 --------------------
@@ -23,9 +23,9 @@ Checks not in CI yet
 - The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1 make top-test_sched_share`` (about 19 minutes of simulation), not in CI. CI reports it as skipped.
 
 - The layout of the two-lane build is later work. Its proofs cover the cell pool, the replicator's id list, the queue order of one half and the path of a cell (``formal.pool.conservation_two``, ``formal.repl.ids_two``, ``formal.queue.ordering_two``, ``formal.path.round_trip_two``), and all but the id list are bounded.
-- The two-lane gate of ``make coverage`` (``coverage-tl``) measured 98.2% of the lines and 96.1% of the branches of the RTL that the two-lane build elaborates, with no exclusion, and 210 of 224 cover points hit over the 17 two-lane modules, lane 1's 44 admission points among them. Not hit on either lane: a multicast packet admitted after a port in a pause storm left its mask, a failed packet reversed in the cycle a cell of its group departs and while its group holds headroom, a first beat failing its cell count while it ends a failed open packet, and a decision stopped by the id list alone (``c_row_block_ids``). Not hit at the top: a replica aged, a pick of an aged head, and a flush meeting a pick or an append of its queue. The one-lane gate hits all of them in the one-lane build.
+- The two-lane gate of ``make coverage`` (``coverage-tl``) measured 98.2% of the lines and 96.4% of the branches of the RTL that the two-lane build elaborates, with no exclusion, and 223 of 224 cover points hit over the 19 two-lane modules, lane 1's 44 admission points among them. Not hit: lane 0's ``c_reversal_meets_departure``, a failed packet reversed in the cycle a cell of its group is released on lane 0's release lane. ``test_tl_cover_rest.lossless_failures_among_departures`` fails 16 packets at their last beat while their groups' cells depart, and the release lanes are drawn at random, so the coincidence came once in lane 1's eight failures and never in lane 0's. The one-lane gate hits it in the one-lane build.
 - The two-lane Verilator model took 800 s to build (about 11.5 minutes of CPU time at six compile jobs) on the shared 8-core machine under a load of about 25, and the 17 two-lane modules took 34 to 514 s each on it, 45 minutes one after the other, the longest ``test_tl_corners`` (514 s) and ``test_tl_failures`` (382 s) under the heaviest load. So ``make coverage`` needs that much more CPU time than before in CI. The model makes only the top's ports public and compiles at ``-O1``. A build with every signal public at the default ``-Os`` was stopped after ten minutes with fewer than a tenth of its files compiled.
-- The two-lane unit cases and top-level modules run in CI on the full two-lane build and on the simulator only. ``make check-tl-extra`` runs them on the reduced two-lane build, outside CI, with its results in ``build/results-tl-extra``. It leaves out ``test_tl_incast``, whose 1 km case needs 2,520 cells of headroom where the reduced build has 1,454, and ``test_tl_ecn``, which holds 1,240 packets in a paused queue, more than the reduced build's reset ingress pool of 1,102. On the current RTL it gave 40 passed and 0 failed (nine unit testbenches and 31 top-level cases in ten modules). ``test_tl_admission_rows``, ``test_tl_pfc``, ``test_tl_replicas``, ``test_tl_shapers``, ``test_tl_stream_errors`` and the depth-64 case of ``test_tl_hold`` have not been run on the reduced two-lane build yet.
+- The two-lane unit cases and top-level modules run in CI on the full two-lane build and on the simulator only. ``make check-tl-extra`` runs them on the reduced two-lane build, outside CI, with its results in ``build/results-tl-extra``. It leaves out ``test_tl_incast``, whose 1 km case needs 2,520 cells of headroom where the reduced build has 1,454, and ``test_tl_ecn``, which holds 1,240 packets in a paused queue, more than the reduced build's reset ingress pool of 1,102. On the current RTL it gave 40 passed and 0 failed (nine unit testbenches and 31 top-level cases in ten modules). ``test_tl_admission_rows``, ``test_tl_pfc``, ``test_tl_replicas``, ``test_tl_shapers``, ``test_tl_stream_errors``, ``test_tl_cover_rest`` and the depth-64 case of ``test_tl_hold`` have not been run on the reduced two-lane build yet.
 - ``test_tl_incast`` runs 1 m, 100 m, 1 km and the longest cable that fits (8 km) in CI. Every kilometre from 1 km to 8 km runs with ``LTM_LONG=1 make top-tl-test_tl_incast`` (about 8 minutes of simulation), and CI reports that case as skipped. Both passed on the current RTL.
 - The mutant rows M02, M03, M05 to M10 left the table because the two-lane work rewrote their lines, and eight rows drawn from the current RTL by the table's rules took their place (M48 to M52 and M54 to M56, where M56 replaced M53, which did not build). None of those drawn lines is code of the two-lane build only. Rows M57 to M78 were drawn from the two-lane work and run two-lane cases on the two-lane build (see the test plan, Mutants).
 

@@ -191,6 +191,8 @@ The two-lane build runs its own checks. Lint and the synthesis front end cover t
      - Rows of the decision table on both lanes, the packets taking turns between an ingress port of each lane: ECN-capable packets marked and others dropped on a ramp, left unmarked below a step and marked above it, and multicast that loses a port that is down, fails its group check, needs more shared ids than its group has, goes to id or cell headroom and is dropped beyond it, keeps five replicas, has replicas dropped or marked on ECN steps, keeps fewer replicas than passed at the end of the egress pool or none when every queue check fails, or finds the block's id pool too small. Every decision comes from the model, and the event counters are checked against it.
    * - ``test_tl_stream_errors``
      - Every enqueue stream error of ``test_stream_errors`` that 4x100G can show, on each lane: the model's events against the interface's for each case, and the counters and every cell back at the quiet point after it.
+   * - ``test_tl_cover_rest``
+     - One-lane corners ported to 4x100G and 8x50G: a queue flushed eight times while it is picked in every slot and both lanes append to it, DR-3 on every queue of ports 0 and 1 with the release swept across the aging point, replicas aged in paused queues of both halves, a single-beat packet failing its cell count while it ends a failed packet on each lane, multicast from each lane losing a port in a pause storm, lossless packets failing at their last beat on each lane while cells of their group depart and the group holds headroom, and lossless broadcasts within their id headroom dropped because the id partition is broken and no id is free. Each outcome is checked against the model, and the failure cases end with every address back in the pool.
 
 Beside the one-lane checkers, the two-lane build binds checks of its own: equal ``enq_ready`` bits, the popped lane of the watched packet, each lane's PFC arrival against the XOFF and XON rule, and ``ltm_cell_link_check``, which asserts at the top that every walker read in either half returns the link that the packet's lane wrote last. ``ltm_queue_order_two_check`` checks every pop against the append order over both lanes, and ``ltm_path_two_check`` follows every cell from its allocation through its lane and half back to the free list (see Formal, Checkers). ``ltm_top_cover`` is bound in both builds and adds ten cover points of the two-lane build (two appends to one queue, the same with a pop, a merge between two heads, both halves emitting, both allocation streams taken, the last offer on stream 0, one cell released on both lanes, two PFC arrivals, two decisions on one port, a wrong-lane packet). ``ltm_adm_cover`` is bound once per lane, each instance on its own lane's decision stage. Lane 0's instance keeps the names of the one-lane build. Lane 1's instance takes the parameter ``LANE`` = 1, so Verilator reports its cover properties under the module name ``ltm_adm_cover__L1`` (for example ``ltm_adm_cover__L1.c_row_admitted``) and its replica counts as the covergroup ``cg_replicas_lane1``, 44 points in all (37 cover properties and seven bins). The covergroups of ``ltm_top_cover`` have mode bins of the two-lane build's own, ``m4x100g`` and ``m8x50g``, and its committed-cell limit is counted against 4 in 4x100G and 3 in 8x50G. The coverage gate of the two-lane build is described under Cover points.
 
