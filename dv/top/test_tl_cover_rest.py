@@ -361,7 +361,7 @@ async def storm_port_leaves_multicast_mask_4x100g(dut):
 async def lossless_failures_among_departures(dut):
     """4x100G, on each lane: a lossless group with a shared limit of a few cells and 400 cells
     of headroom queues packets to held ports 0 and 1. The ports are then let go, and while the
-    group's cells depart a 35-cell packet of it fails at its last beat. The model sees every
+    group's cells depart a packet of it, 4 to 36 cells long, fails at its last beat. The model sees every
     failure, the counters match at the quiet points, and every cell comes back."""
     env, multicast, admission, rng = await start(dut, 766, mode=MODE_4X100G)
     env.egress.release_delay = (1, 6)
@@ -375,7 +375,7 @@ async def lossless_failures_among_departures(dut):
     await admission.commit()
     problems = []
     failed = []
-    for index in range(16):
+    for index in range(24):
         src_port = 2 + index % 2
         env.egress.set_mode("hold", [0, 1])
         plans = []
@@ -388,8 +388,9 @@ async def lossless_failures_among_departures(dut):
 
         # Its cells depart while the failing packet comes in
         env.egress.set_mode("fast", [0, 1])
-        failing = factory.packet(9216, port=0, tc=tc, src_port=src_port, pri=pri, beats=35)
-        start_cycle = env.cycle + 8 + index % 4
+        length = (9216, 2048, 1024)[index // 2 % 3]
+        failing = factory.packet(length, port=0, tc=tc, src_port=src_port, pri=pri, beats=-(-length // 256) - 1)
+        start_cycle = env.cycle + 2 + index % 4
         failing = [replace(plan, not_before=start_cycle + 2 * beat) for beat, plan in enumerate(failing)]
         env.ingress.send(failing)
         env.ingress.send(factory.packet(64, port=0, tc=tc, src_port=src_port, pri=pri))
