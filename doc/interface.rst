@@ -650,7 +650,7 @@ Line-rate unicast, multicast within the replica id rules, and overload in which 
 Decisions
 ~~~~~~~~~
 
-While admission does not stall, a first beat accepted in cycle t on either lane is decided in cycle t + 3. First beats are thus decided in the order they were accepted, by cycle, and in one cycle lane 0's before lane 1's. Every rule of Admission thresholds, ECN marking, Multicast and Replica ids holds for each decision, with one difference for lane 1. The two packets of one cycle never share a priority group, because their ingress ports differ, so every group check (shared limit, headroom, XOFF, replica id limit and id headroom) is exact on both lanes. For the counts that both lanes share, lane 1's decision counts lane 0's packet of the same cycle at its largest charge, whatever lane 0 decides:
+While admission does not stall, a first beat accepted in cycle t on either lane is decided in cycle t + 3. First beats are thus decided in the order they were accepted, by cycle, and in one cycle lane 0's before lane 1's. Every rule of Admission thresholds, ECN marking, Multicast and Replica ids holds for each decision, with one difference for lane 1. The two packets of one cycle never share a priority group, because their ingress ports differ, so every group check (shared limit, headroom, XOFF, replica id limit and id headroom) is exact on both lanes. For the counts that both lanes share, lane 1's decision counts lane 0's packet of the same cycle at its largest charge, whatever lane 0 decides, except in the queue that both packets name when lane 0 admits its packet into it:
 
 .. list-table::
    :header-rows: 1
@@ -659,7 +659,7 @@ While admission does not stall, a first beat accepted in cycle t on either lane 
    * - Count seen by lane 1
      - Lane 0's packet of the same cycle counted as
    * - Shared count and dynamic limit of a queue that lane 1's packet checks
-     - all its cells as shared, when the queue is that of its class on one of its ports
+     - all its cells as shared, when the queue is that of its class on one of its ports, except that a unicast packet which lane 0 admits into the queue counts at its own reserved and shared split while lane 1's packet takes reserved cells there
    * - Egress pool use
      - all its cells, reserved ones included, times its number of ports for a multicast packet, or once for a unicast one
    * - Ingress shared pool use
@@ -671,7 +671,7 @@ Here lane 0's ports are those of its mask that are enabled and inside the breako
 
 Free replica ids are counted up to 16 in the two-lane build, and each lane's decision sees at most 8 of them, as in the one-lane build. Lane 1's decision counts lane 0's multicast packet of the same cycle at C0 ids, the number of its ports as above, whether lane 0 admits it or not. A lane-1 packet that needs R ids is therefore dropped for too few free ids (a multicast drop, counted in ``CNT_MCAST``) only when C0 + R is more than the free ids that the decision sees by the rule of Replica ids, so lane 1 can take every id that lane 0's packet leaves. For example, with 12 free ids and a lane-0 multicast packet to eight ports, a lane-1 packet of four replicas passes this rule and one of five is dropped. With 16 or more free ids neither lane's packet is dropped by it.
 
-Lane 1's reserved split is exact, because it uses lane 0's reserved charge as decided. For example, with a queue 3 cells below its minimum and a 2-cell packet to it on each lane in one cycle, lane 0's packet takes 2 reserved cells and lane 1's takes 1 reserved and 1 shared. The charges that land in the counters are the exact ones, so every counter still equals its recomputed sum. Lane 1's rule can only drop, mark or send to headroom a packet that an exact count would have let through, near a limit. The arrival that lane 1 reports to the PFC generator also counts lane 0's packet at its largest charge in the ingress pool.
+Lane 1's reserved split is exact, because it uses lane 0's reserved charge as decided. For example, with a queue 3 cells below its minimum and a 2-cell packet to it on each lane in one cycle, lane 0's packet takes 2 reserved cells and lane 1's takes 1 reserved and 1 shared. The same select sets the queue count of lane 1's limit. A lane-0 unicast packet that is admitted, not dropped on its ECN ramp and does not fail at its own first beat is charged to its queue at its exact split, and when lane 1's packet to that queue still takes reserved cells, lane 0's packet took only reserved cells and its exact charge is what lane 1's limit counts. When lane 1's packet takes no reserved cells, lane 0's cells all count as shared, those it took as reserved included. For example, take 8x50G with only port 7 up, queue 56 (port 7, class 0) empty with a minimum of 59 cells and alpha code 0 (1/128), an egress pool of 4,096 cells and lossy packets. In one cycle lane 0 sends 33 cells and lane 1 32 cells to queue 56. Lane 0's packet takes 33 reserved cells. Lane 1's takes 26 reserved and 6 shared, and its limit compares 6 shared cells with the free count of 4,096 - 33 = 4,063 cells times 1/128, which allows 31, so both packets are admitted. Counted as shared, lane 0's 33 cells would have taken lane 1's count to 39 and dropped it. The charges that land in the counters are the exact ones, so every counter still equals its recomputed sum. Lane 1's rule can only drop, mark or send to headroom a packet that an exact count would have let through, near a limit. The arrival that lane 1 reports to the PFC generator also counts lane 0's packet at its largest charge in the ingress pool.
 
 The egress pool's use E takes departures off one cycle later than in the one-lane build, and both the free checks and the dynamic limits use it without the departures of the decision's own cycle. So for a decision in cycle D, the E that sets F_e and the queue limits, for unicast and multicast packets alike, still counts as used the shared cells of pops in cycles D - 3 and D - 2 and of reversals in cycles D - 2 and D - 1. The queue and group counts, the ingress pool, the reserved split and headroom keep the timing of Admission thresholds. ``EGRESS_USED`` shows a pop or a reversal one cycle later than in the one-lane build. The late departures can only refuse a lossy packet near the end of the egress pool.
 

@@ -165,9 +165,14 @@ bind ltm_admission ltm_adm_pair_check #( \
     .before_len        (lane_s2[0].beat.len), \
     .before_ports      (lane_s2[0].beat.ports), \
     .before_class      (lane_s2[0].beat.dest[2:0]), \
+    .before_charge_valid(lane_charge_valid[0]), \
+    .before_charge_ports(lane_charge_ports[0]), \
+    .before_charge_class(lane_charge_class[0]), \
+    .before_charge_over(lane_charge_over[0]), \
     .charge_valid      (lane_charge_valid[1]), \
     .charge_ports      (lane_charge_ports[1]), \
     .charge_class      (lane_charge_class[1]), \
+    .charge_resv       (lane_charge_resv[1]), \
     .charge_over       (lane_charge_over[1]), \
     .charge_headroom   (lane_charge_headroom[1]), \
     .charge_egress     (lane_charge_egress[1]), \

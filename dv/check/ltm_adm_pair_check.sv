@@ -26,10 +26,17 @@ module ltm_adm_pair_check
     input logic [NUM_PORTS-1:0] before_ports,
     input logic [  CLASS_W-1:0] before_class,
 
+    // Lane 0's charge as decided
+    input logic                 before_charge_valid,
+    input logic [NUM_PORTS-1:0] before_charge_ports,
+    input logic [  CLASS_W-1:0] before_charge_class,
+    input cells_t               before_charge_over,
+
     // Lane 1's charge and the settings it was decided with
     input logic                                charge_valid,
     input logic        [      NUM_PORTS-1:0]   charge_ports,
     input logic        [        CLASS_W-1:0]   charge_class,
+    input cells_t                              charge_resv,
     input cells_t                              charge_over,
     input logic                                charge_headroom,
     input pool_cells_t                         charge_egress,
@@ -101,14 +108,28 @@ module ltm_adm_pair_check
     end
   end
 
+  // A unicast packet of lane 1 that still takes reserved cells in a queue that lane 0 has
+  // just been charged to sees lane 0's exact charge there, because the block selects its
+  // split and limit on lane 0's outcome
+  queue_t target;
+  logic   exact_queue;
+
   always_comb begin
-    queue_t target;
     target = '0;
     for (int p = NUM_PORTS - 1; p >= 0; p--) begin
       if (charge_ports[p]) target = {port_t'(p), charge_class};
     end
+  end
+
+  assign exact_queue = counted && before_charge_valid && before_charge_ports == charge_ports &&
+      before_charge_class == charge_class && charge_resv != '0;
+
+  always_comb begin
+    int unicast_seen;
+    unicast_seen = exact_queue ? int'(q_shared_all[target]) + int'(before_charge_over) :
+        queue_seen[target];
     unicast_over = q_alpha <= ALPHA_MAX &&
-        (queue_seen[target] + int'(charge_over)) <<< 7 > egress_free <<< q_alpha;
+        (unicast_seen + int'(charge_over)) <<< 7 > egress_free <<< q_alpha;
     replica_over = 1'b0;
     for (int unsigned p = 0; p < NUM_PORTS; p++) begin
       if (charge_ports[p] && mc_alpha[p] <= ALPHA_MAX &&
