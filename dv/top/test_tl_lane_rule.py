@@ -3,7 +3,7 @@ import cocotb
 
 from ltm_env import regs
 from ltm_env.env import LtmEnv
-from ltm_env.params import MODE_4X100G, Event, queue_of
+from ltm_env.params import MODE_4X100G, MODE_8X50G, Event, queue_of
 from ltm_env.scoreboard import ScoreboardError
 from ltm_env.thresholds import fail_if, hold_classes
 from ltm_env.traffic import PacketFactory, delayed
@@ -65,6 +65,34 @@ def model_events(env, serial):
     return [event for _, plan, _, events in env.scoreboard.beat_log if plan.serial == serial for event in events]
 
 
+async def run_pair(env, admission, factory, pair, ports, problems):
+    """One pair of first beats in one cycle, its outcomes against the model and the
+    interface, then the pair drained."""
+    name, first, second, expected_first, expected_second = pair
+    await env.wait_until(env.ingress.idle, 2_000, "previous pair sent")
+    cycle = env.cycle + 8
+    plans = [delayed(factory.packet(src_port=lane, pri=lane, **fields), cycle)
+             for lane, fields in enumerate((first, second))]
+    env.ingress.send(plans[0] + plans[1])
+    await admission.quiet(drain=False)
+    starts = [cycle for cycle, plan, _, _ in env.scoreboard.beat_log
+              if plan.sop and plan.serial in (plans[0][0].serial, plans[1][0].serial)]
+    if len(starts) != 2 or starts[0] != starts[1]:
+        problems.append(f"{name}: first beats accepted in cycles {starts}, the case needs one cycle")
+    seen = [model_events(env, plan[0].serial) for plan in plans]
+    if seen != [expected_first, expected_second]:
+        problems.append(f"{name}: the model decides {names(seen[0])} and {names(seen[1])}, the interface "
+                        f"document {names(expected_first)} and {names(expected_second)}")
+    if env.model.unresolved():
+        problems.append(f"{name}: {len(env.model.unresolved())} decisions left open by the model")
+    env.log.info("%s: lane 0 %s, lane 1 %s, EGRESS_USED %d", name, names(seen[0]), names(seen[1]),
+                 env.model.occ.egress_used())
+    hold_classes(env, ports, on=False)
+    await env.wait_until(lambda: env.model.idle() and env.egress.idle(), 5_000, f"{name}: drained")
+    hold_classes(env, ports)
+    await env.cycles(8)
+
+
 @cocotb.test(timeout_time=20, timeout_unit="ms")
 async def lane_one_beside_lane_zero(dut):
     """4x100G with EGRESS_POOL at 10 cells and every port held: for each pair of first beats
@@ -77,31 +105,35 @@ async def lane_one_beside_lane_zero(dut):
     await env.cycles(8)
     factory = PacketFactory()
     problems = []
-    for name, first, second, expected_first, expected_second in PAIRS:
-        await env.wait_until(env.ingress.idle, 2_000, "previous pair sent")
-        cycle = env.cycle + 8
-        plans = [delayed(factory.packet(src_port=lane, pri=lane, **fields), cycle)
-                 for lane, fields in enumerate((first, second))]
-        env.ingress.send(plans[0] + plans[1])
-        await admission.quiet(drain=False)
-        starts = [cycle for cycle, plan, _, _ in env.scoreboard.beat_log
-                  if plan.sop and plan.serial in (plans[0][0].serial, plans[1][0].serial)]
-        if len(starts) != 2 or starts[0] != starts[1]:
-            problems.append(f"{name}: first beats accepted in cycles {starts}, the case needs one cycle")
-        seen = [model_events(env, plan[0].serial) for plan in plans]
-        if seen != [expected_first, expected_second]:
-            problems.append(f"{name}: the model decides {names(seen[0])} and {names(seen[1])}, the interface "
-                            f"document {names(expected_first)} and {names(expected_second)}")
-        if env.model.unresolved():
-            problems.append(f"{name}: {len(env.model.unresolved())} decisions left open by the model")
-        env.log.info("%s: lane 0 %s, lane 1 %s, EGRESS_USED %d", name, names(seen[0]), names(seen[1]),
-                     env.model.occ.egress_used())
-        hold_classes(env, PORTS, on=False)
-        await env.wait_until(lambda: env.model.idle() and env.egress.idle(), 5_000, f"{name}: drained")
-        hold_classes(env, PORTS)
-        await env.cycles(8)
+    for pair in PAIRS:
+        await run_pair(env, admission, factory, pair, PORTS, problems)
     fail_if(problems, "stimulus and model")
     await admission.quiet(queues="all", groups="all")
     await check_sums(env)
     if env.model.events[Event.THRESHOLD] != sum(pair[3:].count(DROP) for pair in PAIRS):
         raise ScoreboardError(f"{env.model.events[Event.THRESHOLD]} threshold drops in the model")
+
+
+# Queue 56 with a minimum of 59 cells and alpha code 0 (1/128), only port 7 up
+RESERVED_QUEUE = queue_of(7, 0)
+RESERVED_SETTINGS = [(regs.EGRESS_POOL, 4_096), (regs.q_min(RESERVED_QUEUE), 59),
+                     (regs.q_alpha(RESERVED_QUEUE), 0)]
+RESERVED_PAIR = ("same queue, lane 0 all reserved, lane 1 split under the minimum",
+                 packet(33, RESERVED_QUEUE), packet(32, RESERVED_QUEUE), ADMIT, ADMIT)
+
+
+@cocotb.test(timeout_time=20, timeout_unit="ms")
+async def lane_one_split_beside_lane_zero(dut):
+    """8x50G, lane 0 takes 33 reserved cells of queue 56 and lane 1 splits 26 reserved and 6
+    shared in the same cycle. Lane 0's exact charge stands in the limit that lane 1 checks, so
+    both are admitted, where all of lane 0's cells as shared would drop lane 1."""
+    env = LtmEnv(dut, seed=1102, max_cycles=200_000)
+    admission = await bring_up(env, MODE_8X50G, hold=(7,))
+    await env.set_port_enable(1 << 7)
+    await admission.apply(RESERVED_SETTINGS)
+    await env.cycles(8)
+    problems = []
+    await run_pair(env, admission, PacketFactory(), RESERVED_PAIR, (7,), problems)
+    fail_if(problems, "stimulus and model")
+    await admission.quiet(queues="all", groups="all")
+    await check_sums(env)

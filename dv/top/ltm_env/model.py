@@ -281,8 +281,9 @@ class LaneCounts:
 class LaneOverlay:
     """What lane 1's decision adds to the model's counts for lane 0's beat of its cycle.
     Lane 0's first beat counts at its largest charge in place of the exact one the model
-    applied, except for the reserved split, and a reversal lane 0 made in that cycle is not
-    seen yet."""
+    applied, except for the reserved split and for the limit of the queue lane 0 was admitted
+    into while lane 1 takes reserved cells there, and a reversal lane 0 made in that cycle is
+    not seen yet."""
     # Shared and reserved cells per queue
     queues: dict = field(default_factory=dict)
     resv: dict = field(default_factory=dict)
@@ -291,6 +292,8 @@ class LaneOverlay:
     # Replica ids, in the shared ids of all groups and in every id held
     ids_used: int = 0
     ids_held: int = 0
+    # Queue that lane 0 admitted its unicast packet into
+    admitted: int = None
 
     def queue_extra(self, queue):
         return self.queues.get(queue, 0)
@@ -524,7 +527,10 @@ class RefModel:
             overlay = self.overlay
             egress_free, ingress_free = self.pool_free(overlay)
             queue_limit = alpha_limit(config.queue_alpha[queue], egress_free)
-            queue_seen = occ.queue_shared[queue] + (overlay.queue_extra(queue) if overlay else 0)
+            # Lane 0's packet admitted into this queue counts at its exact charge while this
+            # packet still takes reserved cells
+            exact = overlay is None or (resv and overlay.admitted == queue)
+            queue_seen = occ.queue_shared[queue] + (0 if exact else overlay.queue_extra(queue))
             queue_ok = ((queue_limit is None or queue_seen + shared <= queue_limit)
                         and shared <= egress_free)
             group_limit = alpha_limit(config.group_alpha[group], ingress_free)
@@ -764,6 +770,8 @@ class RefModel:
                               ingress=ingress - (after.ingress - before.ingress),
                               ids_used=ids - (after.ids_used - before.ids_used),
                               ids_held=ids - (after.ids_held - before.ids_held))
+        if self.lane_resv is not None:
+            overlay.admitted = self.lane_resv[0]
         for queue in range(NUM_QUEUES):
             shared = queues.get(queue, 0) - (after.queue_shared[queue] - before.queue_shared[queue])
             charged = self.lane_resv[1] if self.lane_resv is not None and self.lane_resv[0] == queue else 0
