@@ -236,6 +236,8 @@ class AdmissionModel:
         # charge and give-backs, without this cycle's pop returns
         self.view_shared = [0] * NUM_GROUPS
         self.view_headroom = [0] * NUM_GROUPS
+        # Reserved cells of lane 0's packet admitted into a queue, while lane 1 decides
+        self.pair_resv = {}
         self.near = []
         # Highest cell counts since reset, the watermarks with no read to clear them
         self.q_peak = [0] * NUM_QUEUES
@@ -437,6 +439,7 @@ class AdmissionModel:
             self.q_shared[queue] += cells
         if ahead.resv_queue is not None:
             self.q_resv[ahead.resv_queue] += ahead.resv
+            self.pair_resv = {ahead.resv_queue: ahead.resv}
         self.g_shared[ahead.group] += ahead.ingress
         self.view_shared[ahead.group] += ahead.ids
         if previous is not None and previous.egress_for_limit is not None:
@@ -447,6 +450,7 @@ class AdmissionModel:
                                 decision_cycle, accept_cycle, storm_state)
         finally:
             self.q_shared, self.q_resv, self.g_shared, self.view_shared = saved
+            self.pair_resv = {}
             if previous is not None:
                 previous.egress_for_limit, previous.ingress_for_limit = limits
 
@@ -509,11 +513,12 @@ class AdmissionModel:
         self._near("ingress free", ingress_free - shared)
         return (limit is None or self.g_shared[group] + shared <= limit) and shared <= ingress_free
 
-    def _queue_check(self, settings, queue, shared, egress_free, egress_free_limit):
+    def _queue_check(self, settings, queue, shared, egress_free, egress_free_limit, exact=0):
         limit = alpha_limit(settings.q_alpha[queue], egress_free_limit)
-        self._near("queue limit", None if limit is None else limit - self.q_shared[queue] - shared)
+        seen = self.q_shared[queue] - exact
+        self._near("queue limit", None if limit is None else limit - seen - shared)
         self._near("egress free", egress_free - shared)
-        return (limit is None or self.q_shared[queue] + shared <= limit) and shared <= egress_free
+        return (limit is None or seen + shared <= limit) and shared <= egress_free
 
     def _near(self, what, margin):
         if margin is not None and -1 <= margin <= 0:
@@ -537,10 +542,13 @@ class AdmissionModel:
                 # The two-lane egress free check takes the count the limits use
                 egress_free = egress_limit
             verdict.limit_used = (egress_limit, ingress_limit)
-            queue_ok = self._queue_check(settings, queue, shared, egress_free, egress_limit)
+            # Lane 0's packet admitted into this queue counts at its exact charge while this
+            # packet still takes reserved cells, so its reserved cells leave the shared count
+            exact = self.pair_resv.get(queue, 0) if resv else 0
+            queue_ok = self._queue_check(settings, queue, shared, egress_free, egress_limit, exact)
             group_ok = self._group_check(settings, group, shared, ingress_free, ingress_limit)
             notes = (f"reserved {resv} of Q_MIN {settings.q_min[queue]} with {self.q_resv[queue]} held, shared {shared}; "
-                     f"queue shared {self.q_shared[queue]} alpha {settings.q_alpha[queue]}, group shared "
+                     f"queue shared {self.q_shared[queue] - exact} alpha {settings.q_alpha[queue]}, group shared "
                      f"{self.g_shared[group]} headroom {self.g_headroom[group]} of {settings.g_headroom[group]} alpha "
                      f"{settings.g_alpha[group]}, egress free {egress_free} ({egress_limit} for limits), ingress free "
                      f"{ingress_free} ({ingress_limit} for limits)")

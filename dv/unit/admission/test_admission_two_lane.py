@@ -214,6 +214,26 @@ async def test_tl_reserved_split(dut):
 
 
 @cocotb.test()
+async def test_tl_split_beside_lane_zero(dut):
+    """Only port 7 up, queue 56 with a minimum of 59 and alpha code 0: lane 0 takes 33
+    reserved cells and lane 1 in the same cycle 26 reserved and 6 shared. Lane 1's limit counts
+    lane 0's exact charge, so lane 1 is admitted."""
+    bench = await bring_up(dut, name="tl_split_beside_lane_zero", ports=0x80)
+    queue = 7 * 8
+    await apply(bench, settings_with(bench, q_min={queue: 59}, q_alpha={queue: 0}, egress_pool=4096))
+    verdicts = await pair(bench, [["ADMIT"], ["ADMIT"]],
+                          [dict(length=33 * 256, src_port=0, mask=0x80), dict(length=32 * 256, src_port=1, mask=0x80)],
+                          note="lane 0 all reserved, lane 1 split under the minimum")
+    if verdicts:
+        splits = [(verdict.charge.resv, verdict.charge.cells - verdict.charge.resv) if verdict.charge else None
+                  for verdict in verdicts]
+        if splits != [(33, 0), (26, 6)]:
+            bench.error(f"reserved and shared cells {splits}, the case expects (33, 0) and (26, 6)")
+    await bench.empty_queues()
+    await finish(bench)
+
+
+@cocotb.test()
 async def test_tl_wrong_lane(dut):
     """A packet on the other lane than its ingress port's is dropped with its own event and its
     cells freed uncharged, on either lane and whatever its length."""
