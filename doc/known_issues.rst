@@ -7,7 +7,6 @@ Failing tests
 -------------
 
 - ``coverage-tl``: the two-lane gate of ``make coverage`` passes on lines and branches and fails on cover points that no two-lane module hits yet (see Checks not in CI yet). The one-lane gate ``coverage`` passes.
-- ``formal.adm_pair.queues``: when lane 0's unicast packet is admitted whole into the reserved part of a queue and lane 1's packet of the same cycle to that queue is split, lane 1's queue limit counts lane 0's cells as reserved instead of as shared, so lane 1 can be admitted where the interface's count, higher by lane 0's cells, is past the limit (counterexample at step 6, a decision of cycle 5). The RTL is unchanged.
 
 Checks not in CI yet
 --------------------

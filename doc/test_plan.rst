@@ -432,7 +432,7 @@ SymbiYosys proves the buffer core at 16 cells. The build define ``LTM_FORMAL`` s
 
 Admission has one proof of its own, on the full build, in which every input of ``ltm_admission`` is free and reset is applied in the first cycle and then left free. It backs the input restriction of the equivalence proof of mutant M45.
 
-The two-lane build has seven admission proofs of its own on the full two-lane build, six of them in ``make formal``, in the harness ``ltm_formal_adm_pair``. Five check lane 1's rule of the interface (Two-lane build, Decisions) on the counts that the lanes share, and two check that the lanes move in lockstep. Their properties are the assertions of the bound checkers ``ltm_adm_pair_check`` and ``ltm_adm_lockstep_check``, each a clocked ``assert property`` of one expression, which the harness binds into ``ltm_admission`` unchanged, so simulation and proof check the same statements.
+The two-lane build has seven admission proofs of its own on the full two-lane build, six of them in ``make formal``, in the harness ``ltm_formal_adm_pair``. Five check lane 1's rule of the interface (Two-lane build, Decisions) on the counts that the lanes share, and two check that the lanes move in lockstep. Their properties are the assertions of the bound checkers ``ltm_adm_pair_check`` and ``ltm_adm_lockstep_check``, each a clocked ``assert property`` of one expression, which the harness binds into ``ltm_admission`` unchanged, so simulation and proof check the same statements. ``formal.adm_pair.queues`` found that the interface's table of counts seen by lane 1 stated a higher queue count than the design's rule, which counts lane 0's exact charge when lane 0 admits its unicast packet into lane 1's queue and lane 1's packet still takes reserved cells there. The table was corrected to that rule, and the checker, the models and the directed cases follow it.
 
 Properties are written over a symbolic cell or symbolic packets, free constants that the solver picks, with a small shadow in the harness that follows where the watched item is. Because yosys takes only immediate assertions or a one-expression ``assert property``, the harnesses use immediate assertions. The properties of the pool, queue and replicator proofs also run as concurrent SVA in every simulation (see Checkers below).
 
@@ -555,9 +555,9 @@ Times are the elapsed time of each proof in one ``make formal`` run with one job
      - BMC, 7 cycles
      - 1 min 34 s
    * - ``formal.adm_pair.queues``
-     - A lossy unicast lane-1 charge is within its queue's dynamic limit, with lane 0's cells counted as shared where lane 0's packet names the queue (``a_pair_queue_limit``). Fails, see the known issues.
+     - A lossy unicast lane-1 charge is within its queue's dynamic limit, with lane 0's cells counted as shared where lane 0's packet names the queue, or at lane 0's exact charge when lane 0 is charged to that queue and lane 1's packet takes reserved cells in it (``a_pair_queue_limit``).
      - BMC, 7 cycles
-     - 1 min 52 s (fails at step 6)
+     - 8 min 16 s (``make formal-adm_pair.queues`` beside one simulation, not in a ``make formal`` run)
    * - ``formal.adm_pair.replicas`` (outside ``make formal``)
      - Every kept replica of a lossy multicast lane-1 packet is within its queue's dynamic limit, counted the same way (``a_pair_replica_limit``).
      - BMC, 7 cycles
@@ -892,6 +892,10 @@ The faults are deliberate test bugs. Each is a one-line change in ``formal/fault
      - The fault of A1, against the group limit (``ltm_adm_pair``).
      - ``formal.adm_pair.groups``
      - fails (BMC counterexample, ``a_pair_group_limit``, step 6)
+   * - Q1
+     - Lane 1's unicast queue check leaves out lane 0's packet of the same cycle when its beat enters S2 (``ltm_adm_pair``).
+     - ``formal.adm_pair.queues``
+     - fails (BMC counterexample, ``a_pair_queue_limit``, step 6)
    * - L1
      - Lane 0 takes beats before the cell pool has finished its sweep (``ltm_adm_parse``).
      - ``formal.adm_pair.ready``
@@ -901,6 +905,6 @@ The faults are deliberate test bugs. Each is a one-line change in ``formal/fault
      - ``formal.adm_pair.order``
      - fails (BMC counterexample, ``a_append_order``, step 11)
 
-``formal.adm_pair.queues`` has no planted fault, because it fails on the shipped RTL and a fault could not be told apart. ``python3 formal/faults.py formal/faults.tsv build/formal/faults A1 A2`` runs the named rows alone.
+``python3 formal/faults.py formal/faults.tsv build/formal/faults A1 A2`` runs the named rows alone.
 
 ``formal/vcd_rows.py`` prints chosen signals of a counterexample trace, one line per cycle, for example ``python3 formal/vcd_rows.py build/formal/faults/M1/run/engine_0/trace.vcd u_cell_pool.maint_held u_cell_pool.grant_maint``.

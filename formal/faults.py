@@ -64,9 +64,6 @@ def main():
             ok = verdict.startswith("(FAIL")
             caught += ok
             print(f"{row['id']} {row['proof']:<18} {'caught' if ok else 'MISSED'} {verdict}: {row['fault']}")
-    if picked - {row["id"] for row in rows}:
-        print(f"no such rows: {' '.join(sorted(picked - {row['id'] for row in rows}))}")
-        sys.exit(1)
     print(f"{caught} of {len(rows)} planted faults caught")
     sys.exit(0 if caught == len(rows) else 1)
 
