@@ -25,7 +25,7 @@ Checks not in CI yet
 - Only the reduced two-lane build has been laid out (``make pnr-two_lane``). The two-lane proofs cover the cell pool, the replicator's id list, the queue order of one half and the path of a cell (``formal.pool.conservation_two``, ``formal.repl.ids_two``, ``formal.queue.ordering_two``, ``formal.path.round_trip_two``) and admission's lane-1 rule and lockstep (``formal.adm_pair``), and all but the id list and ``formal.adm_pair.ready`` are bounded.
 - The two-lane gate of ``make coverage`` (``coverage-tl``) measured 98.2% of the lines and 96.4% of the branches of the RTL that the two-lane build elaborates, with no exclusion, and 223 of 224 cover points hit over the 19 two-lane modules, lane 1's 44 admission points among them. Not hit: lane 0's ``c_reversal_meets_departure``, a failed packet reversed in the cycle a cell of its group is released on lane 0's release lane. ``test_tl_cover_rest.lossless_failures_among_departures`` fails 16 packets at their last beat while their groups' cells depart, and the release lanes are drawn at random, so the coincidence came once in lane 1's eight failures and never in lane 0's. The one-lane gate hits it in the one-lane build.
 - The two-lane Verilator model took 800 s to build (about 11.5 minutes of CPU time at six compile jobs) on the shared 8-core machine under a load of about 25, and the 17 two-lane modules took 34 to 514 s each on it, 45 minutes one after the other, the longest ``test_tl_corners`` (514 s) and ``test_tl_failures`` (382 s) under the heaviest load. So ``make coverage`` needs that much more CPU time than before in CI. The model makes only the top's ports public and compiles at ``-O1``. A build with every signal public at the default ``-Os`` was stopped after ten minutes with fewer than a tenth of its files compiled.
-- The two-lane unit cases and top-level modules run in CI on the full two-lane build and on the simulator only. ``make check-tl-extra`` runs them on the reduced two-lane build, outside CI, with its results in ``build/results-tl-extra``. It leaves out ``test_tl_incast``, whose 1 km case needs 2,520 cells of headroom where the reduced build has 1,454, and ``test_tl_ecn``, which holds 1,240 packets in a paused queue, more than the reduced build's reset ingress pool of 1,102. On the current RTL it gave 40 passed and 0 failed (nine unit testbenches and 31 top-level cases in ten modules). ``test_tl_admission_rows``, ``test_tl_pfc``, ``test_tl_replicas``, ``test_tl_shapers``, ``test_tl_stream_errors``, ``test_tl_cover_rest`` and the depth-64 case of ``test_tl_hold`` have not been run on the reduced two-lane build yet.
+- In CI the two-lane unit cases run on the simulator and the two-lane top-level modules under Verilator, both on the full two-lane build. ``make check-tl-extra`` runs them on the reduced two-lane build, outside CI, with its results in ``build/results-tl-extra``. It leaves out ``test_tl_incast``, whose 1 km case needs 2,520 cells of headroom where the reduced build has 1,454, and ``test_tl_ecn``, which holds 1,240 packets in a paused queue, more than the reduced build's reset ingress pool of 1,102. On the current RTL it gave 40 passed and 0 failed (nine unit testbenches and 31 top-level cases in ten modules). ``test_tl_admission_rows``, ``test_tl_pfc``, ``test_tl_replicas``, ``test_tl_shapers``, ``test_tl_stream_errors``, ``test_tl_cover_rest`` and the depth-64 case of ``test_tl_hold`` have not been run on the reduced two-lane build yet.
 - ``test_tl_incast`` runs 1 m, 100 m, 1 km and the longest cable that fits (8 km) in CI. Every kilometre from 1 km to 8 km runs with ``LTM_LONG=1 make top-tl-test_tl_incast`` (about 8 minutes of simulation), and CI reports that case as skipped. Both passed on the current RTL.
 - The mutant rows M02, M03, M05 to M10 left the table because the two-lane work rewrote their lines, and eight rows drawn from the current RTL by the table's rules took their place (M48 to M52 and M54 to M56, where M56 replaced M53, which did not build). None of those drawn lines is code of the two-lane build only. Rows M57 to M78 were drawn from the two-lane work and run two-lane cases on the two-lane build (see the test plan, Mutants).
 
@@ -48,7 +48,7 @@ Weaknesses
 - The top-level model takes a decision's ECN ramp count o with every decision before it, where the interface leaves out those of the two cycles before and, in the two-lane build, lane 0's packet of the same cycle for lane 1. A top-level check of a mark or drop on a ramp that changes over the last few packets of a queue must allow for it.
 - The top-level model gives back the replica ids of a packet that fails at the next packet's first beat (sop inside) before that packet's decision, where the interface gives them back only after it. At a replica id limit the model can then admit a packet that the block drops.
 - The reset ``INGRESS_POOL`` keeps the buffer partition only for an ingress side that holds at most 32 addresses. One that holds more must lower the pool before it sends traffic.
-- The synthesized full build meets 384 MHz with 88.3 ps, and the layout estimate of the same run leaves 19.2 ps (0.7% of the period), on a path within admission's second stage (``make synth``, 455,263 cells, current RTL). Release 1.0 gave 197 ps and 83 ps. The RTL has since gained the two-lane build's generate blocks, and which change took the margin has not been examined. Synthesis repeats exactly for the same RTL, but the estimate of one path moves a lot with changes elsewhere. The unicast free check into the second stage came out between 18 and 90 ps over four runs whose RTL differed only in the replica id counts, so none of the second stage's paths has a wide margin for layout.
+- The synthesized full build meets 384 MHz with 88.3 ps, and the layout estimate of the same run leaves 19.2 ps (0.7% of the period), on a path within admission's second stage (``make synth``, 455,263 cells, current RTL). Release 1.0 gave 197 ps and 83 ps. The RTL has since gained the two-lane build's generate blocks, and which change took the margin has not been examined. Synthesis repeats exactly for the same RTL, but the estimate of one path moves a lot with changes elsewhere. The unicast free check into the second stage came out between 18 and 90 ps over four runs whose RTL differed only in the replica id counts, so none of the second stage's paths has a wide margin for layout. An admission path within about 30 ps of the period in the estimate is to be restructured in the RTL, and this one (the second stage's register back into itself through its hold and decision logic) has not been yet, because that change needs the one-lane layout and its equivalence proof made again.
 - The 48-bit counter wrap and a latched high half that is not zero are tested only in the register block's unit testbench, which presets a counter row through the RAM model.
 - While ``WD_TIMEOUT`` is 0 a watchdog timer holds its count, so raising the timeout from 0 under a long pause fires a storm after the new timeout, measured from the commit.
 - The dynamic limits use the pool use after a decision's own-cycle charge but before its own-cycle departures, so a limit can be lower than exact by the alpha-scaled cells that leave in that cycle. It can only drop a packet that an exact limit would admit. The interface document states it.
