@@ -60,7 +60,8 @@ bind ltm_top ltm_cell_link_check u_cell_link_check (
 );
 `endif
 
-// Cells through either lane and either half, the counterpart of formal.path.round_trip_two
+// Cells through either lane and either half, the counterpart of formal.path.round_trip_two.
+// The block ignores releases until init_done, so the checker counts only those after it.
 `ifdef LTM_TWO_LANE
 bind ltm_top ltm_path_two_check u_path_two_check (
     .clk        (clk),
@@ -78,7 +79,7 @@ bind ltm_top ltm_path_two_check u_path_two_check (
     .egr_cell   (egr_cell),
     .egr_sop    (egr_sop),
     .egr_tag    (egr_tag),
-    .rel_valid  (rel_valid),
+    .rel_valid  (rel_valid & {LANES{init_done}}),
     .rel_cell   (rel_cell),
     .free_valid (u_cell_pool.free_valid),
     .free_cell  (u_cell_pool.free_cell)

@@ -182,16 +182,17 @@ def test_lane_zero_reserved_cells_count_for_lane_one():
     events = lanes.run(lanes.packet(4 * 256, src_port=0), lanes.packet(7 * 256, src_port=1, tc=1))
     assert events == ([Event.ADMIT], [Event.THRESHOLD]), events
 
-    # Same queue: lane 1's queue count sees all four as shared, its split sees them reserved
+    # Same queue, lane 0 admitted and lane 1 still taking reserved cells: lane 1's queue count
+    # takes lane 0's exact split, so its four reserved cells are not shared
     model = _model()
     model.config.queue_min[0] = 5
     model.config.queue_alpha[0] = 7
     model.config.egress_pool = 10
     lanes = Lanes(model)
     events = lanes.run(lanes.packet(4 * 256, src_port=0), lanes.packet(4 * 256, src_port=1))
-    # Lane 1: 1 reserved and 3 shared, 4 + 3 > limit 10 - 4
-    assert events == ([Event.ADMIT], [Event.THRESHOLD]), events
-    assert model.queue_counts(0) == (4, 0)
+    # Lane 1: 1 reserved and 3 shared, 0 + 3 <= limit 10 - 4
+    assert events == ([Event.ADMIT], [Event.ADMIT]), events
+    assert model.queue_counts(0) == (5, 3), model.queue_counts(0)
 
 
 def test_lane_zero_first_beat_failure_counts_for_lane_one():
