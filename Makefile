@@ -448,12 +448,12 @@ test-extra:
 	python3 dv/summary.py $(RESULTS) doc/known_issues.rst $(EXTRA_TESTS)
 
 # Everything CI runs, one summary line at the end. The two Verilator models go first, since
-# most of the run waits for them, then the proofs, the modules and the mutants, the longest
-# first. The summary lists the checks that ended last.
+# most of the run waits for them, then the mutants and the proofs while they build, and the
+# modules, each list the longest first. The summary lists the checks that ended last.
 check:
 	rm -rf $(RESULTS)
 	mkdir -p $(RESULTS) && touch $(RESULTS)/start.mark
-	-$(MAKE) -k $(VL_BUILD)/Vtop $(VL_TL_BUILD)/Vtop formal $(TEST_GOALS) mutants lint elab coverage
+	-$(MAKE) -k $(VL_BUILD)/Vtop $(VL_TL_BUILD)/Vtop mutants formal $(TEST_GOALS) lint elab coverage
 	python3 dv/summary.py $(RESULTS) doc/known_issues.rst $(CHECKS)
 
 model:

@@ -10,7 +10,10 @@ MUTANT_RUN      = python3 dv/mutants/run.py --table $(MUTANT_TABLE) --build $(MU
   --source $(MUTANT_SOURCE) --seed $(SEED) --timeout $(MUTANT_TIMEOUT) --venv $(VENV)
 
 MUTANT_ROWS  := $(shell python3 dv/mutants/run.py --table $(MUTANT_TABLE) --list)
-MUTANT_IDS   := $(foreach row,$(MUTANT_ROWS),$(firstword $(subst :, ,$(row))))
+# Rows that run a whole admission or register block testbench go first, as they take longest
+MUTANT_LONG  := $(filter %:admission %:csr,$(MUTANT_ROWS))
+MUTANT_IDS   := $(foreach row,$(MUTANT_LONG) $(filter-out $(MUTANT_LONG),$(MUTANT_ROWS)), \
+  $(firstword $(subst :, ,$(row))))
 
 .PHONY: mutants mutant-proofs
 mutants: $(addprefix mutant-,$(MUTANT_IDS))
