@@ -447,9 +447,9 @@ test-extra:
 	-$(MAKE) -k unit-reduced top-tests top-tl
 	python3 dv/summary.py $(RESULTS) doc/known_issues.rst $(EXTRA_TESTS)
 
-# Everything CI runs, one summary line at the end. The two Verilator models go first, since
-# most of the run waits for them, then the mutants and the proofs while they build, and the
-# modules, each list the longest first. The summary lists the checks that ended last.
+# Everything CI runs, one summary line at the end. The two Verilator models are listed first,
+# since most of the run waits for them, and each list of modules and mutant rows starts with
+# its longest. The summary lists the checks that ended last.
 check:
 	rm -rf $(RESULTS)
 	mkdir -p $(RESULTS) && touch $(RESULTS)/start.mark

@@ -19,12 +19,12 @@ Checks not in CI yet
 - The equivalence proofs of mutants M26, M29, M37, M40, M41, M45 and M56 take about 24, 14, 5, 4, 4, 1 and 6 minutes, so ``make mutant-proofs`` runs them outside CI, and CI reports the seven rows as skipped. On the current RTL M29, M37 and M56 were proved equivalent, M40, M41 and M45 were proved again after the last admission change, and the proof of M26 ran past the run's 15-minute limit on a loaded machine, so M26 was last proved on the RTL of release 1.0. The proof of M45 compares the decision stage through a view that passes the append queue only with its valid, as every consumer reads it, and holds for inputs in which a passing queue check implies that one replica fits the egress pool. ``formal.adm.fits`` (``make formal``) proves that of the second stage from the third cycle after reset, with every input of admission free, and no beat is valid before it.
 - The equivalence proofs of mutants M67 and M78 take about 10 and 1 minutes and run with ``make mutant-proofs`` outside CI, which reports the two rows as skipped. Each was proved on the current RTL. M67 changes the one-lane arm of a ``LANES > 1`` branch of the queue link manager, which the two-lane build, on which its row runs, does not use. M78 widens a spill slot's index by a bit that is zero in every write. M60 and M66 changed lane 0's charge under its one-lane alias in admission and were proved equivalent, then left the table when those aliases were removed from the RTL.
 - Mutants M20 and M31 survive their unit tests and are waived, the two waivers the mutant rules allow, each with its reason in ``dv/mutants/<id>.waiver``. Neither can be seen from outside the block: M20 changes the reset value of a storm flag that the counters never use while every port is down after reset, and M31 leaves the token buckets empty until the first commit, which every shaped rate needs and which fills them. A proof of M20 at depth 5 did not finish in 15 minutes, and M31 is not equivalent at the scheduler's own boundary, where the live rates are free inputs. CI reports the two rows as skipped.
-- ``.ci/run`` took 37 minutes on 8 cores on a clean clone with an empty HOME and ended 404 passed, 0 failed, 22 skipped, with ``make check-tl-extra`` sharing the machine for its first ten minutes, over the half hour aimed at. The long pole is the Verilator model's build with coverage and the longest top-level modules. The two-lane incast now runs four cables in CI (about 3 minutes) instead of eleven (about 13).
+- CI runs every top-level module once, under Verilator with coverage and every bound assertion, and only the reset modules again on the simulator. The simulator's runs of every top-level module of both builds (``make top-tests``, ``make top-tl``) and the unit testbenches on the reduced build run outside CI with ``make test-extra``. They were not rerun in full on the final tree: the one-lane modules last ran in full on the simulator in the previous round's CI and passed, and each two-lane module and each changed one-lane module ran on the simulator when it was written or changed. ``.ci/run`` on a clean clone with an empty HOME took 38 minutes on 8 cores and ended 311 passed, 0 failed, 18 skipped, over the half hour aimed at. Two attempts were made at its length: each module runs once instead of twice, and the long modules and mutant rows are listed first; the run's own end times show the mutant rows of the whole admission testbench last (M39 at 38.0 minutes). The run is about 290 CPU-minutes: about 65 in the one-lane modules, 64 in the two-lane modules, 65 in the 27 proofs, 45 in the mutant rows with their reference runs, and the rest in the model builds, the unit testbenches, lint and the synthesis front end. A machine with two cores would therefore need about two and a half hours, past CI's limit of 120 minutes, so a later change must move more of the one-lane checks out of CI or shorten them.
 - The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1 make top-test_sched_share`` (about 19 minutes of simulation), not in CI. CI reports it as skipped.
 
 - Only the reduced two-lane build has been laid out (``make pnr-two_lane``). The two-lane proofs cover the cell pool, the replicator's id list, the queue order of one half and the path of a cell (``formal.pool.conservation_two``, ``formal.repl.ids_two``, ``formal.queue.ordering_two``, ``formal.path.round_trip_two``) and admission's lane-1 rule and lockstep (``formal.adm_pair``), and all but the id list and ``formal.adm_pair.ready`` are bounded.
-- The two-lane gate of ``make coverage`` (``coverage-tl``) measured 98.2% of the lines and 96.4% of the branches of the RTL that the two-lane build elaborates, with no exclusion, and 223 of 224 cover points hit over the 19 two-lane modules, lane 1's 44 admission points among them. Not hit: lane 0's ``c_reversal_meets_departure``, a failed packet reversed in the cycle a cell of its group is released on lane 0's release lane. ``test_tl_cover_rest.lossless_failures_among_departures`` fails 16 packets at their last beat while their groups' cells depart, and the release lanes are drawn at random, so the coincidence came once in lane 1's eight failures and never in lane 0's. The one-lane gate hits it in the one-lane build.
-- The two-lane Verilator model took 800 s to build (about 11.5 minutes of CPU time at six compile jobs) on the shared 8-core machine under a load of about 25, and the 17 two-lane modules took 34 to 514 s each on it, 45 minutes one after the other, the longest ``test_tl_corners`` (514 s) and ``test_tl_failures`` (382 s) under the heaviest load. So ``make coverage`` needs that much more CPU time than before in CI. The model makes only the top's ports public and compiles at ``-O1``. A build with every signal public at the default ``-Os`` was stopped after ten minutes with fewer than a tenth of its files compiled.
+- The two-lane gate of ``make coverage`` (``coverage-tl``) measured 98.2% of the lines and 96.4% of the branches of the RTL that the two-lane build elaborates, with no exclusion, and 224 of 224 cover points hit over the 20 two-lane modules, lane 1's 44 admission points among them. Lane 0's ``c_reversal_meets_departure`` rests on one case (``test_tl_cover_rest.lossless_failures_among_departures``), in which the release lanes are drawn at random.
+- The two-lane Verilator model builds in about 6 minutes in CI, and its 20 modules take 1 to 7.5 minutes each, the longest ``test_tl_cover_rest`` (441 s), ``test_tl_corners`` (385 s) and ``test_tl_incast`` (354 s). The model makes only the top's ports public and compiles at ``-O1``, as the one-lane model now does.
 - In CI the two-lane unit cases run on the simulator and the two-lane top-level modules under Verilator, both on the full two-lane build. ``make check-tl-extra`` runs them on the reduced two-lane build, outside CI, with its results in ``build/results-tl-extra``. It leaves out ``test_tl_incast``, whose 1 km case needs 2,520 cells of headroom where the reduced build has 1,454, and ``test_tl_ecn``, which holds 1,240 packets in a paused queue, more than the reduced build's reset ingress pool of 1,102. On the current RTL it gave 40 passed and 0 failed (nine unit testbenches and 31 top-level cases in ten modules). ``test_tl_admission_rows``, ``test_tl_pfc``, ``test_tl_replicas``, ``test_tl_shapers``, ``test_tl_stream_errors``, ``test_tl_cover_rest`` and the depth-64 case of ``test_tl_hold`` have not been run on the reduced two-lane build yet.
 - ``test_tl_incast`` runs 1 m, 100 m, 1 km and the longest cable that fits (8 km) in CI. Every kilometre from 1 km to 8 km runs with ``LTM_LONG=1 make top-tl-test_tl_incast`` (about 8 minutes of simulation), and CI reports that case as skipped. Both passed on the current RTL.
 - The mutant rows M02, M03, M05 to M10 left the table because the two-lane work rewrote their lines, and eight rows drawn from the current RTL by the table's rules took their place (M48 to M52 and M54 to M56, where M56 replaced M53, which did not build). None of those drawn lines is code of the two-lane build only. Rows M57 to M78 were drawn from the two-lane work and run two-lane cases on the two-lane build (see the test plan, Mutants).
