@@ -338,13 +338,25 @@ VL_TOP_FLAGS := $(filter-out --public-flat-rw,$(VL_FLAGS)) --public-depth 1
 VL_OPT       ?= OPT_FAST=-O1
 VL_JOBS      ?= 4
 
+# Top model of one build with cocotb's harness: $(call vl_top_model,FILELIST,DIR)
+vl_top_model = verilator -cc --exe -Mdir $(2) --top-module $(TOP) $(VL_TOP_FLAGS) \
+  -LDFLAGS "-Wl,-rpath,$$($(PYTHON) -m cocotb_tools.config --lib-dir) -L$$($(PYTHON) -m cocotb_tools.config --lib-dir) -lcocotbvpi_verilator" \
+  -f $(1) -f $(SIM_F) -f dv/top/tb.f \
+  $$($(PYTHON) -m cocotb_tools.config --share)/lib/verilator/verilator.cpp > $(2)/build.log 2>&1 && \
+  $(MAKE) -j$(VL_JOBS) -C $(2) -f Vtop.mk $(VL_OPT) >> $(2)/build.log 2>&1
+
+# Coverage gate of one build over its data files, status in RESULTS/NAME.status:
+# $(call coverage_gate,DATA,DIR,EXCLUSIONS,NAME)
+coverage_gate = mkdir -p $(RESULTS) $(2); rm -f $(RESULTS)/$(4).status $(2)/*; \
+  verilator_coverage --write $(2)/ltm.dat $(1) \
+  && verilator_coverage --write-info $(2)/ltm.info $(2)/ltm.dat \
+  && python3 dv/coverage.py $(2)/ltm.info $(2)/ltm.dat $(3) \
+  > $(2)/summary.txt; status=$$?; cat $(2)/summary.txt 2>/dev/null; \
+  if [ $$status = 0 ]; then echo pass; else echo fail; fi > $(RESULTS)/$(4).status
+
 $(VL_BUILD)/Vtop: $(VENV)/.done $(FULL_F) $(SIM_F) dv/top/tb.f $(VL_SOURCES)
 	mkdir -p $(VL_BUILD)
-	verilator -cc --exe -Mdir $(VL_BUILD) --top-module $(TOP) $(VL_TOP_FLAGS) \
-	  -LDFLAGS "-Wl,-rpath,$$($(PYTHON) -m cocotb_tools.config --lib-dir) -L$$($(PYTHON) -m cocotb_tools.config --lib-dir) -lcocotbvpi_verilator" \
-	  -f $(FULL_F) -f $(SIM_F) -f dv/top/tb.f \
-	  $$($(PYTHON) -m cocotb_tools.config --share)/lib/verilator/verilator.cpp > $(VL_BUILD)/build.log 2>&1
-	$(MAKE) -j$(VL_JOBS) -C $(VL_BUILD) -f Vtop.mk $(VL_OPT) >> $(VL_BUILD)/build.log 2>&1
+	$(call vl_top_model,$(FULL_F),$(VL_BUILD))
 
 .PHONY: top-verilator
 top-verilator: $(addprefix top-vl-,$(TOP_TESTS))
@@ -362,14 +374,8 @@ VL_DATA  := $(addprefix $(VL_BUILD)/,$(addsuffix .dat,$(TOP_TESTS)))
 
 coverage: top-verilator top-verilator-tl
 	@$(coverage_tl_gate)
-	mkdir -p $(RESULTS) $(COVERAGE)
-	rm -f $(RESULTS)/coverage.status $(COVERAGE)/*
-	verilator_coverage --write $(COVERAGE)/ltm.dat $(VL_DATA) \
-	  && verilator_coverage --write-info $(COVERAGE)/ltm.info $(COVERAGE)/ltm.dat \
-	  && python3 dv/coverage.py $(COVERAGE)/ltm.info $(COVERAGE)/ltm.dat dv/coverage_exclusions.txt \
-	  > $(COVERAGE)/summary.txt; status=$$?; cat $(COVERAGE)/summary.txt 2>/dev/null; \
-	  if [ $$status = 0 ]; then echo pass; else echo fail; fi > $(RESULTS)/coverage.status; \
-	  test $$status = 0
+	$(call coverage_gate,$(VL_DATA),$(COVERAGE),dv/coverage_exclusions.txt,coverage)
+	test "$$(cat $(RESULTS)/coverage.status)" = pass
 	test "$$(cat $(RESULTS)/coverage-tl.status)" = pass
 
 # The two-lane modules under Verilator on a model of the full two-lane build, with their own
@@ -384,12 +390,7 @@ TL_EXCLUSIONS  := dv/coverage_exclusions_tl.txt
 $(VL_TL_BUILD)/Vtop: $(VENV)/.done $(FULL_F) $(TWO_LANE_F) $(SIM_F) dv/top/tb.f $(VL_TL_SOURCES)
 	mkdir -p $(VL_TL_BUILD)
 	rm -f $(VL_TL_BUILD)/build.time
-	start=$$(date +%s) && \
-	verilator -cc --exe -Mdir $(VL_TL_BUILD) --top-module $(TOP) $(VL_TOP_FLAGS) \
-	  -LDFLAGS "-Wl,-rpath,$$($(PYTHON) -m cocotb_tools.config --lib-dir) -L$$($(PYTHON) -m cocotb_tools.config --lib-dir) -lcocotbvpi_verilator" \
-	  -f $(TWO_LANE_F) -f $(SIM_F) -f dv/top/tb.f \
-	  $$($(PYTHON) -m cocotb_tools.config --share)/lib/verilator/verilator.cpp > $(VL_TL_BUILD)/build.log 2>&1 && \
-	$(MAKE) -j$(VL_JOBS) -C $(VL_TL_BUILD) -f Vtop.mk $(VL_OPT) >> $(VL_TL_BUILD)/build.log 2>&1 && \
+	start=$$(date +%s) && $(call vl_top_model,$(TWO_LANE_F),$(VL_TL_BUILD)) && \
 	echo "model $$(( $$(date +%s) - start )) s" > $(VL_TL_BUILD)/build.time
 
 .PHONY: top-verilator-tl coverage-tl
@@ -404,14 +405,8 @@ top-vl-tl-%: $(VL_TL_BUILD)/Vtop
 
 # The gate of the two-lane build, as the one-lane gate with its own exclusions. A missing
 # data file fails the merge.
-coverage_tl_gate = mkdir -p $(RESULTS) $(COVERAGE_TL); \
-  rm -f $(RESULTS)/coverage-tl.status $(COVERAGE_TL)/*; \
-  verilator_coverage --write $(COVERAGE_TL)/ltm.dat $(VL_TL_DATA) \
-  && verilator_coverage --write-info $(COVERAGE_TL)/ltm.info $(COVERAGE_TL)/ltm.dat \
-  && python3 dv/coverage.py $(COVERAGE_TL)/ltm.info $(COVERAGE_TL)/ltm.dat $(TL_EXCLUSIONS) \
-  > $(COVERAGE_TL)/summary.txt; status=$$?; cat $(COVERAGE_TL)/summary.txt 2>/dev/null; \
-  cat $(VL_TL_BUILD)/build.time $(addprefix $(VL_TL_BUILD)/,$(addsuffix .time,$(TL_TESTS))) 2>/dev/null; \
-  if [ $$status = 0 ]; then echo pass; else echo fail; fi > $(RESULTS)/coverage-tl.status
+coverage_tl_gate = $(call coverage_gate,$(VL_TL_DATA),$(COVERAGE_TL),$(TL_EXCLUSIONS),coverage-tl); \
+  cat $(VL_TL_BUILD)/build.time $(addprefix $(VL_TL_BUILD)/,$(addsuffix .time,$(TL_TESTS))) 2>/dev/null
 
 coverage-tl: top-verilator-tl
 	@$(coverage_tl_gate)

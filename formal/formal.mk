@@ -11,7 +11,7 @@ FORMAL_PROOFS  += queue.ordering_wrap
 FORMAL_CHECKS  := $(addprefix formal.,$(FORMAL_PROOFS))
 FORMAL_TIMEOUT ?= 900
 
-.PHONY: formal formal-faults formal-cover formal-cover-two
+.PHONY: formal formal-faults formal-cover
 formal: $(addprefix formal-,$(FORMAL_PROOFS))
 
 # A proof that fails, is undecided or runs out of time leaves fail
@@ -27,29 +27,13 @@ formal-%:
 formal-faults:
 	python3 formal/faults.py formal/faults.tsv $(FORMAL_BUILD)/faults $(FAULTS)
 
-# Reachability of the proofs' main events at their depths, outside CI
+# Reachability of the proofs' main events at their depths, outside CI, one sby task each
+FORMAL_COVERS := pool.cover maint.cover queue.cover deq.cover adm.cover repl.cover hold.cover \
+  path.cover repl.cover_two pool.cover_two queue.cover_two path.cover_two queue.cover_wrap
+
 formal-cover:
 	mkdir -p $(FORMAL_BUILD)
-	for harness in pool maint queue deq adm repl hold path; do \
-	  sby -f formal/$$harness.sby cover -d $(FORMAL_BUILD)/$$harness.cover > $(FORMAL_BUILD)/$$harness.cover.log 2>&1; \
-	  grep -h "Reached cover\|Unreached cover\|DONE" $(FORMAL_BUILD)/$$harness.cover.log; \
+	for cover in $(FORMAL_COVERS); do \
+	  sby -f formal/$${cover%%.*}.sby $${cover#*.} -d $(FORMAL_BUILD)/$$cover > $(FORMAL_BUILD)/$$cover.log 2>&1; \
+	  grep -h "Reached cover\|Unreached cover\|DONE" $(FORMAL_BUILD)/$$cover.log; \
 	done
-	sby -f formal/repl.sby cover_two -d $(FORMAL_BUILD)/repl.cover_two > $(FORMAL_BUILD)/repl.cover_two.log 2>&1; \
-	  grep -h "Reached cover\|Unreached cover\|DONE" $(FORMAL_BUILD)/repl.cover_two.log
-
-# Reachability of the two-lane proofs' cases at their depths, outside CI
-formal-cover: formal-cover-two
-formal-cover-two:
-	mkdir -p $(FORMAL_BUILD)
-	for harness in pool queue path; do \
-	  sby -f formal/$$harness.sby cover_two -d $(FORMAL_BUILD)/$$harness.cover_two > $(FORMAL_BUILD)/$$harness.cover_two.log 2>&1; \
-	  grep -h "Reached cover\|Unreached cover\|DONE" $(FORMAL_BUILD)/$$harness.cover_two.log; \
-	done
-
-# Reachability of the stamp wrap proof's cases at its depth, outside CI
-.PHONY: formal-cover-wrap
-formal-cover-two: formal-cover-wrap
-formal-cover-wrap:
-	mkdir -p $(FORMAL_BUILD)
-	sby -f formal/queue.sby cover_wrap -d $(FORMAL_BUILD)/queue.cover_wrap > $(FORMAL_BUILD)/queue.cover_wrap.log 2>&1; \
-	  grep -h "Reached cover\|Unreached cover\|DONE" $(FORMAL_BUILD)/queue.cover_wrap.log
