@@ -90,8 +90,8 @@ synth-two_lane:
 # Layout of a reduced build under the stock flow, outside CI. PNR_BUILD picks the build, the
 # one-lane reduced build (pnr/config.mk, in $(BUILD)/pnr) or two_lane_reduced
 # (pnr/config_two_lane.mk, in $(BUILD)/pnr-two_lane), and each target NAME-two_lane below runs
-# NAME on the second. A layout fails on an unrouted net, a router DRC violation, negative setup
-# slack at the slow corner or negative hold slack at the fast one.
+# NAME on the second. A layout fails on an unrouted net, a router DRC violation, or negative
+# setup or hold slack (worst or total) at either corner.
 PNR_BUILD ?= reduced
 PNR_CONFIG.reduced           := pnr/config.mk
 PNR_CONFIG.two_lane_reduced  := pnr/config_two_lane.mk

@@ -87,12 +87,10 @@ def main():
 
     print(f"pnr: {int(figures['cells'])} cells ({int(figures['macros'])} macros), "
           f"area {figures['area_um2']:.0f} um2")
-    print(f"pnr: setup WNS {figures[('setup_wns_ps', SLOW)]:.1f} ps, "
-          f"TNS {figures[('setup_tns_ps', SLOW)]:.1f} ps at {SLOW}; "
-          f"hold WNS {figures[('hold_wns_ps', FAST)]:.1f} ps, "
-          f"TNS {figures[('hold_tns_ps', FAST)]:.1f} ps at {FAST}")
-    print(f"pnr: setup WNS {figures[('setup_wns_ps', FAST)]:.1f} ps at {FAST}, "
-          f"hold WNS {figures[('hold_wns_ps', SLOW)]:.1f} ps at {SLOW}")
+    for corner in (SLOW, FAST):
+        print(f"pnr: {corner}: " + ", ".join(f"{check} WNS {figures[(check + '_wns_ps', corner)]:.1f} ps, "
+                                             f"TNS {figures[(check + '_tns_ps', corner)]:.1f} ps"
+                                             for check in ("setup", "hold")))
     print(f"pnr: {int(figures['unrouted_nets'])} unrouted nets, {violations} router DRC violations")
     print("pnr: minutes per stage: " + ", ".join(f"{stage} {seconds / 60:.1f}"
                                                  for stage, seconds in times.items()))
@@ -102,10 +100,11 @@ def main():
         failures.append("unrouted nets")
     if violations:
         failures.append("router DRC violations")
-    if figures[("setup_wns_ps", SLOW)] < 0:
-        failures.append(f"negative setup slack at {SLOW}")
-    if figures[("hold_wns_ps", FAST)] < 0:
-        failures.append(f"negative hold slack at {FAST}")
+    for corner in (SLOW, FAST):
+        for check in ("setup", "hold"):
+            for figure in ("wns", "tns"):
+                if figures[(f"{check}_{figure}_ps", corner)] < 0:
+                    failures.append(f"negative {check} {figure.upper()} at {corner}")
     if failures:
         print("pnr: failed: " + ", ".join(failures))
         return 1
