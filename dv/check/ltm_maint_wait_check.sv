@@ -33,6 +33,8 @@ module ltm_maint_wait_check
   int                waited         [HALVES];
   int                blocked        [HALVES];
   logic [HALVES-1:0] due;
+  logic [HALVES-1:0] rising;
+  logic [HALVES-1:0] due_next;
   logic              hold_before;
 
   // Multicast cells sent by each half and returned on each lane in this cycle
@@ -64,7 +66,12 @@ module ltm_maint_wait_check
       counted_now += int'(egress_counted[lane]);
     end
     for (int unsigned half = 0; half < HALVES; half++) begin
-      due[half] = maint_held[half] && blocked[half] >= HOLD_AFTER;
+      due[half]      = maint_held[half] && blocked[half] >= HOLD_AFTER;
+      rising[half]   = maint_held[half] && !grant_maint[half] && maint_blocked[half]
+                       && blocked[half] == HOLD_AFTER - 1;
+      // Another walker can reach its last loss in the cycle one is granted, and then
+      // keeps the hold up, so the end of the hold looks at the walkers due next cycle
+      due_next[half] = (due[half] && !grant_maint[half]) || rising[half];
     end
   end
 
@@ -112,16 +119,21 @@ module ltm_maint_wait_check
     localparam logic [HALVES-1:0] OTHERS = ~(HALVES'(1) << half);
 
     a_hold_rise :
-    assert property (maint_held[half] && !grant_maint[half] && maint_blocked[half]
-                     && blocked[half] == HOLD_AFTER - 1 |=> mcast_hold);
+    assert property (rising[half] |=> mcast_hold);
     a_hold_ends :
-    assert property (grant_maint[half] && (due & OTHERS) == '0 |=> !mcast_hold);
+    assert property (grant_maint[half] && (due_next & OTHERS) == '0 |=> !mcast_hold);
 
     // Taken within HOLD_AFTER + SHARE_TURNS + 1 + M cycles, M counted when the hold rose
     a_wait_free :
     assert property (maint_held[half] && !mcast_hold |-> waited[half] <= HOLD_AFTER + SHARE_TURNS);
     a_wait_hold :
     assert property (mcast_hold |-> waited[half] <= HOLD_AFTER + SHARE_TURNS + budget_now);
+  end
+
+  // A walker granted in the cycle another loses the count lane for the last time
+  if (HALVES > 1) begin : g_halves
+    c_grant_meets_rise :
+    cover property (grant_maint != '0 && rising != '0);
   end
 
   // Returns of multicast cells never outnumber the sends
