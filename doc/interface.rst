@@ -162,6 +162,8 @@ A packet is one beat per cell, its beats back to back in order, although ``enq_v
 
 ``enq_valid`` and ``enq_ready`` form a valid/ready handshake, and a beat offered with ``enq_ready`` low stays offered, unchanged, until it is taken. Before ``init_done`` no beat is taken and the ingress side may withdraw one.
 
+A unicast packet whose last beat is accepted in cycle t is appended to its queue in cycle t + 5 while admission does not stall.
+
 ``enq_ready`` is high in every cycle in steady state. It falls only while the internal frees of dropped cells are held back by the maintenance walker's share of the internal release port (at most one cycle in eight), or while the cells of a failed packet wait to be handed to the maintenance walker. The walker takes failed packets in turn with the flushed, aged and port-down packets ahead of them, so the second case lasts as long as the walker needs for the cells ahead. With multicast cells among them, each of those can take up to the bound of the multicast hold (see Queue flush and port down).
 
 Each packet gets one decision, made at its first beat. The first rule that applies wins.
@@ -243,7 +245,7 @@ At every quiet point each counter equals the sum recomputed from the packets in 
 Admission thresholds
 --------------------
 
-Each packet is decided once, at its first beat. A decision in cycle D sees the charges and reversals of every decision before it, the pops of cycles up to D - 2 and the released cells that left the counts in cycles up to D - 2, which for a release on ``rel_valid`` means cycles up to D - 5. With nothing stalling, a first beat accepted in cycle t is decided in cycle t + 3, so it sees the pops up to t + 1 and the releases up to t - 2. The settings come from the live register set (see Shadow registers and commit in the register section).
+Each packet is decided once, at its first beat. A decision in cycle D sees the charges and reversals of every decision before it, the pops of cycles up to D - 2 and the releases on ``rel_valid`` of cycles up to D - 5. A pop in cycle x lands in the counts in cycle x + 1, and a release on ``rel_valid`` in cycle r in cycle r + 4. With nothing stalling, a first beat accepted in cycle t is decided in cycle t + 3, so it sees the pops up to t + 1 and the releases up to t - 2. The settings come from the live register set (see Shadow registers and commit in the register section).
 
 A packet of n cells to queue q from group g is first split. Its reserved part is r = min(n, max(0, ``Q_MIN[q]`` - q_resv)) cells, where q_resv is the queue's reserved count, and the other s = n - r cells are shared. A packet with s = 0 is admitted with no further check.
 
@@ -252,7 +254,7 @@ The shared cells are checked against two pools. The egress pool has the size ``E
 * Queue check: q_shared + s <= limit(``Q_ALPHA[q]``, F_e) and s <= F_e.
 * Group check: g_shared + s <= limit(``G_ALPHA[g]``, F_i) and s <= F_i.
 
-The free count that sets a dynamic limit may still count as used the shared cells that leave in the decision's own cycle, so a limit can be lower than the exact one by the alpha-scaled number of those cells. The free-count checks of unicast packets use exact counts. Those of multicast packets use F_e', the egress free count without the departures of the decision's own cycle, the count the dynamic limits use (see Multicast).
+For a decision in cycle D, the free count that sets a dynamic limit still counts as used the shared cells of pops in cycle D - 2, of reversals in cycle D - 1 and of releases on ``rel_valid`` in cycle D - 5, so a limit can be lower than the exact one by the alpha-scaled number of those cells. The free-count checks of unicast packets use exact counts. Those of multicast packets use F_e', the egress free count without the departures of the decision's own cycle, the count the dynamic limits use (see Multicast).
 
 A packet is lossless when its priority is set in ``LOSSLESS`` of its ingress port, and lossless packets skip the queue check. Lossy admission therefore never takes E past ``EGRESS_POOL``, while lossless packets can, and lossless multicast, which is charged once to each kept queue, can take E past ``NUM_CELLS``. ``EGRESS_USED`` then reads its largest value (32,767, or 4,095 in the reduced build) until E is back in range. Every egress free count is zero whenever E is that large, so the decisions are those of the exact E.
 
@@ -359,7 +361,7 @@ Here h_g, i_g and room_g are the group's replica id counts (see Replica ids). An
 
 A packet whose charge puts its group into XOFF raises the ``pfc_xoff`` bit, with a ``pfc_send`` pulse, at most 8 cycles after its first beat is accepted, when admission does not stall. A group that meets the XON rule without an arrival returns to XON within 72 cycles. Software must set ``PFC_REFRESH`` below the time the partner's pause timer takes to run out at the port's speed for the ``PFC_QUANTA`` committed with it.
 
-The partner keeps the quanta of the last frame it received, so a commit that changes ``PFC_QUANTA[p]`` or ``PFC_REFRESH[p]``, or both, sends a frame at once while port p's ``pfc_xoff`` vector is not zero. The ``pfc_send[p]`` pulse comes exactly two cycles after the access cycle of the ``COMMIT`` write, ``pfc_quanta`` shows the new quanta from that same cycle, and the port's refresh period restarts from the pulse. For example, with the access cycle at t, the frame goes out at t + 2 and, while the vector stays the same, the next one at t + 2 + ``PFC_REFRESH[p]``. A commit that writes back the values already live, or changes them while the port's vector is zero, sends no frame of its own. So every committed pair that meets the rule above keeps the partner paused, whatever the order of the writes before the commit.
+The partner keeps the quanta of the last frame it received, so a commit that changes ``PFC_QUANTA[p]`` or ``PFC_REFRESH[p]``, or both, sends a frame at once while port p's ``pfc_xoff`` vector is not zero. The ``pfc_send[p]`` pulse comes exactly two cycles after the access cycle of the ``COMMIT`` write, ``pfc_quanta`` shows the new quanta from that same cycle, and the port's refresh period restarts from the pulse. For example, with the access cycle at t, the frame goes out at t + 2 and, while the vector stays the same, the next one at t + 2 + ``PFC_REFRESH[p]``. ``pfc_send`` and ``pfc_quanta`` follow a commit from the second cycle after its access cycle, so a refresh due in the cycle after the access cycle follows the old period. A commit that writes back the values already live, or changes them while the port's vector is zero, sends no frame of its own. So every committed pair that meets the rule above keeps the partner paused, whatever the order of the writes before the commit.
 
 The headroom that a lossless group needs is given in the specification, with the cable lengths it covers.
 
@@ -368,7 +370,7 @@ Read address and credits
 
 The breakout mode assigns cycles to egress ports in a fixed sequence: ports 0, 1 in 2x100G, ports 0 to 3 in 4x50G and ports 0 to 7 in 8x25G, one port per cycle, repeating. A cell for port p leaves only in a cycle of p, so ``egr_valid`` is one-hot and at most one address leaves per cycle in all.
 
-Each port has a credit depth (register, reset 16 cells), the size of its egress FIFO. The block counts cells outstanding per port: one more per emitted cell, one less per ``egr_credit`` pulse. A cell leaves only while fewer than the depth are outstanding. A multicast cell also waits while the multicast hold is up (see Queue flush and port down). A credit pulse with nothing outstanding is ignored and sets the credit-over error status. Credits are never reset by port down (DR-9), only by ``rst_n``.
+Each port has a credit depth (register, reset 16 cells), the size of its egress FIFO. The block counts cells outstanding per port: one more per emitted cell, one less per ``egr_credit`` pulse. A cell leaves only while fewer than the depth are outstanding. A credit pulse in cycle c does not let a cell leave in cycle c. A multicast cell also waits while the multicast hold is up (see Queue flush and port down). A credit pulse with nothing outstanding is ignored and sets the credit-over error status. Credits are never reset by port down (DR-9), only by ``rst_n``.
 
 A packet's cells leave in order, one per slot of its port, from ``egr_sop`` to ``egr_eop``. Cells of different packets of one port never interleave. ``egr_len`` is the packet length on every cell, ``egr_ce`` the ECN mark and ``egr_tag`` the tag to return. Packets of one queue leave in the order they were enqueued.
 
@@ -457,7 +459,7 @@ Every address handed out on ``egr_cell`` must come back once on ``rel_valid``, `
 Queue flush and port down
 -------------------------
 
-A queue flush is an APB command with the queue number. The queue's packets are popped by the block itself and their cells released internally, and the flush done bit of the queue returns to 1 when the queue is empty and every cell of the removed packets has been released. A cell that replicas in other queues or on the egress side still hold is freed later, at its last release, and the last cell released by the flush can still be waiting for the release counts (see the bound below). A packet already scheduled toward the egress side before the flush still leaves normally. Other queues of the same port keep their rate during a flush (DR-4).
+A queue flush is an APB command with the queue number. The queue's packets are popped by the block itself and their cells released internally, and the flush done bit of the queue returns to 1 when the queue is empty and every cell of the removed packets has been released. A cell that replicas in other queues or on the egress side still hold is freed later, at its last release, and the last cell released by the flush can still be waiting for the release counts (see the bound below). A packet already scheduled toward the egress side before the flush still leaves normally. During a flush or the drain of a queue in a pause storm, the other queues of the port keep their rate up to seven eighths of the port's slots, because maintenance pops take at most one slot in eight (DR-4). That is above the 64-byte line rate, which needs 77.5% of the slots.
 
 A multicast replica removed by a flush, aging, a pause storm or port down releases each cell with its count, and such a release can only go in a cycle in which the egress side returns no multicast address. If it has waited for 16 such returns, the block stops sending multicast cells on every port until the release is taken (the multicast hold). In that time ``egr_valid`` stays low in the slots of every port whose next cell has ``mcast`` set in its tag, also in mid-packet, while unicast cells keep leaving. Each such release is taken within 24 + M cycles after the maintenance walker hands it to the cell pool, which takes one at a time, and the hold lasts at most M + 8 cycles. M counts the multicast addresses sent on ``egr_cell`` since the last reset and before the hold began, less those returned on ``rel_valid`` two or more cycles before it began. The interface does not bound M, because the egress side may keep an address after returning its credit. An egress side that returns every address no later than its credit keeps M within the credit depths of the mode's ports plus one, which gives these bounds:
 
@@ -504,7 +506,7 @@ Requests that meet
    * - Credit pulse and emission for one port
      - Both count. The outstanding count does not change.
    * - APB write during traffic
-     - Takes effect from the cycle after the access. A breakout mode write or a port re-enable that is refused changes nothing. Weights and the quantum apply from the next decision of the queue's port.
+     - Takes effect from the cycle after the access, a ``CREDIT_DEPTH`` write from the second cycle after it. A breakout mode write or a port re-enable that is refused changes nothing. Weights and the quantum apply from the next decision of the queue's port.
    * - ``COMMIT`` write and an admission decision
      - Each decision uses either the old or the new live set, whole. A packet whose first beat is accepted four or more cycles after the write's access cycle is decided with the new set.
    * - ``PORT_ENABLE`` write and an admission decision
@@ -518,7 +520,7 @@ Requests that meet
    * - Per-queue counter read and an event of the same queue
      - The read returns every event whose report reached the counters by the edge that ends its setup phase, which for a packet means a first beat accepted four or more cycles earlier when admission does not stall. A later event waits in the queue's delta register for the next read, so none is lost (DR-5).
    * - ``QUEUE_FLUSH`` and a pick or an append of the same queue
-     - A packet picked before the flush leaves normally on the egress side. Every other packet of the queue is removed, including packets appended while the flush is pending, and ``FLUSH_DONE`` returns to 1 the first time the queue is empty with nothing picked, in flight or still being freed.
+     - A packet picked before the flush leaves normally on the egress side. Every other packet of the queue is removed, including packets appended while the flush is pending, and ``FLUSH_DONE`` returns to 1 the first time the queue is empty with nothing picked, in flight or still being freed. A packet picked before the flush does not hold ``FLUSH_DONE`` back, and its cells can still be leaving.
 
 Power-on and first cycles
 -------------------------
@@ -620,9 +622,9 @@ The breakout mode field keeps its codes, and the two-lane build runs them at twi
 Allocation and release
 ~~~~~~~~~~~~~~~~~~~~~~
 
-The two allocation streams are valid/ready handshakes from one free pool, and they never offer the same address. An offered address stays on its stream, unchanged, until it is taken, and each stream can hand out one address per cycle. Stream 0 is served first. Stream 1 takes a new address only in a cycle at whose end stream 0 holds one as well, so ``alloc_valid[1]`` rises, or ``alloc_cell[1]`` changes, only in a cycle in which ``alloc_valid[0]`` is high. For example, the last free address goes to stream 0 when both streams are empty, and to stream 1 when stream 0 holds an address that is not being taken. Both streams may offer from the cycle ``init_done`` rises, as in the one-lane build. The free cell count register counts the addresses offered on both streams as free, and the sticky exhaustion bit is set when neither stream offers one.
+The two allocation streams are valid/ready handshakes from one free pool, and they never offer the same address. An offered address stays on its stream, unchanged, until it is taken, and each stream can hand out one address per cycle. Stream 0 is served first. Stream 1 takes a new address only in a cycle at whose end stream 0 holds one as well, so ``alloc_valid[1]`` rises, or ``alloc_cell[1]`` changes, only in a cycle in which ``alloc_valid[0]`` is high. For example, the last free address goes to stream 0 when both streams are empty, and to stream 1 when stream 0 holds an address that is not being taken. Both streams may offer from the cycle ``init_done`` rises, as in the one-lane build. In the two-lane build the two streams hand out the never-used addresses from 0 up together, and which stream offers which is free. The free cell count register counts the addresses offered on both streams as free, and the sticky exhaustion bit is set when neither stream offers one.
 
-Each release lane takes one address per cycle, always, in any order, and an address may come back on either lane whatever half sent it. An address released in cycle t on either lane is never offered again before cycle t + 5, one cycle later than in the one-lane build, and from then on in any order with other free addresses. A charged release on either lane leaves the ingress counts in cycle t + 3, as in the one-lane build, so a decision in cycle D sees the releases of both lanes up to cycle D - 5.
+Each release lane takes one address per cycle, always, in any order, and an address may come back on either lane whatever half sent it. An address released in cycle t on either lane is never offered again before cycle t + 5, one cycle later than in the one-lane build, and from then on in any order with other free addresses. A charged release on either lane lands in the ingress counts in cycle t + 4, as in the one-lane build, so a decision in cycle D sees the releases of both lanes up to cycle D - 5.
 
 The releases of a multicast cell on both lanes count together, and the cell is freed, and leaves its group, at its R-th release. Both lanes may return the same multicast cell in one cycle, as two of its replicas. The two releases then count as lane 0's followed by lane 1's, so one of them frees the cell when they bring its count to R. An address must still come back once for each replica it was sent as. A unicast address returned on both lanes, or a multicast address returned more than R times over both lanes, is an error of the egress side that the block does not detect, as a second return is in the one-lane build. The address is then freed twice, or its count is left wrong for its next use.
 
@@ -675,12 +677,12 @@ Lane 1's reserved split is exact, because it uses lane 0's reserved charge as de
 
 The egress pool's use E takes departures off one cycle later than in the one-lane build, and both the free checks and the dynamic limits use it without the departures of the decision's own cycle. So for a decision in cycle D, the E that sets F_e and the queue limits, for unicast and multicast packets alike, still counts as used the shared cells of pops in cycles D - 3 and D - 2 and of reversals in cycles D - 2 and D - 1. The queue and group counts, the ingress pool, the reserved split and headroom keep the timing of Admission thresholds. ``EGRESS_USED`` shows a pop or a reversal one cycle later than in the one-lane build. The late departures can only refuse a lossy packet near the end of the egress pool.
 
-Each of the eight ECN LFSRs takes two steps per cycle. Take the reset value as step 0 of each LFSR and the first cycle in which ``rst_n`` is high as cycle 0. In cycle k the one-lane build draws step k + 1, and the two-lane build draws step 2k + 1 for lane 0's packet and step 2k + 2 for lane 1's, so two packets decided in one cycle draw independently. For example, first beats accepted in cycle 20,000 on both lanes are decided in cycle 20,003 and draw steps 40,007 and 40,008. Each lane takes o by the rule of ECN marking, so lane 1's o does not include lane 0's packet of the same cycle, nor any packet decided in the two cycles before. The reset values are those of the one-lane build.
+Each of the eight ECN LFSRs takes two steps per cycle. Take the reset value as step 0 of each LFSR and the first cycle in which ``rst_n`` is high as cycle 0. A decision in cycle k draws step k in the one-lane build, and steps 2k - 1 (lane 0) and 2k (lane 1) in the two-lane build, so two packets decided in one cycle draw independently. For example, first beats accepted in cycle 20,000 on both lanes are decided in cycle 20,003 and draw steps 40,005 and 40,006. Each lane takes o by the rule of ECN marking, so lane 1's o does not include lane 0's packet of the same cycle, nor any packet decided in the two cycles before. The reset values are those of the one-lane build.
 
 Appends and queue order
 ~~~~~~~~~~~~~~~~~~~~~~~
 
-A unicast packet whose last beat is accepted in cycle t on either lane is appended to its queue in cycle t + 4 while admission does not stall. Each lane replicates its own multicast packets, one replica per cycle in that lane's cycles without a unicast append, lowest port first. In one cycle lane 0's append, unicast or replica, goes ahead of lane 1's. The packets of a queue leave in append order, so two packets of one ingress port leave in the order they were enqueued, and two unicast packets of different lanes whose last beats were accepted in the same cycle leave lane 0's first when they go to one queue. Two appends to one queue in a cycle, and two appends meeting a pop of a queue that holds one packet, are taken without a stall. ``Q_PACKETS`` counts both lanes' packets of the queue.
+A unicast packet whose last beat is accepted in cycle t on either lane is appended to its queue in cycle t + 5 while admission does not stall. Each lane replicates its own multicast packets, one replica per cycle in that lane's cycles without a unicast append, lowest port first. In one cycle lane 0's append, unicast or replica, goes ahead of lane 1's. The packets of a queue leave in append order, so two packets of one ingress port leave in the order they were enqueued, and two unicast packets of different lanes whose last beats were accepted in the same cycle leave lane 0's first when they go to one queue. Two appends to one queue in a cycle, and two appends meeting a pop of a queue that holds one packet, are taken without a stall. ``Q_PACKETS`` counts both lanes' packets of the queue.
 
 Read address and credits
 ~~~~~~~~~~~~~~~~~~~~~~~~

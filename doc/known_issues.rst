@@ -51,7 +51,7 @@ Weaknesses
 - The synthesized full build meets 384 MHz with 88.3 ps, and the layout estimate of the same run leaves 19.2 ps (0.7% of the period), on a path within admission's second stage (``make synth``, 455,263 cells, current RTL). Release 1.0 gave 197 ps and 83 ps. The RTL has since gained the two-lane build's generate blocks, and which change took the margin has not been examined. Synthesis repeats exactly for the same RTL, but the estimate of one path moves a lot with changes elsewhere. The unicast free check into the second stage came out between 18 and 90 ps over four runs whose RTL differed only in the replica id counts, so none of the second stage's paths has a wide margin for layout. An admission path within about 30 ps of the period in the estimate is to be restructured in the RTL, and this one (the second stage's register back into itself through its hold and decision logic) has not been yet, because that change needs the one-lane layout and its equivalence proof made again.
 - The 48-bit counter wrap and a latched high half that is not zero are tested only in the register block's unit testbench, which presets a counter row through the RAM model.
 - While ``WD_TIMEOUT`` is 0 a watchdog timer holds its count, so raising the timeout from 0 under a long pause fires a storm after the new timeout, measured from the commit.
-- The dynamic limits use the pool use after a decision's own-cycle charge but before its own-cycle departures, so a limit can be lower than exact by the alpha-scaled cells that leave in that cycle. It can only drop a packet that an exact limit would admit. The interface document states it.
+- The free count that sets a dynamic limit still counts as used the shared cells of the pops, reversals and releases that the interface document names for each decision cycle (Admission thresholds), so a limit can be lower than exact by the alpha-scaled number of those cells. It can only drop a packet that an exact limit would admit.
 - At the top level the unicast ECN ramp (``test_ecn``) is checked only statistically. The LFSR lanes are checked draw by draw in the admission testbench and through the replicas of ``test_multicast_admission``.
 - Under load the threshold tests resolve decisions within 360 cells of a ramp edge or the headroom limit at the ports instead of predicting them, so those runs check consistency rather than each decision. The directed cases hold egress and check every decision.
 - The incast link partner delivers each frame's beats back to back instead of spread at line rate, and ``test_incast`` runs jumbo frames only. Small frames need far more headroom per group (see the specification's table).

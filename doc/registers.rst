@@ -45,10 +45,10 @@ back to back already sees the new value. The checks of a write, including the
 ``PORT_DRAINED`` bits it depends on, are made on the values seen in its setup
 phase.
 
-Numeric registers (``MODE``, ``DWRR_QUANTUM``, ``QUEUE_FLUSH``,
-``CREDIT_DEPTH``, ``DWRR_WEIGHT``) check the whole written word against their
-range, so a value with any bit set above the field is refused. Bit-mask
-registers (``PORT_ENABLE``, ``INT_STATUS``, ``INT_ENABLE``) ignore written
+Numeric registers, the shadowed ones included, check the whole written word
+against their range, so a value with any bit set above the field is refused.
+Bit-mask registers (``PORT_ENABLE``, ``INT_STATUS``, ``INT_ENABLE``,
+``STRICT_CLASSES``, ``LOSSLESS``, ``ECN_CTRL``) and ``COMMIT`` ignore written
 bits above their fields. Unused bits read as zero everywhere.
 
 Address map
@@ -143,8 +143,9 @@ QUEUE_FLUSH and FLUSH_DONE
 Writing a queue number from 0 to 63 to ``QUEUE_FLUSH`` starts a flush of that
 queue and clears its ``FLUSH_DONE`` bit. The bit returns to 1 once the queue is
 empty, has nothing in flight and every packet popped by the flush has been
-released. A value of 64 or above is refused. Queue q is port q / 8, class
-q mod 8.
+released. A packet picked before the flush does not hold ``FLUSH_DONE`` back,
+and its cells can still be leaving. A value of 64 or above is refused. Queue q
+is port q / 8, class q mod 8.
 
 The flush is seen by a ``FLUSH_DONE`` read whose setup phase is at least two
 cycles after the write's access cycle. A read issued back to back with the
@@ -236,11 +237,13 @@ pulse on several ports in one cycle adds one per port to ``CNT_CREDIT_EARLY``.
 In the two-lane build an event on both lanes in one cycle adds two, and so do
 aged packets removed by both halves in one cycle.
 
-The event pulses reach the counters and the status bits through two
-registers. An event sampled in cycle t is seen by a read whose setup phase is
-in cycle t + 2 or later, and ``irq`` is high from cycle t + 3 if the bit is
-enabled. A write to ``INT_STATUS`` or ``INT_ENABLE`` changes ``irq`` from the
-second cycle after its access cycle.
+The event pulses reach the counters and the status bits through two registers.
+An event sampled in cycle t is seen by a read whose setup phase is in cycle
+t + 2 or later, and ``irq`` is high from cycle t + 3 if the bit is enabled. An
+admission event is sampled in cycle t + 4 for the beat accepted in cycle t that
+causes it, when admission does not stall, and a credit or release event in the
+cycle after its pulse. A write to ``INT_STATUS`` or ``INT_ENABLE`` changes
+``irq`` from the second cycle after its access cycle.
 
 Port settings
 ~~~~~~~~~~~~~
@@ -251,9 +254,10 @@ Offset                  Name          Access  Description
 0x0200 + 4 x p (p 0-7)  CREDIT_DEPTH  RW      Egress credit depth of port p
 ======================  ============  ======  ===============================
 
-``CREDIT_DEPTH[7:0]`` resets to 16. Values 1 to 255 are accepted, 0 is
-refused. The calendar grants a cell to port p while its outstanding count is
-below this depth, and a new depth applies from the cycle after the write.
+``CREDIT_DEPTH[7:0]`` resets to 16. Values 1 to 255 are accepted, 0 is refused.
+The calendar grants a cell to port p while its outstanding count is below this
+depth, and a new depth applies from the second cycle after the write's access
+cycle.
 
 Queue DWRR weights
 ~~~~~~~~~~~~~~~~~~
@@ -469,6 +473,8 @@ drop when the queue is in a storm, and otherwise not at all. Aging counts a
 head as aged only on a queue that is not being drained, so an aged head that
 aging popped in the cycles before its port went down still counts as aged.
 Packets already scheduled toward a port when it goes down are not counted.
+Whether a packet that had not begun to leave when its port went down counts as
+a port-down drop is therefore free.
 
 A counter is read as two words, the low word at its offset and the high word at
 offset + 4. A read of a low word takes exactly three wait states and latches the
@@ -501,10 +507,11 @@ Offset   Name          Access  Reset   Description
 0x180C   WD_RESTORE    RW      0       Cycles without pause that end a storm
 =======  ============  ======  ======  ============================================
 
-``WD_TIMEOUT`` and ``WD_RESTORE`` take 0 to 16,777,215 and are shadowed like the
-thresholds. The watchdog uses a committed value from the cycle after the commit
-pulse. A timer already at or above a lowered timeout fires in that cycle, and a
-timeout of 0 ends every storm two cycles after the commit.
+``WD_TIMEOUT`` and ``WD_RESTORE`` take 0 to 16,777,215 and are shadowed like
+the thresholds. The watchdog uses a committed value from the second cycle after
+the ``COMMIT`` access cycle. A timer already at or above a lowered timeout
+fires in that cycle, and a timeout of 0 ends every storm in the third cycle
+after the access cycle.
 
 Each lossless class c of port p (c set in the live ``LOSSLESS[p]``) has a timer.
 It counts the cycles in a row in which ``rx_pause`` bit p x 8 + c was high in the

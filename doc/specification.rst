@@ -488,7 +488,7 @@ The block has one clock domain, so a reset of Ludza-TM resets all of it. Every c
    * - Allocation
      - ``alloc_valid`` low
      - ``alloc_valid`` low
-     - never-used addresses from 0 up, one per cycle
+     - never-used addresses from 0 up, one per cycle. In the two-lane build the two streams hand them out from 0 up together, and which stream offers which is free.
    * - Enqueue
      - ``enq_ready`` low
      - ``enq_ready`` low, a beat may be withdrawn
