@@ -131,6 +131,8 @@ The table gives the four layouts of the whole reduced build with these settings,
 
 The cells and area leave out fillers and tap cells, and the area includes the macros. Setup slack at the fast corner was +754.3 ps, +733.1 ps and +747.3 ps in runs 2, 3 and 4, and hold slack at the slow corner +42.2 ps, +44.9 ps and +42.1 ps. The worst setup path of run 4 runs from the APB address input (``paddr``) into the register block's write flag.
 
+Run 4 and the two-lane layout below were made again at commit 5d0e199, whose layout summary fails on negative setup or hold slack, worst or total, at either corner. Both passed it with the figures given here, and with a total negative slack of 0 for setup and hold at both corners. The two ran side by side on four threads each: synthesis took 59 and 81 s and the layouts 7 and 11 minutes. Their routed netlists were proved equal to the RTL (``make eqcheck``, 4.7 minutes, and ``make eqcheck-two_lane``, 6.5 minutes), and both pass the gate-level checks below.
+
 The routed netlists of runs 2 and 3 (``6_final.v``) were each proved equal to the RTL they were built from (``make eqcheck``, 5 and 7.4 minutes on four threads). That of run 4 was proved equal to the current RTL, whose admission lost its one-lane aliases after the layout's synthesis, against a reference written again by ``make eqcheck-ref`` (14 s), in 8.9 minutes on three threads. From unknown values each leaves reset with every control output known, from the first cycle after reset through cycle 2,248, and raises ``init_done`` 2,048 cycles after reset (``make gls-reset``).
 
 The throughput test passes on the routed netlists of runs 2, 3 and 4 in two-state simulation from a random start state, at 1.0000 enqueue beats and cells emitted per cycle over 20,000 cycles in every breakout mode (``make gls``, 13, 18 and 14 minutes with the model's build).
