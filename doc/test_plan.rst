@@ -174,7 +174,7 @@ The two-lane build runs its own checks. Lint and the synthesis front end cover t
    * - ``test_tl_incast``
      - 7:1 incast into one lossless class in 8x50G with no lossless drop, at 1 m, 100 m, 1 km and the longest whole kilometre whose headroom fits the buffer (8 km in the full build). Every kilometre between them runs with ``LTM_LONG=1``, outside CI.
    * - ``test_tl_hold``
-     - The multicast hold raised by each half's walker alone and by both, flushes of multicast queues under an unbroken stream of multicast returns on both release lanes: no multicast cell while a half holds, each hold within M + 8, flush done within the two-lane bound per cell, unicast flowing, and every address back at the end. A case at credit depth 64 returns the held multicast addresses on one lane until all are back, so a hold lasts about its M, beyond what depth 16 allows, and is checked against the depth-64 bound.
+     - The multicast hold raised by each half's walker alone and by both, flushes of multicast queues under an unbroken stream of multicast returns on both release lanes: no multicast cell while a half holds, each hold within M + 8, flush done within the two-lane bound per cell, unicast flowing, and every address back at the end. A case at credit depth 64 returns the held multicast addresses on one lane until all are back, so a hold lasts about its M, beyond what depth 16 allows, and is checked against the depth-64 bound. In ``grant_meets_last_loss_8x50g`` one walker frees short replicas under bursts of about 30 multicast returns on its own lane, with two cycles of unicast returns between bursts, so it reaches its 16th loss in nearly every burst, while the other walker frees jumbo replicas with its lane clear of multicast returns and is granted every few cycles. Then the halves swap. The grant often falls in the cycle of the other walker's 16th loss (``c_grant_meets_rise``), and the hold must rise and stay up for that walker.
    * - ``test_tl_failures``
      - Stream failures on each lane after two or more linked cells, unicast to both halves and multicast whose links reached both halves, two failures in one cycle to one half and to both, lane 1's reserved split beside a lane-0 packet that fails at its own first beat, and a queue's surviving packets in append order beside failures on the other lane. Every case ends with every address back in the pool and each taken once from the allocation streams.
    * - ``test_tl_lane_rule``
@@ -213,7 +213,7 @@ Planned tests
 Cover points
 ------------
 
-The cover points sit in two bound modules beside the checkers. ``ltm_top_cover`` is bound to the top and watches the ports, the interfaces between the units and a few unit signals that the checkers also use. ``ltm_adm_cover`` is bound into admission and watches the decision stage. A case with one bin per mode, priority, tier or cause is a covergroup, and every other case is a cover property. Only the Verilator runs of the top-level tests count them, since the team simulator counts no coverage, so a case that only a unit testbench reaches is counted only where a top-level test reaches it too.
+The cover points sit in two bound modules beside the checkers, and one in the checker of the walkers' hold. ``ltm_top_cover`` is bound to the top and watches the ports, the interfaces between the units and a few unit signals that the checkers also use. ``ltm_adm_cover`` is bound into admission and watches the decision stage. A case with one bin per mode, priority, tier or cause is a covergroup, and every other case is a cover property. Only the Verilator runs of the top-level tests count them, since the team simulator counts no coverage, so a case that only a unit testbench reaches is counted only where a top-level test reaches it too.
 
 ``make coverage`` merges the data files that the ``top-vl-<module>`` runs of ``make check`` write, and passes when at least 90% of the RTL's lines and 90% of its branches are hit and every cover point is hit at least once. Lines and branches left out of the figures are listed in ``dv/coverage_exclusions.txt``, each with the text of its line and its reason, and an exclusion whose line no longer reads that way fails the gate. The report lists every cover point with its hit count.
 
@@ -295,6 +295,9 @@ The two-lane build has a gate of its own in ``make coverage``, with the same tar
    * - ``test_maint_release``
      - ``c_hold_rises``, ``c_walker_taken_in_hold``, ``c_hold_stops_mid_packet``, ``c_unicast_in_hold``
      - The multicast hold rising; the walker's held release granted while the hold is up; a port in the middle of a multicast packet that gets its slot with credit and sends nothing because of the hold; a unicast cell leaving while the hold is up.
+   * - ``test_tl_hold``
+     - ``c_grant_meets_rise`` (two-lane build, in ``ltm_maint_wait_check``)
+     - One walker's held release granted in the cycle the other walker loses the count lane for the 16th time, so the hold rises as the first walker's wait ends.
 
 Mutants
 -------

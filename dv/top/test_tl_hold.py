@@ -1,4 +1,6 @@
 """The multicast hold raised by the maintenance walkers of both halves of the two-lane build."""
+import random
+
 import cocotb
 
 from ltm_env import regs
@@ -40,6 +42,17 @@ DEEP_BURST_MAX = 1 << 20
 DEEP_LENGTH = 9216
 NEAR_SHARE = 0.75
 HOLD_EXTRA = 8
+
+# One walker held in every burst on its lane while the other is taken as fast as it hands
+# its releases over. The gap lets the held walker's release through, and its next one comes
+# early in the next burst, so it loses the lane for the 16th time in each burst. The jitter
+# moves that cycle against the other walker's hand-overs.
+MEET_BURST = 30
+MEET_JITTER = 4
+MEET_GAP = 2
+MEET_LONG = 9216
+MEET_SHORT = 1536
+MEET_HOLDS = 24
 
 # Traffic
 STREAM_CLASSES = (1, 3)
@@ -173,6 +186,29 @@ class BurstReturns:
         egress.credit.set(credits)
 
 
+class PacedBursts(BurstReturns):
+    """Multicast returns in bursts of about MEET_BURST cycles on the burst lanes, each
+    followed by MEET_GAP cycles in which only unicast addresses go back."""
+
+    def __init__(self, env, multicast_ports, depth=CREDIT_DEPTH, burst_max=BURST_MAX):
+        super().__init__(env, multicast_ports, depth, burst_max)
+        self.rng = random.Random(env.seed)
+        self.length = MEET_BURST
+
+    def _mode(self, cycle):
+        egress = self.env.egress
+        held = sum(1 for state in egress.ports for entry in state.fifo if is_multicast(entry[1]))
+        if self.bursting:
+            if held < len(self.lanes) or cycle - self.since >= self.length:
+                self.bursting = False
+                self.since = cycle
+        elif cycle - self.since >= MEET_GAP and held >= len(self.lanes):
+            self.bursting = True
+            self.since = cycle
+            self.bursts += 1
+            self.length = MEET_BURST + self.rng.randint(0, MEET_JITTER)
+
+
 class HalfWatch:
     """Per half, the cycles in which it sent a multicast cell and those in which one of its
     multicast ports had credit and a replica to send, and the same for the unicast ports
@@ -275,10 +311,11 @@ def table_bound(mode, depth):
 
 
 async def flush_under_bursts(env, stream, returns, watch, mode, queues, what, lanes=(0, 1), held=True,
-                             table=None):
+                             table=None, finished=None):
     """Flush the queues under bursts of multicast returns on the given release lanes.
     FLUSH_DONE of each must come within the walker bound, and the hold must be seen in both
-    halves, or in neither when held is False. Returns the holds as (start, cycles, M)."""
+    halves, or in neither when held is False. Returns the holds as (start, cycles, M), and
+    fills finished, when given, with the cycle each queue's FLUSH_DONE was seen in."""
     model = env.model
     ports = ports_of_mode(mode)
     spacing = ports // HALVES * MAINT_POP_SLOTS
@@ -299,6 +336,8 @@ async def flush_under_bursts(env, stream, returns, watch, mode, queues, what, la
     first = works[0].started
     await wait_maintenance(env, stream, works)
     last = max(work.finished for work in works)
+    if finished is not None:
+        finished.update((queue, work.finished) for queue, work in zip(queues, works))
     returns.stop()
     await env.cycles(SETTLE_CYCLES)
     model.settle_flushes()
@@ -373,7 +412,8 @@ async def return_held_cells(env):
     ingress.alloc_enabled = True
 
 
-async def setup(dut, seed, mode, flushed_classes, depth=CREDIT_DEPTH, flushed_length=FLUSHED_LENGTH):
+async def setup(dut, seed, mode, flushed_classes, depth=CREDIT_DEPTH, flushed_length=FLUSHED_LENGTH,
+                lengths=None, returns_class=None):
     env, multicast = await start_multicast(dut, seed, mode, max_cycles=120_000)
     if env.lanes != HALVES:
         raise ScoreboardError(f"the top has {env.lanes} lane(s); this case needs the two-lane build")
@@ -382,7 +422,8 @@ async def setup(dut, seed, mode, flushed_classes, depth=CREDIT_DEPTH, flushed_le
     stream = ReleaseStream(env)
     stream.hold_min = HOLD_MIN
     stream.unicast_beside = True
-    returns = BurstReturns(env, multicast_ports, depth, BURST_MAX if depth == CREDIT_DEPTH else DEEP_BURST_MAX)
+    returns = (returns_class or BurstReturns)(env, multicast_ports, depth,
+                                              BURST_MAX if depth == CREDIT_DEPTH else DEEP_BURST_MAX)
     for port in unicast_ports:
         await env.set_credit_depth(port, max(UNICAST_DEPTH, depth))
     if depth != CREDIT_DEPTH:
@@ -395,7 +436,7 @@ async def setup(dut, seed, mode, flushed_classes, depth=CREDIT_DEPTH, flushed_le
     hold_classes(env, [0, 1], classes=flushed_classes)
     await env.cycles(4)
     for tc in flushed_classes:
-        env.ingress.send(flushed_packets(factory, tc, flushed_length))
+        env.ingress.send(flushed_packets(factory, tc, (lengths or {}).get(tc, flushed_length)))
     await env.wait_until(env.ingress.idle, 2_000, "flushed queues filled")
     end = env.model.replication_end()
     await env.wait_until(lambda: env.cycle > end, 2_000, "every replica appended")
@@ -477,4 +518,41 @@ async def hold_near_bound_deep_credit_8x50g(dut):
     if not near:
         raise ScoreboardError(f"no hold with M above {shallow} lasted {NEAR_SHARE:.0%} of M + {HOLD_EXTRA} (longest "
                               f"{longest}), so the hold near its bound was not reached")
+    await finish(env, multicast, classes)
+
+
+@cocotb.test(timeout_time=8, timeout_unit="ms")
+async def grant_meets_last_loss_8x50g(dut):
+    """8x50G: each walker in turn loses the count lane in every burst of multicast returns on
+    its lane, and reaches its 16th loss there, while the other walker frees a queue of jumbo
+    replicas with its own lane free of multicast returns, so it is taken every few cycles.
+    One is then often taken in the cycle the other loses the lane for the last time, and the
+    hold rises all the same and stays up for the latter. First the walker of half 0 is held
+    beside that of half 1, then the other way round, each time for at least MEET_HOLDS holds
+    before the other walker's FLUSH_DONE. Every hold stops both halves, keeps within M + 8
+    and lets unicast through, FLUSH_DONE comes within the walker bound, and every cell comes
+    back."""
+    held_class, taken_class = 4, 0
+    classes = (taken_class, held_class)
+    mode = MODE_8X50G
+    lengths = {held_class: MEET_SHORT, taken_class: MEET_LONG}
+    env, multicast, stream, returns, watch = await setup(dut, 654, mode, classes, lengths=lengths,
+                                                         returns_class=PacedBursts)
+    name = mode_name(mode, HALVES)
+    for held_half in range(HALVES):
+        taken_half = 1 - held_half
+        held_queue = queue_of(held_half, held_class)
+        taken_queue = queue_of(taken_half, taken_class)
+        finished = {}
+        what = f"{name}, walker of half {held_half} held beside that of half {taken_half}"
+        holds = await flush_under_bursts(env, stream, returns, watch, mode, [held_queue, taken_queue], what,
+                                         lanes=(held_half,), finished=finished)
+
+        # Holds raised while the other walker still had releases to hand over
+        beside = [hold for hold in holds if hold[0] < finished[taken_queue]]
+        env.log.info("%s: %d bursts, %d holds before FLUSH_DONE of queue %d", what, returns.bursts, len(beside),
+                     taken_queue)
+        if len(beside) < MEET_HOLDS:
+            raise ScoreboardError(f"{what}: {len(beside)} holds while the walker of half {taken_half} still had "
+                                  f"releases, fewer than {MEET_HOLDS}, so the meeting was not reached")
     await finish(env, multicast, classes)
