@@ -180,6 +180,9 @@ module ltm_path_two_check
         |-> head_order[egr_cell[h]] > last_sop[head_queue[egr_cell[h]]]);
   end
 
+  a_sent_once_pair :
+  assert property (&sent_unicast |-> egr_cell[0] != egr_cell[HALVES-1]);
+
   // A later cell belongs to the packet that its port started
   for (genvar p = 0; p < NUM_PORTS; p++) begin : g_later
     a_later_of_packet :

@@ -101,8 +101,10 @@ module ltm_queue_order_check
         first_app_lane = lane_t'(l);
         first_pair = tally_t'(l > 0 && link_app_valid[0] && link_app_queue[0] == link_app_queue[l]);
       end
-      if (link_app_valid[l] && link_app_node[l] == second_node && first_in
-          && link_app_queue[l] == watch_queue) begin
+      // Lane 1 can append the second node in the cycle lane 0 appends the first
+      if (link_app_valid[l] && link_app_node[l] == second_node
+          && ((first_in && link_app_queue[l] == watch_queue)
+              || (l > 0 && first_app && first_app_lane == '0 && link_app_queue[l] == first_queue))) begin
         second_app = 1'b1;
       end
     end
