@@ -127,6 +127,11 @@ class BurstReturns:
             self.next_port = (picked[-1][0] + 1) % NUM_PORTS
         return picked
 
+    def _starts(self, cycle, held):
+        egress = self.env.egress
+        full = any(egress.ports[port].outstanding >= self.depth - CREDIT_MARGIN for port in self.multicast_ports)
+        return full or (cycle - self.since >= FILL_MIN and held >= self.burst_at)
+
     def _mode(self, cycle):
         egress = self.env.egress
         held = sum(1 for state in egress.ports for entry in state.fifo if is_multicast(entry[1]))
@@ -134,12 +139,10 @@ class BurstReturns:
             if held < len(self.lanes) or cycle - self.since >= self.burst_max:
                 self.bursting = False
                 self.since = cycle
-        else:
-            full = any(egress.ports[port].outstanding >= self.depth - CREDIT_MARGIN for port in self.multicast_ports)
-            if full or (cycle - self.since >= FILL_MIN and held >= self.burst_at):
-                self.bursting = True
-                self.since = cycle
-                self.bursts += 1
+        elif self._starts(cycle, held):
+            self.bursting = True
+            self.since = cycle
+            self.bursts += 1
 
     def drive(self, cycle):
         env = self.env
@@ -193,20 +196,12 @@ class PacedBursts(BurstReturns):
     def __init__(self, env, multicast_ports, depth=CREDIT_DEPTH, burst_max=BURST_MAX):
         super().__init__(env, multicast_ports, depth, burst_max)
         self.rng = random.Random(env.seed)
-        self.length = MEET_BURST
 
-    def _mode(self, cycle):
-        egress = self.env.egress
-        held = sum(1 for state in egress.ports for entry in state.fifo if is_multicast(entry[1]))
-        if self.bursting:
-            if held < len(self.lanes) or cycle - self.since >= self.length:
-                self.bursting = False
-                self.since = cycle
-        elif cycle - self.since >= MEET_GAP and held >= len(self.lanes):
-            self.bursting = True
-            self.since = cycle
-            self.bursts += 1
-            self.length = MEET_BURST + self.rng.randint(0, MEET_JITTER)
+    def _starts(self, cycle, held):
+        if cycle - self.since < MEET_GAP or held < len(self.lanes):
+            return False
+        self.burst_max = MEET_BURST + self.rng.randint(0, MEET_JITTER)
+        return True
 
 
 class HalfWatch:
