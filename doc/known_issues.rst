@@ -11,7 +11,7 @@ None at present.
 Checks not in CI yet
 --------------------
 
-- ``make pnr``, ``make eqcheck``, ``make gls`` and ``make gls-reset`` passed on the current RTL in one run each (no router violation, slow corner setup +158.8 ps, fast corner hold +17.1 ps), and ``make pnr`` passed in two earlier runs with the same settings, on the RTL of release 1.0 and before it. ``make pnr-two_lane`` passed on the reduced two-lane build in one run (231 macros, no router violation, slow corner setup +157.9 ps, fast corner hold +10.1 ps), and ``make eqcheck-two_lane``, ``make gls-two_lane`` (``test_tl_throughput``, both modes) and ``make gls-reset-two_lane`` passed on its routed netlist. The two-lane layout's other top-level tests have not been run at gate level. No other placement seed has been tried for either build. The router needed the pin-edge settings of the layout notes (Layout of the reduced build, Pin edge of the macros) to close, so a change of macro count, channel width or core size should be taken through a full run before it is trusted. The one-lane layout was synthesized before admission lost its one-lane aliases, and its netlist was proved against a reference of the current RTL (``make eqcheck-ref``). A routed netlist proves equal only to RTL that behaves alike at the ports, so after any later change of the RTL ``make eqcheck-ref`` and ``make eqcheck`` (or their ``-two_lane`` forms) must be run again, and a new layout made if they fail.
+- ``make pnr``, ``make eqcheck``, ``make gls`` and ``make gls-reset`` passed on the current RTL at commit 5d0e199 (no router violation, no negative setup or hold slack, worst or total, at either corner, slow corner setup +158.8 ps, fast corner hold +17.1 ps), and ``make pnr`` passed in two earlier runs with the same settings, on the RTL of release 1.0 and before it. ``make pnr-two_lane`` passed on the reduced two-lane build at the same commit with the same checks (231 macros, slow corner setup +157.9 ps, fast corner hold +10.1 ps), and ``make eqcheck-two_lane``, ``make gls-two_lane`` (``test_tl_throughput``, both modes) and ``make gls-reset-two_lane`` passed on its routed netlist. The two-lane layout's other top-level tests have not been run at gate level. No other placement seed has been tried for either build. The router needed the pin-edge settings of the layout notes (Layout of the reduced build, Pin edge of the macros) to close, so a change of macro count, channel width or core size should be taken through a full run before it is trusted. A routed netlist proves equal only to RTL that behaves alike at the ports, so after any later change of the RTL ``make eqcheck-ref`` and ``make eqcheck`` (or their ``-two_lane`` forms) must be run again, and a new layout made if they fail.
 - The equivalence proof of the routed netlist (``make eqcheck``, about 5 minutes) takes the reference's unknown values (a RAM read meeting a write of the same entry) as don't-care and compares the 68 macros at their pins only, because the macros have no logic view. It lets the reference start in whatever state matches, so the start state is left to the reset check of ``make gls-reset``.
 - The gate-level top-level test (``make gls``) runs the netlist in two-state simulation from a random start state, because four-state simulation with cocotb runs about one cycle a second on 400,000 cells. The four-state check from unknown values is the reset testbench of ``make gls-reset``.
 - The fast corner's extra unconditional XOR and XNOR arcs are skipped by the timer. The conditional arcs of those cells are still timed for hold.
@@ -22,7 +22,7 @@ Checks not in CI yet
 - CI runs every top-level module once, under Verilator with coverage and every bound assertion, and only the reset modules again on the simulator. The simulator's runs of every top-level module of both builds (``make top-tests``, ``make top-tl``) and the unit testbenches on the reduced build run outside CI with ``make test-extra``. They were not rerun in full on the final tree: the one-lane modules last ran in full on the simulator in the previous round's CI and passed, and each two-lane module and each changed one-lane module ran on the simulator when it was written or changed. ``.ci/run`` on a clean clone with an empty HOME took 38 minutes on 8 cores and ended 311 passed, 0 failed, 18 skipped, over the half hour aimed at. Two attempts were made at its length: each module runs once instead of twice, and the long modules and mutant rows are listed first; the run's own end times show the mutant rows of the whole admission testbench last (M39 at 38.0 minutes). The run is about 290 CPU-minutes: about 65 in the one-lane modules, 64 in the two-lane modules, 65 in the 27 proofs, 45 in the mutant rows with their reference runs, and the rest in the model builds, the unit testbenches, lint and the synthesis front end. A machine with two cores would therefore need about two and a half hours, past CI's limit of 120 minutes, so a later change must move more of the one-lane checks out of CI or shorten them.
 - The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1 make top-test_sched_share`` (about 19 minutes of simulation), not in CI. CI reports it as skipped.
 
-- Only the reduced two-lane build has been laid out (``make pnr-two_lane``). The two-lane proofs cover the cell pool, the replicator's id list, the queue order of one half and the path of a cell (``formal.pool.conservation_two``, ``formal.repl.ids_two``, ``formal.queue.ordering_two``, ``formal.path.round_trip_two``) and admission's lane-1 rule and lockstep (``formal.adm_pair``), and all but the id list and ``formal.adm_pair.ready`` are bounded.
+- Only the reduced two-lane build has been laid out (``make pnr-two_lane``). The two-lane proofs cover the cell pool, the replicator's id list, the queue order of one half and the path of a cell (``formal.pool.conservation_two``, ``formal.repl.ids_two``, ``formal.queue.ordering_two``, ``formal.path.round_trip_two``) and admission's lane-1 rule and lockstep (``formal.adm_pair``), and all but the id list and ``formal.adm_pair.ready`` are bounded. The multicast hold with two walkers has no proof. Its proofs (``formal.maint.wait``, ``formal.hold.emission``) take the one-lane build, and with two walkers only the bound checker ``ltm_maint_wait_check`` and ``test_tl_hold`` check it.
 - The two-lane gate of ``make coverage`` (``coverage-tl``) measured 98.2% of the lines and 96.4% of the branches of the RTL that the two-lane build elaborates, with no exclusion, and 224 of 224 cover points hit over the 20 two-lane modules, lane 1's 44 admission points among them. Lane 0's ``c_reversal_meets_departure`` rests on one case (``test_tl_cover_rest.lossless_failures_among_departures``), in which the release lanes are drawn at random.
 - The two-lane Verilator model builds in about 6 minutes in CI, and its 20 modules take 1 to 7.5 minutes each, the longest ``test_tl_cover_rest`` (441 s), ``test_tl_corners`` (385 s) and ``test_tl_incast`` (354 s). The model makes only the top's ports public and compiles at ``-O1``, as the one-lane model now does.
 - In CI the two-lane unit cases run on the simulator and the two-lane top-level modules under Verilator, both on the full two-lane build. ``make check-tl-extra`` runs them on the reduced two-lane build, outside CI, with its results in ``build/results-tl-extra``. It leaves out ``test_tl_incast``, whose 1 km case needs 2,520 cells of headroom where the reduced build has 1,454, and ``test_tl_ecn``, which holds 1,240 packets in a paused queue, more than the reduced build's reset ingress pool of 1,102. On the current RTL it gave 40 passed and 0 failed (nine unit testbenches and 31 top-level cases in ten modules). ``test_tl_admission_rows``, ``test_tl_pfc``, ``test_tl_replicas``, ``test_tl_shapers``, ``test_tl_stream_errors``, ``test_tl_cover_rest`` and the depth-64 case of ``test_tl_hold`` have not been run on the reduced two-lane build yet.
