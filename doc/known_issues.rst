@@ -19,12 +19,12 @@ Checks not in CI yet
 - The equivalence proofs of mutants M26, M29, M37, M40, M41, M45 and M56 take about 24, 14, 5, 4, 4, 1 and 6 minutes, so ``make mutant-proofs`` runs them outside CI, and CI reports the seven rows as skipped. On the current RTL M29, M37 and M56 were proved equivalent, M40, M41 and M45 were proved again after the last admission change, and the proof of M26 ran past the run's 15-minute limit on a loaded machine, so M26 was last proved on the RTL of release 1.0. The proof of M45 compares the decision stage through a view that passes the append queue only with its valid, as every consumer reads it, and holds for inputs in which a passing queue check implies that one replica fits the egress pool. ``formal.adm.fits`` (``make formal``) proves that of the second stage from the third cycle after reset, with every input of admission free, and no beat is valid before it.
 - The equivalence proofs of mutants M67 and M78 take about 10 and 1 minutes and run with ``make mutant-proofs`` outside CI, which reports the two rows as skipped. Each was proved on the current RTL. M67 changes the one-lane arm of a ``LANES > 1`` branch of the queue link manager, which the two-lane build, on which its row runs, does not use. M78 widens a spill slot's index by a bit that is zero in every write. M60 and M66 changed lane 0's charge under its one-lane alias in admission and were proved equivalent, then left the table when those aliases were removed from the RTL.
 - Mutants M20 and M31 survive their unit tests and are waived, the two waivers the mutant rules allow, each with its reason in ``dv/mutants/<id>.waiver``. Neither can be seen from outside the block: M20 changes the reset value of a storm flag that the counters never use while every port is down after reset, and M31 leaves the token buckets empty until the first commit, which every shaped rate needs and which fills them. A proof of M20 at depth 5 did not finish in 15 minutes, and M31 is not equivalent at the scheduler's own boundary, where the live rates are free inputs. CI reports the two rows as skipped.
-- CI runs every top-level module once, under Verilator with coverage and every bound assertion, and only the reset modules again on the simulator. The simulator's runs of every top-level module of both builds (``make top-tests``, ``make top-tl``) and the unit testbenches on the reduced build run outside CI with ``make test-extra``. They were not rerun in full on the final tree: the one-lane modules last ran in full on the simulator in the previous round's CI and passed, and each two-lane module and each changed one-lane module ran on the simulator when it was written or changed. ``.ci/run`` on a clean clone with an empty HOME took 38 minutes on 8 cores and ended 311 passed, 0 failed, 18 skipped, over the half hour aimed at. Two attempts were made at its length: each module runs once instead of twice, and the long modules and mutant rows are listed first; the run's own end times show the mutant rows of the whole admission testbench last (M39 at 38.0 minutes). The run is about 290 CPU-minutes: about 65 in the one-lane modules, 64 in the two-lane modules, 65 in the 27 proofs, 45 in the mutant rows with their reference runs, and the rest in the model builds, the unit testbenches, lint and the synthesis front end. A machine with two cores would therefore need about two and a half hours, past CI's limit of 120 minutes, so a later change must move more of the one-lane checks out of CI or shorten them.
+- CI runs every top-level module once, under Verilator with coverage and every bound assertion, and only the reset modules again on the simulator. The simulator's runs of every top-level module of both builds (``make top-tests``, ``make top-tl``) and the unit testbenches on the reduced build run outside CI with ``make test-extra``. They were not rerun in full on the final tree: the one-lane modules last ran in full on the simulator in the previous round's CI and passed, and each two-lane module and each changed one-lane module ran on the simulator when it was written or changed. ``.ci/run`` on a clean clone with an empty HOME took 19.4 minutes on 8 cores of an otherwise idle machine and ended 312 passed, 0 failed, 18 skipped. An earlier run of nearly the same checks took 38 minutes on a machine shared with other work. The long modules and mutant rows are listed first, and each module runs once. The run's CPU time was not measured. It is at most 155 CPU-minutes (8 cores for 19.4 minutes), so a machine with two cores needs at least 78 minutes and may pass CI's limit of 120 minutes, in which case more of the one-lane checks must move out of CI or be shortened.
 - The weights 128 and 64 case over 50 rounds runs only with ``LTM_LONG=1 make top-test_sched_share`` (about 19 minutes of simulation), not in CI. CI reports it as skipped.
 
 - Only the reduced two-lane build has been laid out (``make pnr-two_lane``). The two-lane proofs cover the cell pool, the replicator's id list, the queue order of one half and the path of a cell (``formal.pool.conservation_two``, ``formal.repl.ids_two``, ``formal.queue.ordering_two``, ``formal.path.round_trip_two``) and admission's lane-1 rule and lockstep (``formal.adm_pair``), and all but the id list and ``formal.adm_pair.ready`` are bounded. The multicast hold with two walkers has no proof. Its proofs (``formal.maint.wait``, ``formal.hold.emission``) take the one-lane build, and with two walkers only the bound checker ``ltm_maint_wait_check`` and ``test_tl_hold`` check it.
-- The two-lane gate of ``make coverage`` (``coverage-tl``) measured 98.2% of the lines and 96.4% of the branches of the RTL that the two-lane build elaborates, with no exclusion, and 224 of 224 cover points hit over the 20 two-lane modules, lane 1's 44 admission points among them. Lane 0's ``c_reversal_meets_departure`` rests on one case (``test_tl_cover_rest.lossless_failures_among_departures``), in which the release lanes are drawn at random.
-- The two-lane Verilator model builds in about 6 minutes in CI, and its 20 modules take 1 to 7.5 minutes each, the longest ``test_tl_cover_rest`` (441 s), ``test_tl_corners`` (385 s) and ``test_tl_incast`` (354 s). The model makes only the top's ports public and compiles at ``-O1``, as the one-lane model now does.
+- The two-lane gate of ``make coverage`` (``coverage-tl``) measured 98.2% of the lines and 96.4% of the branches of the RTL that the two-lane build elaborates, with no exclusion, and 225 of 225 cover points hit over the 19 two-lane modules, lane 1's 44 admission points among them. Lane 0's ``c_reversal_meets_departure`` rests on one case (``test_tl_cover_rest.lossless_failures_among_departures``), in which the release lanes are drawn at random.
+- The two-lane Verilator model builds in about 3 minutes in CI on an idle machine, and its 19 modules take 24 s to 3.7 minutes each, the longest ``test_tl_cover_rest`` (220 s), ``test_tl_corners`` (185 s) and ``test_tl_incast`` (166 s). The model makes only the top's ports public and compiles at ``-O1``, as the one-lane model now does.
 - In CI the two-lane unit cases run on the simulator and the two-lane top-level modules under Verilator, both on the full two-lane build. ``make check-tl-extra`` runs them on the reduced two-lane build, outside CI, with its results in ``build/results-tl-extra``. It leaves out ``test_tl_incast``, whose 1 km case needs 2,520 cells of headroom where the reduced build has 1,454, and ``test_tl_ecn``, which holds 1,240 packets in a paused queue, more than the reduced build's reset ingress pool of 1,102. On the current RTL it gave 40 passed and 0 failed (nine unit testbenches and 31 top-level cases in ten modules). ``test_tl_admission_rows``, ``test_tl_pfc``, ``test_tl_replicas``, ``test_tl_shapers``, ``test_tl_stream_errors``, ``test_tl_cover_rest`` and the depth-64 case of ``test_tl_hold`` have not been run on the reduced two-lane build yet.
 - ``test_tl_incast`` runs 1 m, 100 m, 1 km and the longest cable that fits (8 km) in CI. Every kilometre from 1 km to 8 km runs with ``LTM_LONG=1 make top-tl-test_tl_incast`` (about 8 minutes of simulation), and CI reports that case as skipped. Both passed on the current RTL.
 - The mutant rows M02, M03, M05 to M10 left the table because the two-lane work rewrote their lines, and eight rows drawn from the current RTL by the table's rules took their place (M48 to M52 and M54 to M56, where M56 replaced M53, which did not build). None of those drawn lines is code of the two-lane build only. Rows M57 to M78 were drawn from the two-lane work and run two-lane cases on the two-lane build (see the test plan, Mutants).
