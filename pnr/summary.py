@@ -5,6 +5,8 @@ import sys
 from pathlib import Path
 
 SLOW, FAST = "WC", "BC"
+# Slack figures of each corner, every one of them gated
+SLACKS = [(check, figure) for check in ("setup", "hold") for figure in ("wns", "tns")]
 # Stages of the flow, by the first digit of their logs
 STAGES = {"2": "floorplan", "3": "place", "4": "cts", "5": "route", "6": "finish"}
 ELAPSED = re.compile(r"^Elapsed time: (?:(\d+):)?(\d+):(\d+(?:\.\d+)?)\[h:\]min:sec\.")
@@ -30,8 +32,7 @@ def read_corners(path):
         except ValueError:
             raise ReportError(f"{path}:{number}: cannot parse '{line}'") from None
     needed = ["cells", "macros", "area_um2", "unrouted_nets"]
-    needed += [(name, corner) for name in ("setup_wns_ps", "setup_tns_ps", "hold_wns_ps", "hold_tns_ps")
-               for corner in (SLOW, FAST)]
+    needed += [(f"{check}_{figure}_ps", corner) for check, figure in SLACKS for corner in (SLOW, FAST)]
     for key in needed:
         if key not in figures:
             raise ReportError(f"{path} has no line for {key if isinstance(key, str) else ' '.join(key)}")
@@ -101,10 +102,9 @@ def main():
     if violations:
         failures.append("router DRC violations")
     for corner in (SLOW, FAST):
-        for check in ("setup", "hold"):
-            for figure in ("wns", "tns"):
-                if figures[(f"{check}_{figure}_ps", corner)] < 0:
-                    failures.append(f"negative {check} {figure.upper()} at {corner}")
+        for check, figure in SLACKS:
+            if figures[(f"{check}_{figure}_ps", corner)] < 0:
+                failures.append(f"negative {check} {figure.upper()} at {corner}")
     if failures:
         print("pnr: failed: " + ", ".join(failures))
         return 1
